@@ -1,0 +1,284 @@
+// Annecy-LPM shared parameters, table formats and slot formats
+
+package arl_pkg;
+
+  // Lookup request fields
+  localparam int unsigned KeyWidth = 128;
+  localparam int unsigned Ipv4Width = 32;
+  localparam int unsigned VrfWidth = 12;
+  localparam int unsigned HashWidth = 16;
+  localparam int unsigned TagWidth = 16;
+  localparam int unsigned LenWidth = 8;
+  localparam int unsigned ActionWidth = 20;
+  localparam int unsigned NextHopWidth = 32;
+
+  localparam logic FamilyIpv4 = 1'b0;
+  localparam logic FamilyIpv6 = 1'b1;
+
+  // Pipeline shape
+  localparam int unsigned FixedLevels = 6;
+  localparam int unsigned SpareLevels = 3;
+  localparam int unsigned LevelIdWidth = 4;
+
+  // Level ids carried in a slot: fixed levels 0..5, spare levels 1..3 as 6..8
+  localparam logic [LevelIdWidth-1:0] LevelSpareFirst = 4'd6;
+  localparam logic [LevelIdWidth-1:0] LevelNone = 4'd15;
+
+  // Latency budget in cycles (acceptance edge to first cycle of res_valid)
+  localparam int unsigned FrontEndLatency = 4;
+  localparam int unsigned FixedLevelLatency = 5;
+  localparam int unsigned DeepLevelLatency = 6;
+  localparam int unsigned SpareLevelLatency = 5;
+  localparam int unsigned ActionLag = 2;
+  localparam int unsigned FinalActionLatency = 2;
+  localparam int unsigned ResolverLatency = 7;
+  localparam int unsigned ResultFifoLatency = 1;
+  localparam int unsigned LookupLatency = FrontEndLatency + 4 * FixedLevelLatency
+      + 2 * DeepLevelLatency + SpareLevels * SpareLevelLatency + FinalActionLatency
+      + ResolverLatency + ResultFifoLatency;
+
+  // Result FIFO covers the pipeline plus the credit return path
+  localparam int unsigned ResultFifoDepth = 80;
+
+  // Fixed node compare block
+  localparam int unsigned Lanes = 28;
+  localparam int unsigned LaneWidth = 8;
+  localparam int unsigned MaxBounds = 28;
+  localparam int unsigned MaxChildren = MaxBounds + 1;
+  localparam int unsigned SharedWidth = 32;
+  localparam int unsigned AlignWidth = 32;
+  localparam int unsigned SlotIndexWidth = 5;
+
+  // Table address widths
+  localparam int unsigned NodeAddrWidth = 20;
+  localparam int unsigned ActionAddrWidth = 23;
+  localparam int unsigned SpareNodes = 65536;
+  localparam int unsigned SpareNodeWidth = 16;
+  localparam int unsigned SparePages = 64;
+  localparam int unsigned SparePageWidth = 6;
+  localparam int unsigned SparePageNodes = 1024;
+  localparam int unsigned SpareBlockWidth = 13;
+  localparam int unsigned SpareBlockNodes = 8;
+  localparam int unsigned SpareActionAddrWidth = SpareNodeWidth + 3;
+  localparam int unsigned LeafSparePointers = 4;
+  localparam int unsigned SpareMaxBounds4 = 7;
+  localparam int unsigned SpareMaxBounds6 = 2;
+  localparam int unsigned SpareChildren = 8;
+  localparam int unsigned SpareCounterWidth = 10;
+  localparam int unsigned SpareSlotWidth = 3;
+
+  // Resolver tables
+  localparam int unsigned EcmpGroups = 4096;
+  localparam int unsigned EcmpGroupWidth = 12;
+  localparam int unsigned EcmpMaxMembers = 64;
+  localparam int unsigned EcmpMemberWidth = 6;
+  localparam int unsigned NextHops = 65536;
+  localparam int unsigned NextHopIndexWidth = 16;
+
+  // Root and default table, one entry per VRF and family
+  localparam int unsigned RootEntries = 8192;
+  localparam int unsigned RootAddrWidth = 13;
+
+  // Per-level node depths of the shipped build
+  localparam int unsigned FixedNodeDepth[FixedLevels] = '{
+      1024, 4096, 16384, 65536, 131072, 262144
+  };
+  localparam int unsigned FixedActionDepth[FixedLevels] = '{
+      8192, 65536, 262144, 1048576, 2097152, 4194304
+  };
+
+  // SECDED granule: every stored word is split into granules of at most 64 data bits
+  localparam int unsigned EccGranuleWidth = 64;
+  localparam int unsigned EccCheckWidth = 8;
+
+  function automatic int unsigned ecc_code_width(int unsigned data_width);
+    return data_width + EccCheckWidth * ((data_width + EccGranuleWidth - 1) / EccGranuleWidth);
+  endfunction
+
+  // Table-write path
+  localparam int unsigned TableWriteDataWidth = 512;
+  localparam int unsigned TableWriteAddrWidth = 24;
+  localparam int unsigned TableWriteSeqWidth = 4;
+  localparam int unsigned TableWriteBufferDepth = 4;
+
+  // Table ids: unit in the high nibble, memory in the low nibble
+  localparam logic [3:0] UnitFrontEnd = 4'h0;
+  localparam logic [3:0] UnitFixedFirst = 4'h1;
+  localparam logic [3:0] UnitSpare = 4'h7;
+  localparam logic [3:0] UnitResolver = 4'h8;
+
+  localparam logic [3:0] MemRoot = 4'h0;
+  localparam logic [3:0] MemNode = 4'h0;
+  localparam logic [3:0] MemLength = 4'h1;
+  localparam logic [3:0] MemPointer = 4'h2;
+  localparam logic [3:0] MemAction = 4'h3;
+  localparam logic [3:0] MemSpareNode = 4'h0;
+  localparam logic [3:0] MemSpareAction = 4'h1;
+  localparam logic [3:0] MemSpareOwner = 4'h2;
+  localparam logic [3:0] MemEcmpGroup = 4'h0;
+  localparam logic [3:0] MemEcmpMember = 4'h1;
+  localparam logic [3:0] MemNextHop = 4'h2;
+  localparam logic [3:0] MemEcmpThresholdLow = 4'h3;
+  localparam logic [3:0] MemEcmpThresholdHigh = 4'h4;
+
+  typedef struct packed {
+    logic [3:0] unit;
+    logic [3:0] mem;
+  } table_id_t;
+
+  // Action word
+  typedef enum logic [1:0] {
+    ActNextHop = 2'd0,
+    ActEcmp = 2'd1,
+    ActDrop = 2'd2,
+    ActTrap = 2'd3
+  } action_kind_e;
+
+  typedef struct packed {
+    action_kind_e kind;
+    logic [1:0] reserved;
+    logic [15:0] value;
+  } action_t;
+
+  // Result status
+  typedef enum logic [2:0] {
+    ResForward = 3'd0,
+    ResMiss = 3'd1,
+    ResDrop = 3'd2,
+    ResTrap = 3'd3,
+    ResError = 3'd4
+  } result_status_e;
+
+  // Root and default entry
+  typedef struct packed {
+    logic root_valid;
+    logic [LevelIdWidth-1:0] root_level;
+    logic [NodeAddrWidth-1:0] root_addr;
+    logic default_valid;
+    logic [ActionWidth-1:0] default_action;
+  } root_entry_t;
+
+  // Fixed node: compare block followed by control fields
+  typedef struct packed {
+    logic [Lanes-1:0][LaneWidth-1:0] lane;
+    logic [SharedWidth-1:0] shared;
+    logic [4:0] count;
+    logic [3:0] part_bytes_m1;
+    logic [7:0] window_top;
+    logic [AlignWidth-1:0] align;
+    logic [5:0] prefix_len;
+    logic [5:0] suffix_len;
+    logic [MaxBounds-1:0] suffix_shared;
+    logic [NodeAddrWidth-1:0] child_base;
+    logic [ActionAddrWidth-1:0] action_base;
+  } fixed_node_t;
+
+  // Leaf extension, stored only at the last fixed level
+  typedef struct packed {
+    logic [LeafSparePointers-1:0][SpareBlockWidth-1:0] spare_block;
+    logic [LeafSparePointers-1:0][SpareBlockNodes-1:0] spare_occupancy;
+  } leaf_ext_t;
+
+  typedef logic [MaxChildren-1:0][LenWidth-1:0] length_word_t;
+  typedef logic [MaxChildren-1:0][SlotIndexWidth-1:0] pointer_word_t;
+
+  // Spare node: full-width bounds, sorted ascending
+  typedef struct packed {
+    logic [255:0] bounds;
+    logic [2:0] count;
+    logic [SpareMaxBounds4-1:0][SpareCounterWidth-1:0] counter;
+    logic [SpareBlockWidth-1:0] child_block;
+    logic [SpareChildren-1:0] child_occupancy;
+    logic [SpareChildren-1:0][LenWidth-1:0] length;
+    logic [SpareChildren-1:0][SpareSlotWidth-1:0] slot;
+  } spare_node_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [1:0] level;
+  } spare_owner_t;
+
+  // ECMP group: member count and cumulative thresholds on the hash range
+  typedef struct packed {
+    logic [EcmpMemberWidth:0] member_count;
+    logic [EcmpMaxMembers-1:0][HashWidth-1:0] threshold;
+  } ecmp_group_t;
+
+  localparam int unsigned RootEntryWidth = $bits(root_entry_t);
+  localparam int unsigned FixedNodeWidth = $bits(fixed_node_t);
+  localparam int unsigned LeafExtWidth = $bits(leaf_ext_t);
+  localparam int unsigned LengthWordWidth = $bits(length_word_t);
+  localparam int unsigned PointerWordWidth = $bits(pointer_word_t);
+  localparam int unsigned SpareNodeWordWidth = $bits(spare_node_t);
+  localparam int unsigned EcmpGroupWordWidth = $bits(ecmp_group_t);
+
+  // Slots
+  typedef enum logic [2:0] {
+    SlotIdle = 3'd0,
+    SlotLookup = 3'd1,
+    SlotTokenLow = 3'd2,
+    SlotTokenHigh = 3'd3,
+    SlotWriteA = 3'd4,
+    SlotWriteB = 3'd5,
+    SlotTableWrite = 3'd6,
+    SlotScrub = 3'd7
+  } slot_kind_e;
+
+  typedef struct packed {
+    slot_kind_e kind;
+    logic [TableWriteSeqWidth-1:0] seq;
+    logic [VrfWidth-1:0] vrf;
+    logic family;
+    logic [KeyWidth-1:0] key;
+    logic [HashWidth-1:0] hash;
+    logic [TagWidth-1:0] tag;
+    logic [LevelIdWidth-1:0] next_level;
+    logic [NodeAddrWidth-1:0] next_addr;
+    logic [LenWidth-1:0] match_len;
+    logic [ActionWidth-1:0] match_action;
+    logic matched;
+    logic default_hit;
+    logic error;
+  } slot_t;
+
+  // Action read of a winning level, ActionLag cycles behind its slot
+  typedef struct packed {
+    logic valid;
+    logic [ActionWidth-1:0] action;
+    logic error;
+  } action_result_t;
+
+  // Table write posted ahead of its slot
+  typedef struct packed {
+    logic valid;
+    logic [TableWriteSeqWidth-1:0] seq;
+    table_id_t table_id;
+    logic [TableWriteAddrWidth-1:0] addr;
+    logic [TableWriteDataWidth-1:0] data;
+  } table_write_t;
+
+  // Lookup result
+  typedef struct packed {
+    logic [TagWidth-1:0] tag;
+    result_status_e status;
+    logic [LenWidth-1:0] len;
+    logic [ActionWidth-1:0] action;
+    logic [NextHopWidth-1:0] next_hop;
+  } result_t;
+
+  // Update token request from the walker to the scheduler
+  typedef struct packed {
+    logic [VrfWidth-1:0] vrf;
+    logic family;
+    logic [KeyWidth-1:0] low_bound;
+    logic [KeyWidth-1:0] high_bound;
+    logic high_is_top;
+  } token_request_t;
+
+  // Error and correction events from every read port
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+  } ecc_event_t;
+
+endpackage
