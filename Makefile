@@ -3,17 +3,47 @@
 BUILD ?= build
 SEED ?= 1
 VERILATOR ?= verilator
+TOP_FILES := rtl/arl_top.f
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j 0
+	--x-assign unique --x-initial unique -O2 -j 2
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: unit
+.PHONY: lint elab test unit model sizing cases
+
+# Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(TOP_FILES) --top-module arl_top
+	slang -f $(TOP_FILES) --top arl_top -Weverything -Wno-unused-but-set-net -q
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# Every unit testbench and every top-level test
+test:
+	@mkdir -p $(BUILD)
+	BUILD=$(BUILD) SEED=$(SEED) dv/run_tests.sh
 
 # One unit testbench: dv/unit/<U>/files.f with top module arl_tb_<U>
 unit:
+	@mkdir -p $(BUILD)
 	@test -n "$(U)" || { echo "usage: make unit U=<unit>"; exit 1; }
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$(U)/files.f --top-module arl_tb_$(U) \
 		-Mdir $(BUILD)/unit_$(U) -o sim >$(BUILD)/unit_$(U).build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit_$(U).build.log; exit 1; }
 	$(BUILD)/unit_$(U)/sim $(SIM_RUN_FLAGS) | tee $(BUILD)/unit_$(U).log
 	@grep -q "^TEST PASSED" $(BUILD)/unit_$(U).log
+
+# Murphi protocol models, outside CI
+model:
+	model/run.sh $(BUILD)/model
+
+# SRAM sizing on the full synthetic tables, outside CI
+sizing:
+	python3 dv/builder/sizing.py --out dv/builder/sizing.txt
+
+# Regenerate the committed test-case sets
+cases:
+	python3 dv/builder/make_cases.py --out dv/tests/cases

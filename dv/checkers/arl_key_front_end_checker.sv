@@ -1,0 +1,61 @@
+// Assertions for arl_key_front_end
+module arl_key_front_end_checker
+  import arl_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           all_init_done,
+    input logic           init_done,
+    input slot_kind_e     scheduler_fe_kind,
+    input slot_t          next_slot,
+    input action_result_t next_action,
+    input ecc_event_t     ecc_event
+);
+
+  // Reset
+  idle_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> next_slot.kind == SlotIdle)
+  else $error("next_slot not idle during reset");
+
+  // Init gating
+  no_launch_before_init_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(all_init_done && init_done) |-> scheduler_fe_kind == SlotIdle)
+  else $error("slot launched before init is done");
+
+  // Every launched kind leaves three edges later
+  localparam int unsigned Stages = 4;
+
+  slot_kind_e [Stages-1:0] kind_history_q;
+  logic       [Stages-1:0] live_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_history_q <= '0;
+      live_history_q <= '0;
+    end else begin
+      kind_history_q <= {kind_history_q[Stages-2:0], scheduler_fe_kind};
+      live_history_q <= {live_history_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  launch_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_history_q[Stages-1] |-> next_slot.kind == kind_history_q[Stages-1]);
+
+  // Outputs known, no action from the front end
+  outputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {next_slot.kind, next_slot.next_level, ecc_event, init_done}
+  ));
+
+  no_action_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !next_action.valid && !next_action.error);
+
+  // Slots that do not read the root table carry no next node
+  no_read_no_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(next_slot.kind inside {SlotLookup, SlotTokenLow, SlotTokenHigh})
+      |-> next_slot.next_level == LevelNone);
+
+endmodule

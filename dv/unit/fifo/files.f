@@ -1,0 +1,4 @@
+rtl/arl_pkg.sv
+rtl/arl_fifo.sv
+dv/checkers/arl_fifo_checker.sv
+dv/unit/fifo/arl_tb_fifo.sv

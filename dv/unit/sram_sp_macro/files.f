@@ -1,0 +1,7 @@
++define+ARL_ASAP7_MACROS
+rtl/arl_pkg.sv
+dv/unit/sram_sp_macro/arl_asap7_macro_models.sv
+rtl/arl_sram_sp.sv
+dv/checkers/arl_sram_sp_checker.sv
+dv/unit/sram_sp/arl_tb_sram_sp.sv
+dv/unit/sram_sp_macro/arl_tb_sram_sp_macro.sv

@@ -1,0 +1,89 @@
+// SECDED decoder
+//
+// Recomputes the check bits of every 64-bit granule and compares them with the stored ones. A
+// syndrome equal to a data column flips that bit, a single-bit syndrome is a check-bit error, and
+// any other nonzero syndrome is uncorrectable. The flags are the OR over granules, so a word can
+// report corrected and uncorrectable together. Purely combinational.
+module arl_secded_dec #(
+    parameter  int unsigned DataWidth = 64,
+    localparam int unsigned CodeWidth = arl_pkg::ecc_code_width(DataWidth)
+) (
+    input  logic [CodeWidth-1:0] code,
+    output logic [DataWidth-1:0] data,
+    output logic                 corrected,
+    output logic                 uncorrectable
+);
+
+  localparam int unsigned GranuleWidth = arl_pkg::EccGranuleWidth;
+  localparam int unsigned CheckWidth = arl_pkg::EccCheckWidth;
+  localparam int unsigned Granules = (DataWidth + GranuleWidth - 1) / GranuleWidth;
+
+  // Check matrix columns, same order as the encoder
+  function automatic logic [GranuleWidth-1:0][CheckWidth-1:0] hsiao_columns();
+    logic [GranuleWidth-1:0][CheckWidth-1:0] columns;
+    int unsigned found;
+    columns = '0;
+    found   = 0;
+    for (int unsigned weight = 3; weight <= 5; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << CheckWidth); value++) begin
+        if ($countones(value[CheckWidth-1:0]) == weight && found < GranuleWidth) begin
+          columns[found] = value[CheckWidth-1:0];
+          found++;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
+  function automatic logic [CheckWidth-1:0][GranuleWidth-1:0] hsiao_row_masks();
+    logic [GranuleWidth-1:0][  CheckWidth-1:0] columns;
+    logic [  CheckWidth-1:0][GranuleWidth-1:0] masks;
+    columns = hsiao_columns();
+    for (int unsigned row = 0; row < CheckWidth; row++) begin
+      for (int unsigned bit_index = 0; bit_index < GranuleWidth; bit_index++) begin
+        masks[row][bit_index] = columns[bit_index][row];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [GranuleWidth-1:0][CheckWidth-1:0] Columns = hsiao_columns();
+  localparam logic [CheckWidth-1:0][GranuleWidth-1:0] RowMasks = hsiao_row_masks();
+
+  logic [Granules-1:0] granule_corrected;
+  logic [Granules-1:0] granule_uncorrectable;
+
+  for (genvar granule = 0; granule < Granules; granule++) begin : gen_granule
+    localparam int unsigned Low = granule * GranuleWidth;
+    localparam int unsigned Remaining = DataWidth - Low;
+    localparam int unsigned Bits = (Remaining < GranuleWidth) ? Remaining : GranuleWidth;
+
+    logic [GranuleWidth-1:0] granule_data;
+    logic [  CheckWidth-1:0] stored_check;
+    logic [  CheckWidth-1:0] syndrome;
+    logic [        Bits-1:0] flip;
+    logic                    check_bit_error;
+
+    assign granule_data = GranuleWidth'(code[Low+:Bits]);
+    assign stored_check = code[DataWidth+granule*CheckWidth+:CheckWidth];
+
+    // Syndrome
+    for (genvar row = 0; row < CheckWidth; row++) begin : gen_syndrome
+      assign syndrome[row] = ^(granule_data & RowMasks[row]) ^ stored_check[row];
+    end
+
+    // Correction
+    for (genvar bit_index = 0; bit_index < Bits; bit_index++) begin : gen_flip
+      assign flip[bit_index] = syndrome == Columns[bit_index];
+    end
+
+    assign data[Low+:Bits] = code[Low+:Bits] ^ flip;
+    assign check_bit_error = (|syndrome) && ((syndrome & (syndrome - 1'b1)) == '0);
+    assign granule_corrected[granule] = (|flip) || check_bit_error;
+    assign granule_uncorrectable[granule] = (|syndrome) && !(|flip) && !check_bit_error;
+  end
+
+  assign corrected = |granule_corrected;
+  assign uncorrectable = |granule_uncorrectable;
+
+endmodule
