@@ -1,0 +1,153 @@
+// One fixed trie level: level memory controller and compare engine
+//
+// A slot whose next node sits at this level reads the node word in its first cycle and reaches
+// the compare engine with the corrected word one cycle later, or two on the deep levels where the
+// read data is registered once more. The engine then takes four cycles, so every slot leaves
+// exactly Latency cycles after it arrived and a winning slot's action follows two cycles behind.
+module arl_fixed_level #(
+    parameter int unsigned Level = 0,
+    parameter int unsigned NodeDepth = arl_pkg::FixedNodeDepth[Level],
+    parameter int unsigned ActionDepth = arl_pkg::FixedActionDepth[Level],
+    parameter int unsigned Latency = arl_pkg::FixedLevelLatency,
+    localparam int unsigned WalkInfoWidth = 2 + 1 + 5 + arl_pkg::MaxBounds + arl_pkg::NodeAddrWidth
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  arl_pkg::slot_t                              prev_slot,
+    input  arl_pkg::action_result_t                     prev_action,
+    output arl_pkg::slot_t                              next_slot,
+    output arl_pkg::action_result_t                     next_action,
+    input  arl_pkg::table_write_t                       cp_table_write,
+    output logic                                        init_done,
+    output arl_pkg::ecc_event_t                         ecc_event,
+    output logic                    [WalkInfoWidth-1:0] pe_walk_info
+);
+
+  import arl_pkg::*;
+
+  localparam int unsigned EngineStages = 4;
+  localparam int unsigned ReadCycles = Latency - EngineStages;
+  localparam bit DeepRead = ReadCycles == 2;
+
+  if (Latency != FixedLevelLatency && Latency != DeepLevelLatency) begin : gen_bad_latency
+    $error("arl_fixed_level: Latency must be %0d or %0d", FixedLevelLatency, DeepLevelLatency);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Node access point
+  // ---------------------------------------------------------------------------------------------
+
+  logic read_s0;
+  logic table_write_s0;
+
+  assign read_s0 = (prev_slot.kind == SlotLookup || prev_slot.kind == SlotTokenLow
+      || prev_slot.kind == SlotTokenHigh) && prev_slot.next_level == LevelIdWidth'(Level);
+  assign table_write_s0 = prev_slot.kind == SlotTableWrite;
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot and action delay up to the compare engine
+  // ---------------------------------------------------------------------------------------------
+
+  slot_t [ReadCycles-1:0] read_slot_q;
+  logic  [ReadCycles-1:0] read_flag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot_q <= '0;
+      read_flag_q <= '0;
+    end else begin
+      read_slot_q[0] <= prev_slot;
+      read_flag_q[0] <= read_s0;
+      for (int unsigned stage = 1; stage < ReadCycles; stage++) begin
+        read_slot_q[stage] <= read_slot_q[stage-1];
+        read_flag_q[stage] <= read_flag_q[stage-1];
+      end
+    end
+  end
+
+  // The action of the level above lands two cycles after its slot, which is engine stage 1 on the
+  // normal levels and one cycle early on the deep ones.
+  action_result_t engine_action;
+
+  if (DeepRead) begin : gen_action_delay
+    action_result_t prev_action_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prev_action_q <= '0;
+      end else begin
+        prev_action_q <= prev_action;
+      end
+    end
+
+    assign engine_action = prev_action_q;
+  end else begin : gen_action_direct
+    assign engine_action = prev_action;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Memories and engine
+  // ---------------------------------------------------------------------------------------------
+
+  fixed_node_t mem_pe_node;
+  leaf_ext_t mem_pe_leaf_ext;
+  logic mem_pe_node_error;
+  length_word_t mem_pe_length;
+  pointer_word_t mem_pe_pointer;
+  logic mem_pe_child_error;
+  logic pe_mem_action_read;
+  logic [ActionAddrWidth-1:0] pe_mem_action_addr;
+  logic action_write_slot;
+
+  arl_level_mem #(
+      .Level      (Level),
+      .NodeDepth  (NodeDepth),
+      .ActionDepth(ActionDepth),
+      .DeepRead   (DeepRead)
+  ) u_mem (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cp_table_write             (cp_table_write),
+      .level_mem_node_read        (read_s0),
+      .level_mem_node_addr        (prev_slot.next_addr),
+      .level_mem_node_write_slot  (table_write_s0),
+      .level_mem_node_write_seq   (prev_slot.seq),
+      .mem_pe_node                (mem_pe_node),
+      .mem_pe_leaf_ext            (mem_pe_leaf_ext),
+      .mem_pe_node_error          (mem_pe_node_error),
+      .mem_pe_length              (mem_pe_length),
+      .mem_pe_pointer             (mem_pe_pointer),
+      .mem_pe_child_error         (mem_pe_child_error),
+      .pe_mem_action_read         (pe_mem_action_read),
+      .pe_mem_action_addr         (pe_mem_action_addr),
+      .level_mem_action_write_slot(action_write_slot),
+      .level_mem_action_write_seq (next_slot.seq),
+      .next_action                (next_action),
+      .ecc_event                  (ecc_event),
+      .init_done                  (init_done)
+  );
+
+  // Action table access point is the slot's first cycle on next_slot
+  assign action_write_slot = next_slot.kind == SlotTableWrite;
+
+  arl_fixed_pe #(
+      .Level(Level)
+  ) u_pe (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .level_pe_slot     (read_slot_q[ReadCycles-1]),
+      .level_pe_read     (read_flag_q[ReadCycles-1]),
+      .mem_pe_node       (mem_pe_node),
+      .mem_pe_leaf_ext   (mem_pe_leaf_ext),
+      .mem_pe_node_error (mem_pe_node_error),
+      .level_pe_action   (engine_action),
+      .mem_pe_length     (mem_pe_length),
+      .mem_pe_pointer    (mem_pe_pointer),
+      .mem_pe_child_error(mem_pe_child_error),
+      .pe_level_slot     (next_slot),
+      .pe_mem_action_read(pe_mem_action_read),
+      .pe_mem_action_addr(pe_mem_action_addr),
+      .pe_walk_info      (pe_walk_info)
+  );
+
+endmodule

@@ -1,0 +1,532 @@
+// Level memory controller of one fixed level
+//
+// Holds the node, length, pointer and action tables of the level, each behind SECDED and its own
+// table-write buffer. Every table has its own access point in the slot stream: the node table in
+// the slot's first cycle, the length and pointer tables two cycles later so that their words reach
+// the branch select without riding the compare stages, and the action table in the slot's first
+// cycle after the level. A table-write slot applies the buffered write of each table as it passes
+// that table's access point, which keeps lookups wholly before or after it.
+module arl_level_mem #(
+    parameter  int unsigned Level          = 0,
+    parameter  int unsigned NodeDepth      = 1024,
+    parameter  int unsigned ActionDepth    = 8192,
+    parameter  bit          DeepRead       = 1'b0,
+    localparam int unsigned NodeRamWidth   = (NodeDepth > 1) ? $clog2(NodeDepth) : 1,
+    localparam int unsigned ActionRamWidth = (ActionDepth > 1) ? $clog2(ActionDepth) : 1
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  arl_pkg::table_write_t                                     cp_table_write,
+    // Node access point
+    input  logic                                                      level_mem_node_read,
+    input  logic                    [     arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
+    input  logic                                                      level_mem_node_write_slot,
+    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    // Node word, one cycle after the access (two when DeepRead)
+    output arl_pkg::fixed_node_t                                      mem_pe_node,
+    output arl_pkg::leaf_ext_t                                        mem_pe_leaf_ext,
+    output logic                                                      mem_pe_node_error,
+    // Child words, registered four cycles after the node access (five when DeepRead)
+    output arl_pkg::length_word_t                                     mem_pe_length,
+    output arl_pkg::pointer_word_t                                    mem_pe_pointer,
+    output logic                                                      mem_pe_child_error,
+    // Action access point
+    input  logic                                                      pe_mem_action_read,
+    // Action bases and slots of a well-formed table stay inside the depth
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    [   arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                      level_mem_action_write_slot,
+    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
+    output arl_pkg::action_result_t                                   next_action,
+    output arl_pkg::ecc_event_t                                       ecc_event,
+    output logic                                                      init_done
+);
+
+  import arl_pkg::*;
+
+  localparam bit LeafLevel = Level == FixedLevels - 1;
+  localparam int unsigned LeafWordWidth = FixedNodeWidth + LeafExtWidth;
+  localparam int unsigned NodeWordWidth = LeafLevel ? LeafWordWidth : FixedNodeWidth;
+  localparam int unsigned NodeCodeWidth = ecc_code_width(NodeWordWidth);
+  localparam int unsigned LengthCodeWidth = ecc_code_width(LengthWordWidth);
+  localparam int unsigned PointerCodeWidth = ecc_code_width(PointerWordWidth);
+  localparam int unsigned ActionCodeWidth = ecc_code_width(ActionWidth);
+  localparam logic [3:0] LevelUnit = 4'(UnitFixedFirst + Level);
+  localparam int unsigned ChildAccessDelay = 2;
+
+  // ---------------------------------------------------------------------------------------------
+  // Init clear
+  // ---------------------------------------------------------------------------------------------
+
+  logic clear_start_q;
+  logic node_clear_done;
+  logic length_clear_done;
+  logic pointer_clear_done;
+  logic action_clear_done;
+
+  // Every RAM starts its clear in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_start_q <= 1'b1;
+    end else begin
+      clear_start_q <= 1'b0;
+    end
+  end
+
+  assign init_done = node_clear_done && length_clear_done
+      && pointer_clear_done && action_clear_done;
+
+  // ---------------------------------------------------------------------------------------------
+  // Node table
+  // ---------------------------------------------------------------------------------------------
+
+  logic node_head_valid;
+  logic [TableWriteSeqWidth-1:0] node_head_seq;
+  // Table addresses beyond the depth are refused by the command processor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TableWriteAddrWidth-1:0] node_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NodeWordWidth-1:0] node_head_data;
+  logic node_write;
+  logic [NodeCodeWidth-1:0] node_write_code;
+  logic [NodeCodeWidth-1:0] node_rdata;
+
+  arl_tw_buffer #(
+      .Width  (NodeWordWidth),
+      .TableId({LevelUnit, MemNode})
+  ) u_node_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (node_head_valid),
+      .head_seq      (node_head_seq),
+      .head_addr     (node_head_addr),
+      .head_data     (node_head_data),
+      .pop           (node_write)
+  );
+
+  assign node_write = level_mem_node_write_slot && node_head_valid
+      && (node_head_seq == level_mem_node_write_seq);
+
+  arl_secded_enc #(
+      .DataWidth(NodeWordWidth)
+  ) u_node_enc (
+      .data(node_head_data),
+      .code(node_write_code)
+  );
+
+  arl_sram_sp #(
+      .Width(NodeCodeWidth),
+      .Depth(NodeDepth)
+  ) u_node_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (level_mem_node_read || node_write),
+      .write      (node_write),
+      .addr       (node_write ? NodeRamWidth'(node_head_addr) : NodeRamWidth'(level_mem_node_addr)),
+      .wdata      (node_write_code),
+      .rdata      (node_rdata),
+      .clear_start(clear_start_q),
+      .clear_done (node_clear_done)
+  );
+
+  // Read data, registered once more on the deep levels
+  logic node_read_q1;
+  logic node_decode_valid;
+  logic [NodeCodeWidth-1:0] node_decode_code;
+  logic [NodeWordWidth-1:0] node_decode_data;
+  logic node_decode_corrected;
+  logic node_decode_uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_read_q1 <= 1'b0;
+    end else begin
+      node_read_q1 <= level_mem_node_read;
+    end
+  end
+
+  if (DeepRead) begin : gen_node_deep
+    logic node_read_q2;
+    logic [NodeCodeWidth-1:0] node_rdata_q2;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_read_q2 <= 1'b0;
+      end else begin
+        node_read_q2 <= node_read_q1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (node_read_q1) begin
+        node_rdata_q2 <= node_rdata;
+      end
+    end
+
+    assign node_decode_valid = node_read_q2;
+    assign node_decode_code  = node_rdata_q2;
+  end else begin : gen_node_direct
+    assign node_decode_valid = node_read_q1;
+    assign node_decode_code  = node_rdata;
+  end
+
+  arl_secded_dec #(
+      .DataWidth(NodeWordWidth)
+  ) u_node_dec (
+      .code         (node_decode_code),
+      .data         (node_decode_data),
+      .corrected    (node_decode_corrected),
+      .uncorrectable(node_decode_uncorrectable)
+  );
+
+  assign mem_pe_node = node_decode_data[FixedNodeWidth-1:0];
+  assign mem_pe_node_error = node_decode_uncorrectable;
+
+  if (LeafLevel) begin : gen_leaf_ext
+    assign mem_pe_leaf_ext = node_decode_data[NodeWordWidth-1:FixedNodeWidth];
+  end else begin : gen_no_leaf_ext
+    assign mem_pe_leaf_ext = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Length and pointer tables
+  // ---------------------------------------------------------------------------------------------
+
+  // Access point delay
+  logic [ChildAccessDelay-1:0] child_read_q;
+  logic [ChildAccessDelay-1:0] child_write_slot_q;
+  logic [ChildAccessDelay-1:0][NodeAddrWidth-1:0] child_addr_q;
+  logic [ChildAccessDelay-1:0][TableWriteSeqWidth-1:0] child_write_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_read_q <= '0;
+      child_write_slot_q <= '0;
+      child_write_seq_q <= '0;
+    end else begin
+      child_read_q[0] <= level_mem_node_read;
+      child_write_slot_q[0] <= level_mem_node_write_slot;
+      child_write_seq_q[0] <= level_mem_node_write_seq;
+      for (int unsigned stage = 1; stage < ChildAccessDelay; stage++) begin
+        child_read_q[stage] <= child_read_q[stage-1];
+        child_write_slot_q[stage] <= child_write_slot_q[stage-1];
+        child_write_seq_q[stage] <= child_write_seq_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (level_mem_node_read) begin
+      child_addr_q[0] <= level_mem_node_addr;
+    end
+    for (int unsigned stage = 1; stage < ChildAccessDelay; stage++) begin
+      if (child_read_q[stage-1]) begin
+        child_addr_q[stage] <= child_addr_q[stage-1];
+      end
+    end
+  end
+
+  logic child_read;
+  logic child_write_slot;
+  logic [NodeRamWidth-1:0] child_read_addr;
+  logic [TableWriteSeqWidth-1:0] child_write_seq;
+
+  assign child_read = child_read_q[ChildAccessDelay-1];
+  assign child_write_slot = child_write_slot_q[ChildAccessDelay-1];
+  assign child_read_addr = NodeRamWidth'(child_addr_q[ChildAccessDelay-1]);
+  assign child_write_seq = child_write_seq_q[ChildAccessDelay-1];
+
+  // Length RAM
+  logic length_head_valid;
+  logic [TableWriteSeqWidth-1:0] length_head_seq;
+  // Table addresses beyond the depth are refused by the command processor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TableWriteAddrWidth-1:0] length_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LengthWordWidth-1:0] length_head_data;
+  logic length_write;
+  logic [LengthCodeWidth-1:0] length_write_code;
+  logic [LengthCodeWidth-1:0] length_rdata;
+
+  arl_tw_buffer #(
+      .Width  (LengthWordWidth),
+      .TableId({LevelUnit, MemLength})
+  ) u_length_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (length_head_valid),
+      .head_seq      (length_head_seq),
+      .head_addr     (length_head_addr),
+      .head_data     (length_head_data),
+      .pop           (length_write)
+  );
+
+  assign length_write = child_write_slot && length_head_valid
+      && (length_head_seq == child_write_seq);
+
+  arl_secded_enc #(
+      .DataWidth(LengthWordWidth)
+  ) u_length_enc (
+      .data(length_head_data),
+      .code(length_write_code)
+  );
+
+  arl_sram_sp #(
+      .Width(LengthCodeWidth),
+      .Depth(NodeDepth)
+  ) u_length_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (child_read || length_write),
+      .write      (length_write),
+      .addr       (length_write ? NodeRamWidth'(length_head_addr) : child_read_addr),
+      .wdata      (length_write_code),
+      .rdata      (length_rdata),
+      .clear_start(clear_start_q),
+      .clear_done (length_clear_done)
+  );
+
+  // Pointer RAM
+  logic pointer_head_valid;
+  logic [TableWriteSeqWidth-1:0] pointer_head_seq;
+  // Table addresses beyond the depth are refused by the command processor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TableWriteAddrWidth-1:0] pointer_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PointerWordWidth-1:0] pointer_head_data;
+  logic pointer_write;
+  logic [PointerCodeWidth-1:0] pointer_write_code;
+  logic [PointerCodeWidth-1:0] pointer_rdata;
+
+  arl_tw_buffer #(
+      .Width  (PointerWordWidth),
+      .TableId({LevelUnit, MemPointer})
+  ) u_pointer_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (pointer_head_valid),
+      .head_seq      (pointer_head_seq),
+      .head_addr     (pointer_head_addr),
+      .head_data     (pointer_head_data),
+      .pop           (pointer_write)
+  );
+
+  assign pointer_write = child_write_slot && pointer_head_valid
+      && (pointer_head_seq == child_write_seq);
+
+  arl_secded_enc #(
+      .DataWidth(PointerWordWidth)
+  ) u_pointer_enc (
+      .data(pointer_head_data),
+      .code(pointer_write_code)
+  );
+
+  arl_sram_sp #(
+      .Width(PointerCodeWidth),
+      .Depth(NodeDepth)
+  ) u_pointer_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (child_read || pointer_write),
+      .write      (pointer_write),
+      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr) : child_read_addr),
+      .wdata      (pointer_write_code),
+      .rdata      (pointer_rdata),
+      .clear_start(clear_start_q),
+      .clear_done (pointer_clear_done)
+  );
+
+  // Child read data, registered once more on the deep levels
+  logic child_read_q1;
+  logic child_decode_valid;
+  logic [LengthCodeWidth-1:0] length_decode_code;
+  logic [PointerCodeWidth-1:0] pointer_decode_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_read_q1 <= 1'b0;
+    end else begin
+      child_read_q1 <= child_read;
+    end
+  end
+
+  if (DeepRead) begin : gen_child_deep
+    logic child_read_q2;
+    logic [LengthCodeWidth-1:0] length_rdata_q2;
+    logic [PointerCodeWidth-1:0] pointer_rdata_q2;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        child_read_q2 <= 1'b0;
+      end else begin
+        child_read_q2 <= child_read_q1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (child_read_q1) begin
+        length_rdata_q2  <= length_rdata;
+        pointer_rdata_q2 <= pointer_rdata;
+      end
+    end
+
+    assign child_decode_valid  = child_read_q2;
+    assign length_decode_code  = length_rdata_q2;
+    assign pointer_decode_code = pointer_rdata_q2;
+  end else begin : gen_child_direct
+    assign child_decode_valid  = child_read_q1;
+    assign length_decode_code  = length_rdata;
+    assign pointer_decode_code = pointer_rdata;
+  end
+
+  logic [LengthWordWidth-1:0] length_decode_data;
+  logic length_decode_corrected;
+  logic length_decode_uncorrectable;
+  logic [PointerWordWidth-1:0] pointer_decode_data;
+  logic pointer_decode_corrected;
+  logic pointer_decode_uncorrectable;
+
+  arl_secded_dec #(
+      .DataWidth(LengthWordWidth)
+  ) u_length_dec (
+      .code         (length_decode_code),
+      .data         (length_decode_data),
+      .corrected    (length_decode_corrected),
+      .uncorrectable(length_decode_uncorrectable)
+  );
+
+  arl_secded_dec #(
+      .DataWidth(PointerWordWidth)
+  ) u_pointer_dec (
+      .code         (pointer_decode_code),
+      .data         (pointer_decode_data),
+      .corrected    (pointer_decode_corrected),
+      .uncorrectable(pointer_decode_uncorrectable)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_pe_child_error <= 1'b0;
+    end else begin
+      mem_pe_child_error <= child_decode_valid
+          && (length_decode_uncorrectable || pointer_decode_uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (child_decode_valid) begin
+      mem_pe_length  <= length_word_t'(length_decode_data);
+      mem_pe_pointer <= pointer_word_t'(pointer_decode_data);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Action table
+  // ---------------------------------------------------------------------------------------------
+
+  logic action_head_valid;
+  logic [TableWriteSeqWidth-1:0] action_head_seq;
+  // Table addresses beyond the depth are refused by the command processor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TableWriteAddrWidth-1:0] action_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ActionWidth-1:0] action_head_data;
+  logic action_write;
+  logic [ActionCodeWidth-1:0] action_write_code;
+  logic [ActionCodeWidth-1:0] action_rdata;
+
+  arl_tw_buffer #(
+      .Width  (ActionWidth),
+      .TableId({LevelUnit, MemAction})
+  ) u_action_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (action_head_valid),
+      .head_seq      (action_head_seq),
+      .head_addr     (action_head_addr),
+      .head_data     (action_head_data),
+      .pop           (action_write)
+  );
+
+  assign action_write = level_mem_action_write_slot && action_head_valid
+      && (action_head_seq == level_mem_action_write_seq);
+
+  arl_secded_enc #(
+      .DataWidth(ActionWidth)
+  ) u_action_enc (
+      .data(action_head_data),
+      .code(action_write_code)
+  );
+
+  arl_sram_sp #(
+      .Width(ActionCodeWidth),
+      .Depth(ActionDepth)
+  ) u_action_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(pe_mem_action_read || action_write),
+      .write(action_write),
+      .addr(action_write ? ActionRamWidth'(action_head_addr) : ActionRamWidth'(pe_mem_action_addr)),
+      .wdata(action_write_code),
+      .rdata(action_rdata),
+      .clear_start(clear_start_q),
+      .clear_done(action_clear_done)
+  );
+
+  logic action_read_q1;
+  logic [ActionWidth-1:0] action_decode_data;
+  logic action_decode_corrected;
+  logic action_decode_uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_read_q1 <= 1'b0;
+    end else begin
+      action_read_q1 <= pe_mem_action_read;
+    end
+  end
+
+  arl_secded_dec #(
+      .DataWidth(ActionWidth)
+  ) u_action_dec (
+      .code         (action_rdata),
+      .data         (action_decode_data),
+      .corrected    (action_decode_corrected),
+      .uncorrectable(action_decode_uncorrectable)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_action <= '0;
+    end else begin
+      next_action.valid <= action_read_q1;
+      next_action.error <= action_read_q1 && action_decode_uncorrectable;
+      if (action_read_q1) begin
+        next_action.action <= action_decode_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // ECC events
+  // ---------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event <= '0;
+    end else begin
+      ecc_event.corrected <= (node_decode_valid && node_decode_corrected)
+          || (child_decode_valid && (length_decode_corrected || pointer_decode_corrected))
+          || (action_read_q1 && action_decode_corrected);
+      ecc_event.uncorrectable <= (node_decode_valid && node_decode_uncorrectable)
+          || (child_decode_valid && (length_decode_uncorrectable || pointer_decode_uncorrectable))
+          || (action_read_q1 && action_decode_uncorrectable);
+    end
+  end
+
+endmodule
