@@ -2,6 +2,9 @@
 
 package arl_pkg;
 
+  // Every unit imports the whole package and no single unit uses every constant
+  /* verilator lint_off UNUSEDPARAM */
+
   // Lookup request fields
   localparam int unsigned KeyWidth = 128;
   localparam int unsigned Ipv4Width = 32;
@@ -79,12 +82,12 @@ package arl_pkg;
   localparam int unsigned RootEntries = 8192;
   localparam int unsigned RootAddrWidth = 13;
 
-  // Per-level node depths of the shipped build
+  // Per-level depths of the shipped build, from the builder's sizing run (make sizing)
   localparam int unsigned FixedNodeDepth[FixedLevels] = '{
-      1024, 4096, 16384, 65536, 131072, 262144
+      2048, 2048, 2048, 10240, 38912, 571392
   };
   localparam int unsigned FixedActionDepth[FixedLevels] = '{
-      8192, 65536, 262144, 1048576, 2097152, 4194304
+      2048, 2048, 2048, 38912, 571392, 3796992
   };
 
   // SECDED granule: every stored word is split into granules of at most 64 data bits
@@ -136,8 +139,8 @@ package arl_pkg;
 
   typedef struct packed {
     action_kind_e kind;
-    logic [1:0] reserved;
-    logic [15:0] value;
+    logic [1:0]   reserved;
+    logic [15:0]  value;
   } action_t;
 
   // Result status
@@ -280,5 +283,7 @@ package arl_pkg;
     logic corrected;
     logic uncorrectable;
   } ecc_event_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
