@@ -1,0 +1,973 @@
+=====================================
+Annecy-LPM interface specification
+=====================================
+
+Annecy-LPM is a longest-prefix-match route lookup engine for a forwarding ASIC. It holds up to 1M
+IPv4 and 256K IPv6 routes spread over 4,096 VRFs in on-chip SRAM, takes one lookup per clock at
+533 MHz, and returns each result exactly 61 cycles after the request was accepted, whatever the
+key or the family. The tables are range tries as described in *Longest Prefix Match and
+Incremental Updates for Range Tries*. Software builds them and loads them through a command ring
+in host memory, and it swaps in a replacement subtree with a single committed word while lookups
+keep running at full rate.
+
+The block has one clock (``clk``) and one active-low asynchronous reset (``rst_n``). Both AXI
+ports run on ``clk``.
+
+=========================== ==========================================
+Figure                      Value
+=========================== ==========================================
+Clock                       533 MHz (period 1876 ps)
+Lookup rate                 one per cycle, 533 M/s
+Lookup latency              61 cycles, constant
+Routes (sizing target)      1M IPv4 and 256K IPv6
+VRFs                        4,096, each with its own IPv4 and IPv6 trie
+Trie levels                 6 fixed levels, then 3 spare levels
+ECMP                        4,096 groups of up to 64 weighted members
+Next-hop records            65,536 of 32 bits
+=========================== ==========================================
+
+
+Ports
+=====
+
+Clock and reset
+---------------
+
+========== === ===== ================================================================
+Port       Dir Width Meaning
+========== === ===== ================================================================
+clk        in  1     533 MHz clock
+rst_n      in  1     Asynchronous reset, active low, released synchronously inside
+========== === ===== ================================================================
+
+Lookup request
+--------------
+
+========== === ===== ================================================================
+Port       Dir Width Meaning
+========== === ===== ================================================================
+req_valid  in  1     A request is offered
+req_ready  out 1     The block takes a request in this cycle
+req_vrf    in  12    VRF
+req_family in  1     0 for IPv4, 1 for IPv6
+req_addr   in  128   Destination address, IPv4 in [127:96] with [95:0] zero
+req_hash   in  16    Flow hash, used to pick an ECMP member
+req_tag    in  16    Opaque, returned with the result
+========== === ===== ================================================================
+
+A request transfers on a rising edge at which ``req_valid`` and ``req_ready`` are both high.
+``req_ready`` is computed from registered state only, so it never depends on ``req_valid`` in the
+same cycle. The requester may raise, drop or change a request in any cycle. Nothing is held
+for it, and a request that is not accepted leaves no trace.
+
+``req_ready`` is high exactly in the cycles that the slot scheduler gives to a lookup while a
+result credit is free (see `Result credits and throughput`_). It is low during reset, during
+init and in cycles taken by table writes or update slots. For IPv4 the low 96 bits of
+``req_addr`` must be zero.
+
+Lookup result
+-------------
+
+============ === ===== ================================================================
+Port         Dir Width Meaning
+============ === ===== ================================================================
+res_valid    out 1     A result is offered
+res_ready    in  1     The consumer takes the result in this cycle
+res_tag      out 16    ``req_tag`` of the request
+res_status   out 3     Result status, see below
+res_len      out 8     Length of the matched prefix, 0 for the default route or no match
+res_action   out 20    Action of the matched prefix or of the default route
+res_next_hop out 32    Next-hop record, 0 unless the status is forward
+============ === ===== ================================================================
+
+A result transfers on a rising edge at which ``res_valid`` and ``res_ready`` are both high. Once
+raised, ``res_valid`` stays high and the other ``res_*`` outputs stay stable until the result
+transfers. Results come out in the order in which their requests were accepted.
+
+===== ======== ==================================================================
+Code  Status   Meaning
+===== ======== ==================================================================
+0     forward  The action resolved to a next hop, given in ``res_next_hop``
+1     miss     No prefix matched and the VRF has no default route
+2     drop     The matched action is drop
+3     trap     The matched action is trap
+4     error    An uncorrectable ECC error hit a read of this lookup, or an ECMP
+                group had a member count of 0 or above 64
+5..7           Never produced
+===== ======== ==================================================================
+
+For a miss, ``res_action`` carries the default-action field of the VRF's root entry (zero unless
+software wrote it). For an error, ``res_len`` and ``res_action`` carry whatever the lookup had
+matched before the error and must not be used.
+
+Latency
+-------
+
+Latency is counted in clock edges from the request transfer to the result transfer. A request
+accepted at edge E loads the front end's request register at E. Its result is loaded into the
+output register of the result FIFO at E+60 when the FIFO is empty, so ``res_valid`` rises in the
+cycle after E+60, and with ``res_ready`` high the result transfers at edge E+61. The latency is
+therefore 61 for every key, VRF and family. When the consumer has stalled and the FIFO holds
+older results, a result waits behind them, and the latency grows by the stall.
+
+Result credits and throughput
+-----------------------------
+
+The pipeline never stalls. Instead the front end holds one credit per entry of the result FIFO
+(80 entries), takes one for every lookup it launches and gets one back for every result that
+transfers. With no credit left ``req_ready`` stays low, so a lookup is never launched without room
+for its result. Eighty entries cover the 61-cycle pipeline and the credit return path, so a
+consumer that holds ``res_ready`` high sees one result per cycle for as long as requests arrive
+and no other slot kind is scheduled.
+
+AXI4 manager
+------------
+
+The command processor reads the command ring and the lists, and writes completions, through a
+128-bit AXI4 manager port. Its signals follow the AXI4 specification. Signals not listed (cache,
+protection, QoS, region, user, lock) are not present, and the host side must treat them as zero.
+
+============== === ===== ======================================
+Port           Dir Width Meaning
+============== === ===== ======================================
+m_axi_awid     out 4     Write address channel
+m_axi_awaddr   out 64
+m_axi_awlen    out 8
+m_axi_awsize   out 3     Always 4 (16-byte beats)
+m_axi_awburst  out 2     Always 1 (INCR)
+m_axi_awvalid  out 1
+m_axi_awready  in  1
+m_axi_wdata    out 128   Write data channel
+m_axi_wstrb    out 16
+m_axi_wlast    out 1
+m_axi_wvalid   out 1
+m_axi_wready   in  1
+m_axi_bid      in  4     Write response channel
+m_axi_bresp    in  2
+m_axi_bvalid   in  1
+m_axi_bready   out 1
+m_axi_arid     out 4     Read address channel
+m_axi_araddr   out 64
+m_axi_arlen    out 8
+m_axi_arsize   out 3     Always 4 (16-byte beats)
+m_axi_arburst  out 2     Always 1 (INCR)
+m_axi_arvalid  out 1
+m_axi_arready  in  1
+m_axi_rid      in  4     Read data channel
+m_axi_rdata    in  128
+m_axi_rresp    in  2
+m_axi_rlast    in  1
+m_axi_rvalid   in  1
+m_axi_rready   out 1
+============== === ===== ======================================
+
+Every burst is INCR with 16-byte beats, starts 16-byte aligned and never crosses a 4 KB boundary.
+Several reads can be outstanding, and the host may return them in any order that AXI4 allows.
+Completion writes carry whole 16-byte entries with every strobe set. A response of SLVERR (2) or
+DECERR (3) is an error and is handled as described in `AXI error responses`_. EXOKAY is treated
+as OKAY.
+
+AXI4-Lite subordinate
+---------------------
+
+================ === ===== ======================================
+Port             Dir Width Meaning
+================ === ===== ======================================
+s_axil_awaddr    in  16    Write address, byte address
+s_axil_awvalid   in  1
+s_axil_awready   out 1
+s_axil_wdata     in  32    Write data
+s_axil_wstrb     in  4
+s_axil_wvalid    in  1
+s_axil_wready    out 1
+s_axil_bresp     out 2     Write response, always OKAY
+s_axil_bvalid    out 1
+s_axil_bready    in  1
+s_axil_araddr    in  16    Read address, byte address
+s_axil_arvalid   in  1
+s_axil_arready   out 1
+s_axil_rdata     out 32    Read data
+s_axil_rresp     out 2     Read response, always OKAY
+s_axil_rvalid    out 1
+s_axil_rready    in  1
+================ === ===== ======================================
+
+The write address and write data may arrive in either order or together. Registers are 32 bits
+wide at 4-byte aligned addresses, and the two low address bits are ignored. Byte strobes are
+honoured, so a byte whose strobe is low keeps its old value. A read of an unmapped address
+returns 0, a write to one is dropped, and both respond OKAY.
+
+Interrupt
+---------
+
+===== === ===== =====================================================
+Port  Dir Width Meaning
+===== === ===== =====================================================
+irq   out 1     Level interrupt, the OR of IRQ_STATUS & IRQ_ENABLE
+===== === ===== =====================================================
+
+
+Lookup
+======
+
+Keys and routes
+---------------
+
+Keys are 128 bits. An IPv4 address sits in key[127:96], and key[95:0] are zero. A route is an
+address and a length (0 to 32 for IPv4, 0 to 128 for IPv6) in one VRF and family. We treat route
+p as the half-open range [lb, hb) of keys, where lb is its address with the bits below the length
+cleared and hb = lb + 2^(W - length), with W = 32 for IPv4 and 128 for IPv6, computed in the
+family's own width. The top of space, hb = 2^W, is allowed.
+
+A lookup of key K returns the longest route of its VRF and family that contains K. Routes of
+length 0 are the VRF's default route and are held in its root entry rather than in the trie. The
+remaining routes are encoded into the trie by the software builder: each route's length and
+action are stored at every child range that the storing rule of *Longest Prefix Match and
+Incremental Updates for Range Tries* (section 3.2) assigns to it. When the tables are built
+correctly, the walk below returns exactly the longest match. The walk is what the hardware
+does, and it decides the result for any table contents.
+
+Walk
+----
+
+Every lookup carries a remembered match: a length (``match_len``), an action, a matched flag and
+an error flag. The front end reads the root entry at address family * 4096 + vrf and starts the
+walk with match length 0, the default action, matched set to ``default_valid``, and the first
+read at ``root_level`` and ``root_addr``. When ``root_valid`` is 0 nothing further is read.
+
+A lookup passes every fixed level from 0 to 5 but reads only where its next read points, so a
+trie rooted at level 3 costs the same latency as one rooted at level 0. At a fixed level the node,
+length and pointer words at the node address are read, and the node compare (see `Fixed node`_)
+gives the branch j. Then:
+
+#. len = length word element j. When len is greater than the remembered length, the level wins.
+   The remembered length becomes len, matched is set, and the action is read from the level's
+   action table at ``action_base`` + pointer word element j.
+#. At levels 0 to 4 the next read is level L+1 at ``child_base`` + j.
+#. At level 5 the next read is spare level 1, node ``spare_block[j div 8]`` * 8 + (j mod 8), when
+   ``spare_occupancy[j div 8]`` bit (j mod 8) is set. Otherwise the walk ends.
+
+At spare level S (1 to 3) the node word is read at the node number named by the level above.
+The page owner entry of the node's page (node number bits [15:10]) must be valid with level S,
+or the lookup ends with error. The spare compare gives branch j (see `Spare node`_), and then:
+
+#. len = ``length[j]``. On a win as above, the action is read from the spare action table at
+   address node * 8 + ``slot[j]``.
+#. When S < 3 and ``child_occupancy`` bit j is set, the next read is spare level S+1 at node
+   ``child_block`` * 8 + j. Otherwise the walk ends.
+
+The last win's action is the matched action. An uncorrectable ECC error on any read of the
+lookup sets the error flag and ends the walk, and a read that errs never wins.
+
+Result
+------
+
+After the walk, the status is taken from the first row that applies:
+
+======================================= ======== ===============================================
+Condition                               Status   ``res_next_hop``
+======================================= ======== ===============================================
+error flag set                          error    0
+matched clear                           miss     0
+kind next hop                           forward  next-hop table [value]
+kind ECMP, member count 0 or above 64   error    0
+kind ECMP, member count 1 to 64         forward  next-hop table [member table [group * 64 + m]]
+kind drop                               drop     0
+kind trap                               trap     0
+======================================= ======== ===============================================
+
+For ECMP the group is action value bits [11:0], n is the group's member count, and the member m
+is the number of thresholds i in 0 to n-2 with ``req_hash`` >= ``threshold[i]``. Software stores
+thresholds already scaled to the 16-bit hash range and ascending, so member m takes the hashes
+from ``threshold[m-1]`` up to ``threshold[m]`` - 1. An uncorrectable ECC error on a group,
+member or next-hop read gives status error. ``res_len`` is the remembered length, which is 0 when
+only the default route matched.
+
+
+Registers
+=========
+
+Registers are 32 bits wide. Reserved bits read 0 and ignore writes. The reset value applies after
+every reset of ``rst_n``.
+
+====== ================= ================ ============ =========================================
+Offset Name              Access           Reset        Contents
+====== ================= ================ ============ =========================================
+0x000  ID                RO               0x41524C01   Block identifier
+0x004  PARAMS            RO               0x00003D36   Build parameters
+0x008  CTRL              RW               0            Command processor control
+0x00C  STATUS            RO               see fields   Block state
+0x010  IRQ_STATUS        W1C              0            Interrupt causes
+0x014  IRQ_ENABLE        RW               0            Interrupt enables, same bits as IRQ_STATUS
+0x018  TW_BUDGET         RW               4            Table-write slots in flight
+0x01C  SCRUB_INTERVAL    RW               0            Scrub slot reservation
+0x020  CMD_BASE_LO       RW               0            Command ring base [31:0]
+0x024  CMD_BASE_HI       RW               0            Command ring base [63:32]
+0x028  CMD_SIZE          RW               0            Command ring size in entries
+0x02C  CMD_PROD          RW               0            Command producer index
+0x030  CMD_CONS          RO               0            Command consumer index
+0x040  CPL_BASE_LO       RW               0            Completion ring base [31:0]
+0x044  CPL_BASE_HI       RW               0            Completion ring base [63:32]
+0x048  CPL_SIZE          RW               0            Completion ring size in entries
+0x04C  CPL_PROD          RO               0            Completion producer index
+0x050  CPL_CONS          RW               0            Completion consumer index
+0x060  ERR_STATUS        W1C              0            Host access error log
+0x064  ERR_ADDR_LO       RO               0            Address of the failed access [31:0]
+0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
+0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
+0x074  ECC_UNCORRECTABLE RO, write clears 0            Uncorrectable ECC events
+====== ================= ================ ============ =========================================
+
+PARAMS
+------
+
+====== ============== =================================
+Bits   Field          Value
+====== ============== =================================
+[3:0]  fixed_levels   6
+[7:4]  spare_levels   3
+[15:8] lookup_latency 61
+====== ============== =================================
+
+CTRL
+----
+
+===== ====== ================================================================================
+Bits  Field  Meaning
+===== ====== ================================================================================
+[0]   enable The command processor fetches and executes commands while this bit is 1.
+              Clearing it stops the processor before the next command, and a command already
+              executing runs to its completion.
+[1]   resume Writing 1 clears the halt and the skipping state. Reads 0.
+===== ====== ================================================================================
+
+STATUS
+------
+
+===== ========= ===================================================================================
+Bits  Field     Meaning
+===== ========= ===================================================================================
+[0]   init_done Every RAM has been cleared, lookups and commands are accepted. 0 at reset.
+[1]   halted    The command processor stopped on an AXI error response. 0 at reset.
+[2]   skipping  A failed add or delete makes later commands complete as skipped. 0 at reset.
+[3]   idle      CMD_PROD equals CMD_CONS and no command or completion is in flight. 1 at reset.
+===== ========= ===================================================================================
+
+IRQ_STATUS and IRQ_ENABLE
+-------------------------
+
+===== ========== ========================================================================
+Bits  Field      Set when
+===== ========== ========================================================================
+[0]   completion A completion entry has been written and CPL_PROD advanced
+[1]   error      The command processor halted on an AXI error response
+[2]   ecc        An uncorrectable ECC event occurred on any read
+===== ========== ========================================================================
+
+A cause bit is set by its event whatever the enable, and cleared by writing 1 to it. When an
+event and a clearing write meet in one cycle, the bit stays set. ``irq`` is a register, and it is
+high one cycle after any bit is set in both IRQ_STATUS and IRQ_ENABLE, until no such bit is left.
+
+TW_BUDGET and SCRUB_INTERVAL
+----------------------------
+
+TW_BUDGET[2:0] limits the table-write slots that are granted and have not yet left the pipeline,
+from 1 to 4. A written 0 is stored as 1 and a value above 4 as 4, and the register reads back the
+value in use. A new value applies to the next grant.
+
+SCRUB_INTERVAL[7:0] reserves one slot in every N for the scrubber when N is not zero. The
+reserved slot takes the place of a lookup, so lookup throughput drops by 1/N.
+
+Ring registers
+--------------
+
+CMD_BASE must be 64-byte aligned and CPL_BASE 16-byte aligned. CMD_SIZE and CPL_SIZE are powers of
+two from 2 to 65,536. The four index registers are free-running 32-bit counts that wrap at 2^32.
+Base and size registers must only be written while CTRL.enable is 0. CMD_PROD and CPL_CONS can be
+written at any time.
+
+ERR_STATUS and ERR_ADDR
+-----------------------
+
+====== =========== ======================================================
+Bits   Field       Meaning
+====== =========== ======================================================
+[0]    ring_fetch  An error response to a command ring read
+[1]    list_fetch  An error response to a table-write, target or release list read
+[2]    cpl_write   An error response to a completion write
+[9:8]  resp        The AXI response code (2 SLVERR, 3 DECERR)
+====== =========== ======================================================
+
+Every bit of ERR_STATUS is cleared by writing 1 to it. A new error sets its source bit and
+overwrites resp and ERR_ADDR. ERR_ADDR holds the address of the read beat that carried the error
+response, or the start address of the write burst whose response was an error.
+
+ECC counters
+------------
+
+ECC_CORRECTED and ECC_UNCORRECTABLE count read events from every unit of the block, one per unit
+and cycle in which a correction or an uncorrectable error was seen. They saturate at 0xFFFFFFFF.
+Any write to a counter clears it.
+
+
+Command and completion rings
+============================
+
+Software drives the block through two rings in host memory. It writes 64-byte commands into the
+command ring and advances CMD_PROD. The block executes them in ring order and writes one 16-byte
+completion per command into the completion ring. Every host structure is little-endian. In a
+64-byte entry E, byte j is E[8j+7:8j], and the same convention holds for the other entries below.
+
+A simple session looks like this: after STATUS.init_done, software programs the ring registers,
+sets CTRL.enable, bulk-loads the tables of a VRF, commits the VRF's root entry and waits for the
+commit's completion. From then on lookups in that VRF see the new trie.
+
+Rings
+-----
+
+Command n is at CMD_BASE + (n mod CMD_SIZE) * 64. The ring is empty when CMD_PROD equals
+CMD_CONS. CMD_CONS counts the commands whose ring entries the block no longer needs, so software
+can reuse entry n once CMD_CONS has passed n. The block may read entries ahead of execution.
+
+Completion n is written at CPL_BASE + (n mod CPL_SIZE) * 16, after which CPL_PROD is incremented
+and IRQ_STATUS.completion is set. The ring is full when CPL_PROD - CPL_CONS equals CPL_SIZE, and
+the block then waits until software advances CPL_CONS. Later commands may execute while a
+completion waits, but completions are always written in ring order.
+
+Command entry
+-------------
+
+=========== ====================== ===========================================================
+Bits        Field                  Use
+=========== ====================== ===========================================================
+E[7:0]      opcode                 0x01 add, 0x02 delete, 0x03 bulk load, 0x04 commit,
+                                    0x05 fence
+E[8]        replace                Add: the route exists and gets a new action
+E[9]        replacement_valid      Delete: the replacement route below is valid
+E[10]       release_only           Commit with no target entry
+E[27:16]    vrf                    Add, delete
+E[31]       family                 Add, delete (0 IPv4, 1 IPv6)
+E[39:32]    length                 Add, delete: prefix length
+E[47:40]    replacement_length     Delete
+E[191:64]   address                Add, delete: prefix address in the key layout
+E[211:192]  action                 Add
+E[243:224]  replacement_action     Delete
+E[319:256]  list_address           Bulk load: table-write list. Commit: target list
+E[351:320]  count                  Bulk load: entries (1 to 2^20). Commit: target entries
+                                    (0 to 3)
+E[447:384]  release_address        Commit: release list
+E[463:448]  release_count          Commit: release entries (0 to 1,024)
+=========== ====================== ===========================================================
+
+All other bits are reserved. Software should write them as zero, and the block ignores them,
+as it ignores fields that the opcode does not use.
+
+The opcodes do the following:
+
+add
+   Adds route (vrf, family, address, length) with the given action, or with ``replace`` set,
+   gives an existing route a new action. The update walker carries it out (see
+   `Update semantics`_).
+delete
+   Removes the route. ``replacement_valid`` with ``replacement_length`` and
+   ``replacement_action`` name the longest remaining route that contains it, which takes over
+   the deleted route's ranges.
+bulk load
+   Fetches ``count`` table-write list entries from ``list_address`` and writes each to its table,
+   in list order, one table-write slot per entry.
+commit
+   Fetches ``count`` target entries from ``list_address`` (table-write list entries) and writes
+   them with a single table-write slot, so a lookup sees either all of them or none. The
+   targets are either one VRF root entry (table 0x00), or one to three of the node, length and
+   pointer words of one fixed level at one address, each table at most once. The commit then
+   releases the spare blocks named in its release list. With ``count`` 0 and ``release_only``
+   set, it only releases. With ``count`` above 0, ``release_only`` is ignored.
+fence
+   Completes when every earlier command has completed. Because commands already execute in
+   order, a fence does nothing else.
+
+Command checks
+--------------
+
+A command that fails any of these checks completes with status bad command, and nothing of it is
+written or released:
+
+* the opcode is not 0x01 to 0x05;
+* an add or delete has a length above 32 (IPv4) or 128 (IPv6);
+* a bulk load has a count of 0 or above 2^20;
+* a commit has a count above 3, or a count of 0 without ``release_only``;
+* a commit has a release count above 1,024;
+* a list address that the opcode uses with a count above 0 (``list_address`` of a bulk load or
+  commit, ``release_address`` of a commit) is not 16-byte aligned;
+* a commit target entry has a table id or address outside the rules above, or an address beyond
+  its table's depth (the block fetches and checks every target entry before it issues the slot);
+* a commit release entry is malformed (see `Release list entry`_).
+
+A bulk-load entry with an unknown table id or an address beyond its table's depth stops the bulk
+load. The entries before it are written, the rest are not, and the command completes with bad
+command.
+
+Table-write list entry
+----------------------
+
+Bulk-load lists and commit target lists are arrays of 80-byte entries, the first one 16-byte
+aligned. Bytes 0 to 15 are the header H and bytes 16 to 79 the data D.
+
+=========== ========== ===============================================================
+Bits        Field      Meaning
+=========== ========== ===============================================================
+H[7:0]      table_id   See `Tables`_
+H[55:32]    address    Word address in that table
+D[511:0]    data       The table word in D[W-1:0] for a table of W-bit words, with
+                        the packed struct's last field at D[0]. D[511:W] are ignored.
+=========== ========== ===============================================================
+
+The other header bits are reserved.
+
+Release list entry
+------------------
+
+A commit's release list is an array of 16-byte entries. Each names one spare block and the owner
+tag that software expects the block to have. The tag is the parent word and pointer position that
+point to the block, and the sequence number of the command whose completion reported the grant.
+
+=========== ============== ============================================================
+Bits        Field          Meaning
+=========== ============== ============================================================
+L[12:0]     block          Spare block number (0 to 8,191)
+L[17:16]    level          Spare level of the block (1 to 3)
+L[51:32]    parent         Fixed level 5 node address for a level 1 block, spare node
+                            number for a level 2 or 3 block
+L[57:56]    position       Leaf spare pointer (0 to 3) for a level 1 block, else 0
+L[95:64]    grant_seq      Sequence number of the command that was granted the block
+=========== ============== ============================================================
+
+An entry is malformed when its level is 0 or its parent lies beyond the fixed level 5 depth (level
+1) or the spare pool (levels 2 and 3). A well-formed entry whose tag does not match the block's
+current owner is refused and leaves the block alone.
+
+Completion entry
+----------------
+
+=========== ======== ============================================================
+Bits        Field    Meaning
+=========== ======== ============================================================
+C[31:0]     seq      Ring index n of the command (its value of CMD_CONS)
+C[39:32]    status   See below
+C[47:40]    opcode   E[7:0] of the command, as fetched
+C[127:48]   reserved Zero
+=========== ======== ============================================================
+
+====== ================ ===============================================================
+Code   Status           Meaning
+====== ================ ===============================================================
+0x00   done             The command took full effect
+0x01   rebuild needed   An add found no room in the spare levels, nothing written
+0x02   ECC abort        An update read hit an uncorrectable error, nothing written
+0x03   bad command      The command failed a check (see `Command checks`_)
+0x04   not supported    The command is valid but this build does not execute it
+0x05   skipped          Not executed because of the skipping rule below
+====== ================ ===============================================================
+
+Skipping rule
+-------------
+
+When an add or delete completes with any status other than done, every later command (fence and
+commit included) completes with skipped and is not executed, and STATUS.skipping is set, until
+software writes CTRL.resume. We skip rather than continue because later updates were usually
+written against the table as it would have been, and a delete queued behind a failed add could
+remove a bound that another route still needs. A bad command of another opcode does not start
+skipping.
+
+
+Tables
+======
+
+Every table is written only through table-write list entries (bulk load or commit) or by the
+update walker. A table id is the memory's unit in bits [7:4] and its memory in bits [3:0].
+Table words are stored with SECDED, which software never sees.
+
+=========== ====================== ======================== ======== ================================
+Table id    Table                  Address                  Word     Layout
+=========== ====================== ======================== ======== ================================
+0x00        VRF root and default   {family, vrf}, 0..8191   46 bits  `Root entry`_
+0x10..0x60  fixed level L node     node address             388 bits `Fixed node`_, level 5: 472 bits
+0x11..0x61  fixed level L length   node address             232 bits `Length and pointer words`_
+0x12..0x62  fixed level L pointer  node address             145 bits `Length and pointer words`_
+0x13..0x63  fixed level L action   action address           20 bits  `Action`_
+0x70        spare node             node 0..65535            438 bits `Spare node`_
+0x71        spare action           node * 8 + slot          20 bits  `Action`_
+0x72        spare page owner       page 0..63               3 bits   `Page owner`_
+0x80        ECMP member count      group 0..4095            7 bits   `ECMP and next hop`_
+0x81        ECMP member            group * 64 + member      16 bits  `ECMP and next hop`_
+0x82        next hop               0..65535                 32 bits  `ECMP and next hop`_
+0x83        ECMP thresholds 0-31   group 0..4095            512 bits `ECMP and next hop`_
+0x84        ECMP thresholds 32-63  group 0..4095            512 bits `ECMP and next hop`_
+=========== ====================== ======================== ======== ================================
+
+The table id of fixed level L is 0x10 * (L + 1) plus 0 (node), 1 (length), 2 (pointer) or
+3 (action). The depths of the fixed levels are build parameters:
+
+========== ====== ====== ======= ======= ======= =========
+Level      0      1      2       3       4       5
+========== ====== ====== ======= ======= ======= =========
+Nodes      1,024  4,096  16,384  65,536  131,072 262,144
+Actions    8,192  65,536 262,144 1M      2M      4M
+========== ====== ====== ======= ======= ======= =========
+
+Root entry
+----------
+
+=========== ============== =================================================
+Bits        Field          Meaning
+=========== ============== =================================================
+[45]        root_valid     The VRF and family have a trie
+[44:41]     root_level     Fixed level of the root node (0 to 5)
+[40:21]     root_addr      Node address of the root at that level
+[20]        default_valid  The VRF and family have a default route
+[19:0]      default_action Action of the default route
+=========== ============== =================================================
+
+Action
+------
+
+=========== ======== =================================================================
+Bits        Field    Meaning
+=========== ======== =================================================================
+[19:18]     kind     0 next hop, 1 ECMP, 2 drop, 3 trap
+[17:16]     reserved Written as zero, ignored
+[15:0]      value    Next hop: next-hop index. ECMP: group in [11:0], [15:12] ignored.
+                      Drop and trap: ignored.
+=========== ======== =================================================================
+
+``res_action`` returns all 20 bits as stored.
+
+Fixed node
+----------
+
+A fixed node holds up to 28 bounds in a 224-bit compare block of 28 byte lanes, compressed by
+all five rules of *Longest Prefix Match and Incremental Updates for Range Tries* (section 2.2.1).
+The bounds split the node's range into count + 1 children.
+
+=========== ============== ====================================================================
+Bits        Field          Meaning
+=========== ============== ====================================================================
+[387:164]   lane           28 byte lanes, lane[n] at [164+8n+7:164+8n]
+[163:132]   shared         Shared prefix in the top cp bits, shared suffix in the low cs bits
+[131:127]   count          Number of bounds k (0 to 28)
+[126:123]   part_bytes_m1  g - 1, where g (1 to 16) is the bytes per bound part
+[122:115]   window_top     t (0 to 128). Key bits at and above t are common to the node.
+[114:83]    align          A, subtracted from the window's top 32 bits
+[82:77]     prefix_len     cp (0 to 32)
+[76:71]     suffix_len     cs (0 to 32), with cp + cs <= 32
+[70:43]     suffix_shared  Bit i set: bound i carries the shared suffix
+[42:23]     child_base     Next-level node address of child 0
+[22:0]      action_base    This level's action address of slot 0
+=========== ============== ====================================================================
+
+The builder must keep k * g <= 28 and cp + 8g + cs <= 128. Bound i uses lanes i*g to i*g+g-1.
+
+**Compare.** All arithmetic is on 128-bit unsigned values modulo 2^128. For key K:
+
+#. Window (rule 1): X = K << (128 - t), and X = 0 for t = 0. The bits at and above t are
+   dropped because every key that reaches the node has the same ones.
+#. Alignment (rule 5): V = X - (A << 96). Only V[127:96] can differ from X.
+#. Split V from the top into the prefix field CP (cp bits), the part field P (8g bits), the
+   suffix field S (cs bits) and the rest R (all bits below).
+#. Shared prefix (rule 3): cp_gt = CP > shared[31:32-cp], cp_eq = CP == shared[31:32-cp]. With
+   cp = 0, cp_gt = 0 and cp_eq = 1.
+#. Parts: B_i = {lane[i*g], lane[i*g+1], ..., lane[i*g+g-1]}, with lane[i*g] the most
+   significant byte. part_gt_i = P > B_i and part_eq_i = P == B_i.
+#. Shared suffix (rule 4) and zero suffix (rule 2): cs_ge = S >= shared[cs-1:0], cs_eq =
+   S == shared[cs-1:0]. With cs = 0, both are 1. A bound with ``suffix_shared[i]`` = 1 has the
+   shared suffix after its part and zeros below. Otherwise it has zeros from the suffix field
+   down.
+#. ge_i = cp_gt | cp_eq & (part_gt_i | part_eq_i & (``suffix_shared[i]`` ? cs_ge : 1)).
+#. Bounds are stored ascending, so ge is a thermometer code. The branch j is the number of
+   bounds i < k with ge_i, from 0 to k.
+
+The update walker also needs exact equality with a bound, and the same fields give it:
+eq_i = cp_eq & part_eq_i & (``suffix_shared[i]`` ? cs_eq : S == 0) & (R == 0).
+
+**Full bound value.** Let Vb_i be the 128-bit value whose top cp bits are the shared prefix,
+whose next 8g bits are B_i, whose next cs bits are the shared suffix when ``suffix_shared[i]``
+is set (else zero), and whose other bits are zero. Let Khigh be any key of the node's range with
+the bits below t cleared. Then bound i stands for
+
+   Bfull_i = Khigh + ((Vb_i + (A << 96)) >> (128 - t)),
+
+and K >= Bfull_i exactly when ge_i holds. This holds when the builder picks t, A, cp, g and cs
+such that Vb_i + (A << 96) does not overflow, every key of the node's range has the same Khigh
+and gives X >= A << 96, and, for t < 32, the low 32 - t bits of A are zero. Separators in internal
+nodes are picked with the fewest significant bits so that g stays small.
+
+**Example.** Take a level 4 node covering 10.1.24.0 to 10.1.39.255 with five bounds. Every key
+in the range starts with 10.1, so t = 112. The range crosses 10.1.32.0, which would leave the
+top bits of the window different, so we align it by its low end, A = 0x18000000 (10.1.24.0 in the
+window). The offsets from 10.1.24.0 then fit in 12 bits, the top 4 bits of the window are always
+0 and become the shared prefix (cp = 4), a one-byte part (g = 1) follows, and the low four bits
+are either 0 or the shared suffix 4 (cs = 4).
+
+===== ============ ============= ====== ====== ================
+Bound Full value   V[127:96]     P      S      suffix_shared
+===== ============ ============= ====== ====== ================
+0     10.1.25.4    0x01040000    0x10   4      1
+1     10.1.26.0    0x02000000    0x20   0      0
+2     10.1.26.4    0x02040000    0x20   4      1
+3     10.1.28.0    0x04000000    0x40   0      0
+4     10.1.32.4    0x08040000    0x80   4      1
+===== ============ ============= ====== ====== ================
+
+The node word then has lane[0..4] = 0x10, 0x20, 0x20, 0x40, 0x80, shared = 0x00000004, count = 5,
+part_bytes_m1 = 0, window_top = 112, align = 0x18000000, prefix_len = 4, suffix_len = 4 and
+suffix_shared = 0x15. With child_base = 0x400 and action_base = 0x1200 the 388-bit word is::
+
+   0000000000000000000000000000000000000000000000804
+   02020100000000428380c000000082000000a80200001200
+
+This is one hex number of 97 digits, most significant first, split over two lines. Three keys go
+through the compare like this:
+
+============ ============ ==== ==== === ================= ========
+Key          V[127:96]    CP   P    S   ge_0..ge_4        Branch j
+============ ============ ==== ==== === ================= ========
+10.1.25.3    0x01030000   0    0x10 3   0 0 0 0 0         0
+10.1.26.2    0x02020000   0    0x20 2   1 1 0 0 0         2
+10.1.33.9    0x09090000   0    0x90 9   1 1 1 1 1         5
+============ ============ ==== ==== === ================= ========
+
+For 10.1.25.3 the part equals bound 0, but bound 0 carries the suffix and 3 < 4, so ge_0 is 0.
+For 10.1.26.2, bound 1 has no suffix and its part is equal, so ge_1 is 1, while bound 2 needs
+S >= 4. Key 10.1.26.4 gives eq_2 = 1. Key 10.1.26.2 goes on to level 5 node 0x402, and when it
+wins, its action is read at level 4 action address 0x1200 + pointer word element 2.
+
+**IPv6 limit.** The same 28 lanes serve IPv6, so an IPv6 node holds floor(28 / g) bounds:
+
+====================== == == == == == ==== ==== ====== =======
+Part bytes g           1  2  3  4  5  6, 7 8, 9 10..14 15, 16
+====================== == == == == == ==== ==== ====== =======
+Bounds at most         28 14 9  7  5  4    3    2      1
+====================== == == == == == ==== ==== ====== =======
+
+For example, two bounds of 104-bit parts (g = 13) or 28 bounds of 8-bit parts.
+
+**Leaf extension.** Level 5 node words carry the leaf extension above the node fields, 472 bits
+in all:
+
+=========== ================ ==========================================================
+Bits        Field            Meaning
+=========== ================ ==========================================================
+[471:420]   spare_block      Four 13-bit block numbers, spare_block[n] at
+                              [420+13n+12:420+13n]
+[419:388]   spare_occupancy  Four 8-bit masks, spare_occupancy[n] at [388+8n+7:388+8n]
+[387:0]     node             The fixed node fields above
+=========== ================ ==========================================================
+
+Child j (0 to 28) of a leaf has its spare subtree root at spare node number
+``spare_block[j div 8]`` * 8 + (j mod 8), and that node exists only while bit j mod 8 of
+``spare_occupancy[j div 8]`` is set.
+At level 5, ``child_base`` is not used.
+
+Length and pointer words
+------------------------
+
+Each fixed node has a length word and a pointer word at the same address in the level's length
+and pointer tables, with one element per child j (0 to 28):
+
+============ ========== =========================================================
+Word         Element j  Meaning
+============ ========== =========================================================
+length       [8j+7:8j]  Prefix length stored for child j, 0 when none is stored
+pointer      [5j+4:5j]  Action slot of child j, its action at action_base + slot
+============ ========== =========================================================
+
+Elements beyond the node's count are not read by lookups.
+
+Spare node
+----------
+
+A spare node holds its bounds at full width, sorted ascending: up to 7 IPv4 bounds of 32 bits or
+2 IPv6 bounds of 128 bits. Its up to 8 children's next nodes form one block at the next spare
+level.
+
+=========== ================ ===============================================================
+Bits        Field            Meaning
+=========== ================ ===============================================================
+[437:182]   bounds           IPv4 bound i at [182+32i+31:182+32i], IPv6 bound i at
+                              [182+128i+127:182+128i]
+[181:179]   count            Number of bounds (0 to 7 for IPv4, 0 to 2 for IPv6)
+[178:109]   counter          Seven 10-bit route counters, counter[i] at [109+10i+9:109+10i]
+[108:96]    child_block      Block of the children at the next spare level
+[95:88]     child_occupancy  Bit j set: child j's node exists
+[87:24]     length           Eight lengths, length[j] at [24+8j+7:24+8j]
+[23:0]      slot             Eight 3-bit action slots, slot[j] at [3j+2:3j]
+=========== ================ ===============================================================
+
+The compare takes key[127:96] against the IPv4 bounds and the whole key against the IPv6 bounds.
+ge_i = key >= bound_i, and the branch j is the number of i < count with ge_i. The family of a
+spare node is the family of the lookup that reaches it. The child j's action is at spare action
+address node * 8 + ``slot[j]``. The counters are used by the update walker only.
+
+Page owner
+----------
+
+The spare pool is 64 pages of 1,024 nodes, and node n belongs to page n[15:10]. A page is read by
+one spare level at a time, named by its owner entry.
+
+=========== ======= ==============================================
+Bits        Field   Meaning
+=========== ======= ==============================================
+[2]         valid   The page belongs to a spare level
+[1:0]       level   That spare level, 1 to 3
+=========== ======= ==============================================
+
+ECMP and next hop
+-----------------
+
+An ECMP group is 1,031 bits, wider than one table write, so it is written as three tables that
+share the group address (0x80, 0x83 and 0x84). The member and next-hop tables complete the
+resolver's state.
+
+========== ================ ================ =========================================
+Table id   Bits             Field            Meaning
+========== ================ ================ =========================================
+0x80       [6:0]            member_count     n, valid from 1 to 64
+0x81       [15:0]           index            Next-hop index of member (address mod 64)
+0x82       [31:0]           record           Next-hop record returned on ``res_next_hop``
+0x83       [16i+15:16i]     threshold[i]     Threshold i, for i from 0 to 31
+0x84       [16i+15:16i]     threshold[32+i]  Threshold 32 + i, for i from 0 to 31
+========== ================ ================ =========================================
+
+A group with n members uses thresholds 0 to n-2. The member and next-hop tables can be rewritten
+while lookups run, one entry per table write.
+
+.. include:: update_rules.rst
+
+
+Ordering
+========
+
+Lookups, commands and table writes meet in a single pipeline of slots that never stalls and
+never reorders. Every memory is read and written at its own access point, so a slot that enters
+behind a write sees the new word at every level and a slot ahead of it sees the old word at every
+level. The spare pool is the exception. It applies every table write when the slot passes spare
+level 1, so a lookup up to 5 slots ahead of the table-write slot can already see the new word at
+spare level 2, and one up to 10 slots ahead at spare level 3. The table below gives the outcome
+wherever two requests can meet on one address or resource.
+
+========================================= ==============================================================
+Requests that meet                        Outcome
+========================================= ==============================================================
+Lookup and command (window rule)          A lookup accepted before the command is fetched sees the
+                                          tables without the command. A lookup accepted after the
+                                          command's completion has been written sees its effect. A
+                                          lookup accepted in between sees one or the other for an add,
+                                          delete or commit, never a mix.
+Lookup and bulk load                      A bulk load is not atomic. A lookup in its window sees each
+                                          entry either old or new, in any mix. Software loads memory
+                                          that no lookup reaches and then commits.
+Lookup and lookup                         Never reorder. Results leave in acceptance order.
+Two commands                              Executed in ring order. A command's first slot is issued
+                                          after the previous command's last slot, and completions are
+                                          written in ring order.
+Commit and update of the same range       Ring order decides. An update ahead of the commit changes the
+                                          old subtree and is lost unless the new image holds it. An
+                                          update behind the commit acts on the new subtree.
+Two table writes to one address           Applied in list and ring order, the later one wins.
+Table write and update token              Cannot overlap. The token's read pass and write slots belong
+                                          to one command, and no other command's slot comes between
+                                          them.
+Table write and scrub write-back          The write-back is dropped when a table-write slot or a token
+                                          write touched the word after the scrub read.
+Release list and block grants             A release acts only when its owner tag, grant sequence number
+                                          included, matches the block's owner. Otherwise it is refused,
+                                          so a stale list can leak a block but never free a block twice.
+                                          A released or freed block is granted again only after the
+                                          freeing slot has left the last stage.
+Resume and a failed command               CTRL.resume re-fetches the command at CMD_CONS after a fetch
+                                          error (a bulk load then starts again from its first entry)
+                                          or retries the failed completion write.
+Completion write and CPL_CONS             The block compares against CPL_CONS as last written. A write
+                                          that frees room lets the waiting completion proceed.
+========================================= ==============================================================
+
+A commit needs no more than one slot, so its node, length and pointer words change together for
+every lookup. Software builds replacement subtrees in memory that no live word points to, commits
+them with one word, and reuses the old nodes only after the commit's completion.
+
+
+Reset and init
+==============
+
+The block has a single clock domain and a single reset. ``rst_n`` resets asynchronously and is
+released synchronously inside the block, so the logic leaves reset a few cycles after ``rst_n``
+rises. A reset clears every piece of control state:
+
+* lookups and table writes in flight are dropped, and their results never appear;
+* all credits return to the front end, and the result FIFO is emptied;
+* the command processor forgets every command and completion in flight, and the registers take
+  their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
+* the halted and skipping states and the error log are cleared.
+
+No port accepts a transfer while the logic behind it is in reset. During reset ``req_ready``,
+``res_valid``, ``irq``, every AXI4 manager valid and every AXI4-Lite ready and valid are low.
+
+After reset every memory owner clears its RAMs to the all-zero codeword, which is a valid SECDED
+codeword of zero data. All tiles of a RAM are cleared at once, one row per cycle. Init takes 2,048
+cycles plus a few cycles of handshake in this build, and STATUS.init_done must rise within 4,096
+cycles of ``rst_n`` being released. Until then ``req_ready`` stays low and the command processor
+fetches nothing. The AXI4-Lite port works as soon as reset is released, so software can program
+the rings during init and poll STATUS.init_done.
+
+Because every table is zero after init, every lookup then returns miss with ``res_len``,
+``res_action`` and ``res_next_hop`` zero, until software loads tables. The contents of the RAMs
+are not reset otherwise, and a simulation starts RAMs and flops from random values.
+
+
+Errors
+======
+
+ECC
+---
+
+Every RAM word is protected by SECDED in granules of up to 64 data bits with 8 check bits each.
+A correctable error is corrected on the fly, counted in ECC_CORRECTED, and changes nothing else.
+The stored word is not rewritten except by the scrubber. An uncorrectable error is counted in
+ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
+latency, with status error. On an update read, the update is aborted before any write and
+completes with ECC abort.
+
+AXI error responses
+-------------------
+
+An SLVERR or DECERR response halts the command processor:
+
+================= ======================================================================
+Failed access     Effect
+================= ======================================================================
+Ring fetch        The command is not executed. CMD_CONS stays at its index.
+List fetch        The command is not completed. A bulk load keeps the entries it has
+                  already written. CMD_CONS stays at the command's index.
+Completion write  The completions of that write are not counted, and CPL_PROD does not
+                  advance.
+================= ======================================================================
+
+In each case ERR_STATUS and ERR_ADDR record the access, STATUS.halted and IRQ_STATUS.error are
+set, and lookups continue as before. Writing CTRL.resume clears the halt and the skipping state.
+The block then fetches the command at CMD_CONS again, or retries the completion write. Software
+should clear ERR_STATUS before it resumes.
+
+
+Not built yet
+=============
+
+These parts of the block are specified but not yet present in this build:
+
+* The update walker. Add and delete are checked and complete with not supported, and the
+  statuses rebuild needed and ECC abort are not produced.
+* The spare memory allocator. A commit checks its release count and release address but does
+  not fetch the release list, so no block is released and no release entry is checked.
+  Completions carry no block reports (C[127:64] stays zero).
+* The scrubber. SCRUB_INTERVAL still reserves its slots, which then pass empty.
+* Statistics. The per-VRF lookup and default-hit counters, the spare occupancy high-water mark
+  and the error log of corrected addresses have no registers yet.

@@ -1,0 +1,314 @@
+==============================
+Annecy-LPM microarchitecture
+==============================
+
+Annecy-LPM is one pipeline of slots. Every cycle the key front end launches exactly one slot, and
+that slot moves down a fixed chain of units: the front end, six fixed trie levels, three spare
+levels, the next-hop resolver and the result FIFO. Nothing in the chain stalls or reorders, so
+every slot leaves as many cycles after it entered as any other. A slot carries a lookup, one
+bound of an update token, a write, a table write, a scrub access, or nothing. Lookups and writes
+meet only through this ordering, which is why an update is hitless: a lookup ahead of a write
+slot sees the old word at every level, and a lookup behind it sees the new word at every level.
+
+The ports, table formats and ordering rules seen from outside are in the interface
+specification. This document covers how the block is built inside.
+
+::
+
+   req -> key front end -> fixed 0 -> ... -> fixed 5 -> spare 1 -> spare 2 -> spare 3
+          (root table,      (PE + level memory,         (PE + port into the shared
+           scheduler,        one unit per level)         spare memory)
+           credits)
+                                                  -> NH/ECMP resolver -> result FIFO -> res
+                                                     (final action,      (credits back
+                                                      group, member,      to the front end)
+                                                      next hop)
+
+   AXI4 manager <-> command processor --- table-write bus to every memory owner
+   AXI4-Lite    <-> registers             (and table-write slot requests to the front end)
+
+
+Slots
+=====
+
+A slot is the packed struct ``slot_t``, 235 bits, and travels with an ``action_result_t`` that
+runs two cycles behind it.
+
+================ ===== ===============================================================
+Field            Bits  Use
+================ ===== ===============================================================
+kind             3     Slot kind, below
+seq              4     Table-write sequence number (table-write slots)
+vrf, family      13    From the request
+key              128   Request address, or the bound of an update token
+hash, tag        32    From the request
+next_level       4     Level id of the next read: 0..5 fixed, 6..8 spare levels 1..3,
+                        15 none
+next_addr        20    Node address of the next read
+match_len        8     Remembered length
+match_action     20    Remembered action, filled in two cycles late (see below)
+matched          1     A route or the default route matched
+default_hit      1     Only the default route matched so far
+error            1     An uncorrectable read hit this slot
+================ ===== ===============================================================
+
+======= ================ =====================================================================
+Code    Kind             Use of each memory it passes
+======= ================ =====================================================================
+0       idle             None. Free for a scrub access.
+1       lookup           One read where next_level names this level, none where it passes by
+2       token low        Like a lookup, with the update's low bound as the key
+3       token high       Like a lookup, one cycle behind its low bound, with the high bound
+4       write A          Writes the level's first pending token write, if any
+5       write B          Writes the level's second pending token write, if any
+6       table write      Writes the buffered table write with the slot's seq, if any
+7       scrub            Reads one word for the scrubber, or writes a corrected word back
+======= ================ =====================================================================
+
+Scheduler
+---------
+
+The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this priority:
+
+#. token low, then token high in the next cycle (update walker);
+#. write A, then write B (update walker);
+#. table write (command processor, within TW_BUDGET);
+#. the reserved scrub slot, one in every SCRUB_INTERVAL slots when the register is not zero;
+#. lookup, when a request is offered and a result credit is free;
+#. idle.
+
+``req_ready`` is a registered decision: the scheduler decides one cycle ahead whether the next
+cycle goes to a lookup and a credit is free, so ``req_ready`` never depends on ``req_valid``. The
+front end starts with 80 credits (ResultFifoDepth), takes one per launched lookup and gets one
+back per result popped from the result FIFO. Until every memory owner has finished its init clear,
+the front end launches nothing but idle slots.
+
+Action results two cycles behind
+--------------------------------
+
+A level that wins reads its own action table one stage after its node read, so the action is not
+ready when the slot leaves. Each unit therefore has two chain outputs, ``next_slot`` and
+``next_action``, both registers. ``next_action`` carries the action for the slot that was on
+``next_slot`` exactly two cycles earlier (ActionLag). Every level merges the incoming
+``prev_action`` into its copy of the slot before the slot leaves: a valid action replaces
+``match_action``, and an action error sets ``error``. The resolver does the last merge for spare
+level 3 in its first two cycles. We do it this way so that no level waits for its action read,
+and only the last level's read adds to the latency.
+
+
+Latency budget
+==============
+
+Latency is counted from the edge E at which a request transfers. The front end's request
+register is loaded at E and is the first of its four cycles. Every later unit loads its
+``next_slot`` a fixed number of cycles after its ``prev_slot`` was loaded.
+
+=================================== ====== ================= =================================================
+Unit                                Cycles next_slot loaded  Contents
+=================================== ====== ================= =================================================
+arl_key_front_end                   4      E+3               Request register, root table read, ECC, launch
+arl_fixed_level 0                   5      E+8               SRAM read, ECC correct, window shift and align
+                                                              subtract, 28 compares, branch and child select
+arl_fixed_level 1                   5      E+13              as level 0
+arl_fixed_level 2                   5      E+18              as level 0
+arl_fixed_level 3                   5      E+23              as level 0
+arl_fixed_level 4                   6      E+29              as level 0, plus a read-data register
+arl_fixed_level 5                   6      E+35              as level 4, plus the leaf spare pointer select
+arl_spare_level 1                   5      E+40              Page crossbar read (2), ECC, full-width
+                                                              compares, branch and child select
+arl_spare_level 2                   5      E+45              as spare level 1
+arl_spare_level 3                   5      E+50              as spare level 1
+arl_nh_resolver                     2 + 7  E+59              Final action merge (2), group read, threshold
+                                                              compare, member read, next-hop read
+arl_result_fifo                     1      E+60 (res_valid)  Output register
+=================================== ====== ================= =================================================
+
+The result transfers at E+61 when ``res_ready`` is high, which gives the lookup latency of 61
+(LookupLatency in the package). The two deepest fixed levels get the extra cycle because their
+node RAMs are 64 and 128 tiles deep, and the read-data mux with its wires does not fit in a
+1876 ps cycle next to the ECC decoder. The stage split inside a unit belongs to its designer, but
+the unit's total must stay as listed, since a sixth cycle in every fixed level would take us past
+64.
+
+
+Units
+=====
+
+============================ ==================================================================
+Module                       Contents
+============================ ==================================================================
+``arl_key_front_end``        Request register, root and default table (8,192 entries), slot
+                             scheduler (``arl_slot_scheduler``), credits, init gating
+``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win) and
+                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
+                             and table-write buffers)
+``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
+``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
+                             spare levels
+``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
+``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
+``arl_cmd_proc``             Ring fetch, decode and checks, bulk load, commit, completions
+``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
+``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
+============================ ==================================================================
+
+The units are connected by these paths:
+
+================================ =========================== =====================================
+Path                             From, to                    Contents
+================================ =========================== =====================================
+``next_slot``/``prev_slot``      every unit to the next      ``slot_t``, registered
+``next_action``/``prev_action``  every unit to the next      ``action_result_t``, two cycles behind
+``cp_table_write``               command processor to every  ``table_write_t``, one cycle per write
+                                 memory owner
+``cp_fe_tw_valid``               command processor to front  Table-write slot request with
+                                 end                         ``cp_fe_tw_seq``, held until
+                                                             ``fe_cp_tw_grant``
+``resolver_cp_tw_done``          resolver to command         A table-write slot has left, with seq
+                                 processor
+``fifo_fe_credit_return``        result FIFO to front end    One pulse per result popped
+``init_done``                    every memory owner to top   Clear finished. The top ANDs them into
+                                                             ``all_init_done``.
+``ecc_event``                    every memory owner to regs  Corrected and uncorrectable pulses
+``level_mem_*``, ``mem_level_*`` spare level to spare mem    Node and action read requests and
+                                                             responses
+================================ =========================== =====================================
+
+Table-write path
+----------------
+
+A table write is posted first and carried by a slot later. The command processor puts the write
+on the ``cp_table_write`` bus for one cycle with a 4-bit seq. Every memory owner captures the
+writes with its own table id into a four-entry buffer (``arl_tw_buffer``). A commit may post up
+to three writes (node, length and pointer of one level at one address) under one seq. The command
+processor then asks the front end for a table-write slot with that seq.
+
+When the table-write slot reaches a memory's access point, meaning the cycle in which a lookup in
+the same position would read that memory, a memory whose buffer head has the slot's seq writes
+the head entry, ECC-encoded, and pops it. The read port is free in that cycle because the slot is
+not a lookup. A level's action table is written one stage after its node, like the read. The
+spare memory is shared by three levels that see the slot at three different times, so it applies
+spare node, spare action and page owner writes when the slot passes spare level 1. A lookup a few
+slots ahead of the table-write slot can therefore see the new word at spare levels 2 and 3, which
+the interface specification states as an exception to the ordering rule.
+
+The resolver reports ``resolver_cp_tw_done`` as the slot leaves its last stage. The command
+processor keeps at most TW_BUDGET (1 to 4) table-write slots granted and not done, so no buffer
+can overflow.
+
+Update path
+-----------
+
+The update walker (``arl_update_walker`` with an ``arl_walk_stage`` per level) and the spare
+allocator (``arl_spare_alloc``) are not built yet. Their ports at the front end already exist:
+``walker_fe_token_valid`` with ``walker_fe_token`` (``token_request_t``) launches a token low and
+a token high slot, and ``walker_fe_write_valid`` launches write A and write B. The fixed and spare
+PEs export their branch and equality flags on ``pe_walk_info`` for token slots.
+
+
+Memories
+========
+
+Every RAM sits behind ``arl_sram_sp`` (one port) or ``arl_sram_1r1w``. For synthesis, with
+``ARL_ASAP7_MACROS`` defined, an array of more than 4,096 bits is built from ASAP7 fakeram7
+one-port macros. A tile is TileDepth rows deep (2,048 by default, the ``fakeram7_2048x39`` macro), and a
+word takes as many macros side by side as its coded width needs. Smaller arrays are flops. The
+table below gives the shipped build's depths (FixedNodeDepth and FixedActionDepth in the package)
+with 2,048-row tiles, except the spare pages, which use 256-row tiles of ``fakeram7_256x256``.
+The coded widths are in `ECC granules`_, and a node word is 12 macros wide at levels 0 to 4 (14 at
+level 5), a length word 7, a pointer word 5 and an action 1. The level columns count macros.
+
+===== ======= ========= ===== ==== ====== ======= ====== =====
+Level Nodes   Actions   Tiles Node Length Pointer Action Mbit
+===== ======= ========= ===== ==== ====== ======= ====== =====
+0     1,024   8,192     1     12   7      5       4      1.1
+1     4,096   65,536    2     24   14     10      32     5.4
+2     16,384  262,144   8     96   56     40      128    21.7
+3     65,536  1,048,576 32    384  224    160     512    86.8
+4     131,072 2,097,152 64    768  448    320     1024   173.7
+5     262,144 4,194,304 128   1792 896    640     2048   371.5
+===== ======= ========= ===== ==== ====== ======= ====== =====
+
+The Tiles column is for the node, length and pointer RAMs. An action RAM has 2,048 actions per
+tile.
+
+====================== ======= ======= ===== ==== ====== ====
+RAM                    Depth   Macro   Tiles Wide Macros Mbit
+====================== ======= ======= ===== ==== ====== ====
+root and default       8,192   2048x39 4     2    8      0.44
+spare node, one page   1,024   256x256 4     2    8      0.51
+spare action, one page 8,192   2048x39 4     1    4      0.23
+ECMP member count      4,096   2048x39 2     1    2      0.06
+ECMP thresholds 0-31   4,096   2048x39 2     15   30     2.36
+ECMP thresholds 32-63  4,096   2048x39 2     15   30     2.36
+ECMP member            262,144 2048x39 128   1    128    6.29
+next hop               65,536  2048x39 32    2    64     2.62
+====================== ======= ======= ===== ==== ====== ====
+
+The page owner table (64 entries of 11 bits) is held in flops.
+
+Summed over every level and all 64 pages, this build has about 10,700 macros and 721 Mbit of
+coded SRAM, most of it in levels 4 and 5. The level depths will follow the builder's sizing run,
+and the README gives the sizes it reports. The fakeram7 macros have no write mask, which suits
+us, because every write replaces a whole word.
+
+The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its
+8,192 action slots. A page belongs to one spare level at a time (the page owner table), so the
+three spare levels can read in the same cycle without meeting on a macro. The crossbar returns
+each page's data to its owner level through a 64-way mux, which is why a spare level spends two
+of its five cycles on the read.
+
+ECC granules
+------------
+
+Every stored word is split from bit 0 upward into granules of 64 data bits, the last one
+narrower, and each granule gets 8 check bits. The coded width is W + 8 * ceil(W / 64)
+(``ecc_code_width`` in the package). The encoder maps all-zero data to the all-zero code, so a RAM
+cleared to zero holds valid words. The decoder corrects one bit and flags two bits per granule,
+and a word is uncorrectable when any granule is.
+
+======================= ====== ====== ========
+Word                    Data   Coded  Granules
+======================= ====== ====== ========
+root entry              46     54     1
+fixed node, levels 0..4 388    444    7
+fixed node, level 5     472    536    8
+length word             232    264    4
+pointer word            145    169    3
+action                  20     28     1
+spare node              438    494    7
+page owner              3      11     1
+ECMP member count       7      15     1
+ECMP thresholds, each   512    576    8
+ECMP member             16     24     1
+next hop                32     40     1
+======================= ====== ====== ========
+
+Init
+----
+
+After reset every memory owner starts its wrappers' clear. A wrapper clears all its tiles at once,
+one row per cycle, so every RAM is zero after TileDepth cycles (2,048) whatever its depth. Each
+owner then raises ``init_done``, and the top combines them into ``all_init_done``, which gates
+``req_ready`` and every slot launch, and lets the command processor start fetching.
+
+
+Timing
+======
+
+The full-size build is synthesized and timed whole for ASAP7 at 533 MHz (1876 ps). The rows
+below are filled in from that run.
+
+===================================== ===================== ===================== =====================
+Unit or path                          Setup slack, WC (ps)  Hold slack, BC (ps)   Critical path
+===================================== ===================== ===================== =====================
+arl_key_front_end                     not run yet           not run yet           not run yet
+arl_fixed_level 0..3                  not run yet           not run yet           not run yet
+arl_fixed_level 4, 5                  not run yet           not run yet           not run yet
+arl_spare_level 1..3                  not run yet           not run yet           not run yet
+arl_spare_mem crossbar                not run yet           not run yet           not run yet
+arl_nh_resolver                       not run yet           not run yet           not run yet
+arl_result_fifo                       not run yet           not run yet           not run yet
+arl_cmd_proc and arl_axi_manager      not run yet           not run yet           not run yet
+arl_regs                              not run yet           not run yet           not run yet
+===================================== ===================== ===================== =====================

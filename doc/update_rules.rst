@@ -1,0 +1,343 @@
+Update semantics
+================
+
+An add or a delete runs as one update token. The token takes two read slots
+in consecutive cycles, the low bound ``lb`` first and the high bound ``hb``
+next, and after its verdict two write slots (write A, then write B). A token
+never stalls and never passes a lookup. Every table word that the update
+changes is parked as a pending write in its level controller during the read
+pass and is written to memory when write slot A passes that memory's own
+access point. A lookup ahead of write slot A therefore reads the old table at
+every level, and a lookup behind it reads the new table at every level.
+
+The rules below are what the walker, the allocator and the command processor
+must do. The route of an update is ``p = [lb, hb)`` with length ``len(p)``,
+and ``hb = 2^W`` is carried as a flag that sends that bound down the rightmost
+path. The algorithm follows *Longest Prefix Match and Incremental Updates for
+Range Tries*, sections 3.4 to 3.6, with the changes stated here.
+
+Read pass
+---------
+
+Each bound descends like a lookup. At a spare level, and from a fixed leaf
+into spare level 1, a bound follows a child only when the child's occupancy
+bit is set. Other nodes of a block can hold stale words from the block's
+earlier life, so they are never read for an update either. A bound that
+arrives at a clear occupancy bit stops there, and that position is where a
+new node is created if the bound has to be inserted.
+
+The two bounds are judged as a pair. Whenever the high bound touches the same
+node (level and address) as the low bound, or the same parent pointer (a leaf
+``spare_block`` entry or a spare ``child_block``), it is judged against the
+low bound's tentative image rather than against memory:
+
+* a block granted to the low bound for that pointer is reused, never
+  requested again;
+* the occupancy changes of both bounds are combined into one mask;
+* a node's capacity is judged with both insertions;
+* one merged pending write per word results.
+
+The high bound takes this image from the level controller's pending entry.
+This is the one bypass in the update path.
+
+Above the split node (both bounds in the same child) no length or action
+slot changes, although a spare pointer or an occupancy mask may change. At the
+split node the update set is the children strictly between the two branches.
+Below the split, the low bound's update set is the children to the right of
+its branch, and the high bound's is the children to the left of its branch.
+The low bound's own child joins its update set when that child starts exactly
+at ``lb``, because it then lies inside the route. A child that starts at
+``hb`` lies outside the route.
+
+Storing rule
+------------
+
+Each bound carries the remembered length ``r``: the longest length matched on
+its path so far, including lengths that this token itself is writing at the
+levels above. A child ``c`` of the update set has the stored length ``s(c)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Command
+     - Condition on child ``c``
+     - Change
+   * - add
+     - ``s(c) <= len(p)`` and ``r < len(p)``
+     - length ``len(p)``, action slot of the new action
+   * - add with replace flag
+     - ``s(c) = len(p)``
+     - the action table entry of the child's slot is rewritten, with no length or counter change
+   * - delete with replacement ``q``
+     - ``s(c) = len(p)`` and ``r < len(q)``
+     - length ``len(q)``, action slot of ``q``'s action
+   * - delete without replacement, or ``r >= len(q)``
+     - ``s(c) = len(p)``
+     - length 0
+
+Every other child is left alone. This keeps each route stored only where the
+rule puts it, so a later delete finds every copy. An add of a route that is
+already stored must carry the replace flag, or its spare bounds are counted
+twice. A delete must name a stored route. When either of its bounds is not
+found as an existing bound, the delete writes nothing and completes with bad
+command.
+
+Free action slot
+----------------
+
+All children of one node that an update repoints share one new action slot,
+and the action is written once, at ``action_base + slot`` (fixed levels) or
+``node * 8 + slot`` (spare levels). The slot is the first zero, below the
+node's child count, of the slot indices decoded from every child whose entry
+survives the write. Those are the children outside the update set and the
+children inside it that keep a longer route, because a child left alone still
+points at its slot. Children with length 0 reserve no slot, as their action is
+never read. A free slot always exists: a node has as many slots as children,
+and at least one child is repointed.
+
+For example, four /24 children of 10.0.0.0/22 share slot 0. Adding
+10.0.3.0/24 gives c3 slot 1. Adding 10.0.2.0/23 next has the update set
+{c2, c3}. Child c3 keeps its /24, so slot 1 survives, and the /23 must take
+slot 2. Taking slot 1 again would send 10.0.3.5 to the /23's action.
+
+Spare insertion
+---------------
+
+A bound that found no equal bound on its path is new. It is inserted, in
+sorted position, into the first node on its path that is not full and has no
+child block. When a bound splits child range ``c`` of a node, both halves
+start with ``c``'s length and slot. A node created at a clear occupancy bit is
+written whole (bounds, counters, lengths, slots, child pointer and mask), with
+every length 0, before the storing rule is applied to it. A full node (7 IPv4
+or 2 IPv6 bounds) sends the bound to its child range at the next spare level,
+and a full node without a child block first gets one from the allocator. A
+node with a child block never changes its bounds, because its children could
+not move with them.
+
+An add completes with rebuild needed when a bound reaches a full node at
+spare level 3, when a counter would pass 1,023, or when the allocator has no
+block and none is in grace.
+
+Counters and removal
+--------------------
+
+Every spare bound has a 10-bit counter of the stored routes that start or end
+on it. A new bound starts at 1, and an add whose bound equals an existing spare
+bound only increments that counter. Bounds of the fixed part have no counter
+and are never removed by a delete.
+
+A delete decrements the counter of each of its spare bounds. At zero the bound
+is removed if its node has no child block, and the two child entries it
+separated merge (by then they are equal). Otherwise the bound stays with a
+zero count until software rebuilds that range. A node left with no bounds
+clears its bit in the parent's occupancy mask. When the mask becomes zero, the
+parent's pointer is cleared and the block is freed. This is the one case in
+which a level amends the pending write of the level above, so the write slots
+are requested only after the high bound has left the last spare level.
+
+Verdicts and write slots
+------------------------
+
+The walker has the verdict when the high bound has left spare level 3.
+
+=================  ======  ===============================================================
+Verdict            Status  Meaning
+=================  ======  ===============================================================
+done               0x00    grants and frees settled, write slots requested
+rebuild needed     0x01    no place for a bound, no block, or a counter at its limit
+ECC abort          0x02    an uncorrectable read anywhere in the read pass
+bad command        0x03    malformed command, or a delete whose bounds are not stored
+=================  ======  ===============================================================
+
+On done the walker first settles the pass with the allocator (tentative grants
+become owned, freed blocks enter grace), and only then requests write slot A
+and write slot B. A free is therefore registered before its write slot can
+leave the pipeline. On any other verdict every pending write of the token is
+dropped and every tentative grant is returned, so a failed update writes
+nothing and loses no block. The next token starts only after write slot B of
+the previous one has been launched, so a token never reads a word on which
+another token's write is pending. A route of length 0 is one write slot to the
+front end's default entry. An add to a VRF and family with no root completes
+with rebuild needed.
+
+Skipping after a failed update
+------------------------------
+
+After an add or a delete completes with any status other than done, every
+later command completes with status skipped (0x05) and executes nothing,
+until software writes ``CTRL.resume``. This holds for commits and fences too.
+The reason is a delete that software queued behind an add of the same route:
+if the add failed and the delete ran, the delete would decrement a counter
+that belongs to another route with the same bound, and remove that route's
+bound.
+
+Software must write ``CTRL.resume`` only when ``STATUS.idle`` is set, that is
+when every command it wrote has completed. A resume written as soon as the
+failed completion is seen lets a delete or a release that is still in the
+ring run, although the command before it never took effect. After the resume, software writes again the
+commands that it still wants.
+
+Spare block allocation
+----------------------
+
+The spare pool is 64 pages of 1K nodes, which is 128 blocks of 8 nodes per
+page. A page belongs to the shared pool or to one spare level. A block request
+names the level and the parent pointer, and the allocator answers within two
+cycles, trying in this order:
+
+1. the head of the level's recycle FIFO, if its entry is current;
+2. the next unused block of the level's current page;
+3. a page from the pool, which becomes the level's current page.
+
+A level takes a new page only when its recycle FIFO is empty, so a FIFO of
+8K entries never overflows. Every page counts its live blocks (tentative,
+owned or in grace). A page other than its level's current page returns to the
+pool when that count reaches zero, and its generation is incremented. Each
+FIFO entry carries the generation of its page when it was pushed, and an entry
+whose generation no longer matches is stale.
+
+When the request finds no block in any of the three places but some block is
+in grace, the answer is wait. When the FIFO head is stale, the answer is
+stale, and the allocator then pops stale entries from that FIFO, one per cycle,
+until the head is current or the FIFO is empty. In both cases the walker drops
+the pass, returns any tentative grant, and runs the same command again from
+its first read slot once no block is in grace (wait) or the drain has ended
+(stale). Rebuild needed is given only when no current FIFO entry, no unused
+block of the current page, no pool page and no block in grace exists.
+
+Grants are tentative until the verdict. A block freed by a token enters its
+level's recycle FIFO only after that token's write slot B has left the last
+stage, and only then does it stop counting as live. No lookup that read the old
+pointer can still reach it, and the page cannot change hands under a lookup
+that still holds a pointer into it.
+
+Owner tags and releases
+-----------------------
+
+Every owned block has an owner tag: the parent's level, the parent word's
+address, the pointer position within that word, and the sequence number of
+the command that was granted the block. Completions report each block granted
+or freed with its tag, and software takes the sequence number from the
+completion of the command that was granted the block.
+
+A commit writes its target word, waits until that table-write slot has left
+the last stage, and then releases its list. Released blocks therefore enter
+the recycle FIFO directly. A release is accepted only when the block is owned
+and its whole tag matches, and any other release is refused and reported. A
+stale release list can leak a block but never free one that is in use. For
+example, a release list names block B granted to leaf L, position 2, by
+command 10. Command 12 frees B, and command 15 is granted it again for the same
+position of L. Without the sequence number the release of B would match and
+free a block that L points to.
+
+A release list may name only blocks below leaf words that a commit has
+detached, where that commit completed done or is still ahead in the ring. A
+skipped commit detached nothing. Its blocks are still in use and their tags
+still match, so no check in the allocator can catch such a release.
+
+Level sizing
+------------
+
+Each fixed level's node and action depths are sized twice by the trie
+builder, once with the routes in one VRF and once with the same routes spread
+over all 4,096 VRFs. The larger figure is used, because many small tries fill
+their nodes less well and start deeper. The builder's sizing run does both
+placements for both families.
+
+Per-VRF statistics
+------------------
+
+The statistics word of a VRF holds its lookup and default-hit counters and is
+read and written once per lookup. The table is built from the PDK's one-port
+SRAM macros, so it is kept in two copies, with one flop per VRF (4,096 flops, reset to
+copy 0) that marks the copy holding the VRF's current word. In every cycle the
+read goes to the marked copy of the VRF being read, and the write of an
+earlier read-modify-write goes to the other copy, the one not read in that
+cycle. The writer then sets the VRF's flop to the copy it wrote. A read and a
+write never meet on one copy. A read of a VRF whose update is still between
+its read and its write takes the in-flight value (same-VRF forwarding). Host
+and scrub reads use a cycle in which no lookup read is due. The coalescing
+buffer provides such a cycle by parking one increment.
+
+Protocol models
+---------------
+
+Two Murphi models check these rules at the smallest sizes where requests
+collide, and ``make model`` runs them (outside CI). Each model's header states
+what it covers and what it leaves out. Each rule that a model checks is
+cleared once in a further run, and that run must fail. This shows that the
+check can fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Run
+     - Contents
+     - Result
+   * - ``messages_ring``
+     - messages between command processor, walker and allocator, five commands from a host that builds its release lists from completions, two blocks, one position
+     - passes
+   * - ``messages_page``
+     - the same with two spare levels sharing two one-block pages
+     - passes
+   * - ``pipeline``
+     - slots cycle by cycle through a leaf word, its action word, one spare level and a last stage, four commands
+     - passes
+   * - ``messages_no_skip``
+     - no skip state, so a queued delete runs after a failed add
+     - fails
+   * - ``messages_early_resume``
+     - resume as soon as the failure is seen, so a queued delete or release runs although the command before it never took effect
+     - fails
+   * - ``messages_no_owner_seq``
+     - owner tag without the sequence number, so a stale release frees a block in use
+     - fails
+   * - ``messages_no_stale_retry``
+     - a stale FIFO head answers rebuild needed, so an add fails although a block could be had
+     - fails
+   * - ``messages_no_page_gen``
+     - no page generation, so a stale entry grants a block that the other level owns
+     - fails
+   * - ``pipeline_no_forward``
+     - the high bound reads memory instead of the pending entry, so one pointer gets two grants and a block is lost
+     - fails
+   * - ``pipeline_no_grace``
+     - a freed block enters the FIFO at the verdict, so a lookup ahead of the write slots reaches a page that another level took
+     - fails
+   * - ``pipeline_no_command_order``
+     - a commit's table write starts during an add's read pass, and the add's parked word overwrites it
+     - fails
+   * - ``pipeline_scrub_writes_pending``
+     - the scrubber reads pending entries, and its write-back publishes one word of an update before the write slots
+     - fails
+
+The models found three cases that the architecture did not handle at first,
+and the rules above include their fixes:
+
+* The architecture had the scrubber read pending entries instead of memory. A
+  scrub read that meets a pending entry and writes back in an idle slot before
+  write slot A publishes one word of the update early, so a lookup can see the new
+  leaf word with the old action word. If the update then fails, the word is
+  never undone, and lookups follow its pointer into a block that went back to
+  the allocator. The scrubber therefore reads memory only. A write-back is
+  dropped when a write slot, a table write or a new pending entry touched the
+  word after the scrub read.
+* Resuming as soon as the failed completion is seen lets a queued delete run,
+  so resume is written only when the block is idle.
+* A release list that names a block below a skipped commit frees a block in
+  use, so release lists follow the rule in the previous section.
+
+Writing the models required these decisions, which the rules above state:
+the pass is settled with the allocator before the write slots, a rerun after
+a wait starts only once no block is in grace, and a page stops counting a
+block as live only when the block enters the recycle FIFO.
+
+The models leave out keys and compares, spare levels below the second,
+bulk loads, fences, ECMP, AXI errors, bound counters in the pipeline model,
+and runs longer than five commands. Each page holds one block. The page
+generation is compared in full and does not wrap in these runs. In the
+hardware it can wrap only if one page returns to the pool once per
+generation value while an entry of that page waits in a FIFO. The allocator
+design must bound this, and no model covers it.
