@@ -1,0 +1,173 @@
+// Protocol checks on the AXI4 manager's host port and client handshakes
+
+module arl_axi_manager_checker
+  import arl_ctrl_pkg::*;
+#(
+    parameter int unsigned ReadClients = 2,
+    parameter int unsigned MaxBurstBeats = 16,
+    parameter int unsigned MaxOutstanding = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          [  ReadClients-1:0] client_axi_rd_req_valid,
+    input logic          [  ReadClients-1:0] axi_client_rd_req_ready,
+    input host_request_t [  ReadClients-1:0] client_axi_rd_req,
+    input logic                              client_axi_wr_req_valid,
+    input logic                              axi_client_wr_req_ready,
+    input host_request_t                     client_axi_wr_req,
+    input logic                              client_axi_wr_data_valid,
+    input logic                              axi_client_wr_data_ready,
+    input logic          [HostDataWidth-1:0] client_axi_wr_data,
+
+    input logic [              3:0] m_axi_awid,
+    input logic [HostAddrWidth-1:0] m_axi_awaddr,
+    input logic [              7:0] m_axi_awlen,
+    input logic [              2:0] m_axi_awsize,
+    input logic [              1:0] m_axi_awburst,
+    input logic                     m_axi_awvalid,
+    input logic                     m_axi_awready,
+    input logic [HostDataWidth-1:0] m_axi_wdata,
+    input logic [HostBeatBytes-1:0] m_axi_wstrb,
+    input logic                     m_axi_wlast,
+    input logic                     m_axi_wvalid,
+    input logic                     m_axi_wready,
+    input logic                     m_axi_bvalid,
+    input logic                     m_axi_bready,
+    input logic [              3:0] m_axi_arid,
+    input logic [HostAddrWidth-1:0] m_axi_araddr,
+    input logic [              7:0] m_axi_arlen,
+    input logic [              2:0] m_axi_arsize,
+    input logic [              1:0] m_axi_arburst,
+    input logic                     m_axi_arvalid,
+    input logic                     m_axi_arready,
+    input logic [              3:0] m_axi_rid,
+    input logic                     m_axi_rlast,
+    input logic                     m_axi_rvalid,
+    input logic                     m_axi_rready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Address channels hold until accepted
+  ar_hold :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  aw_hold :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  w_hold :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // Burst shape: 16-byte INCR beats, within one 4 KB page and the burst limit
+  ar_shape :
+  assert property (m_axi_arvalid |-> m_axi_arsize == AxiSize16 && m_axi_arburst == AxiBurstIncr
+                   && m_axi_araddr[3:0] == '0 && int'(m_axi_arlen) < MaxBurstBeats);
+  aw_shape :
+  assert property (m_axi_awvalid |-> m_axi_awsize == AxiSize16 && m_axi_awburst == AxiBurstIncr
+                   && m_axi_awaddr[3:0] == '0 && int'(m_axi_awlen) < MaxBurstBeats);
+  ar_page :
+  assert property (m_axi_arvalid |-> {1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen} < 9'd256);
+  aw_page :
+  assert property (m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:4]} + {1'b0, m_axi_awlen} < 9'd256);
+  w_strobe :
+  assert property (m_axi_wvalid |-> m_axi_wstrb == '1);
+
+  // Write data follows accepted bursts, and wlast marks exactly each burst's last beat
+  logic [7:0] aw_len_queue[$];
+  int unsigned w_beat;
+  int unsigned writes_open;
+  logic [7:0] ar_len_queue[16][$];
+  int unsigned r_beat[16];
+  logic w_expect_last;
+  logic w_have_burst;
+  logic r_expect_last;
+
+  always_comb begin
+    w_have_burst = (aw_len_queue.size() != 0);
+    w_expect_last = w_have_burst && (w_beat == int'(aw_len_queue[0]));
+    r_expect_last = (ar_len_queue[m_axi_rid].size() != 0)
+        && (r_beat[m_axi_rid] == int'(ar_len_queue[m_axi_rid][0]));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_len_queue.delete();
+      w_beat <= 0;
+      writes_open <= 0;
+      for (int id = 0; id < 16; id++) begin
+        ar_len_queue[id].delete();
+        r_beat[id] <= 0;
+      end
+    end else begin
+      if (m_axi_wvalid && m_axi_wready && w_have_burst) begin
+        if (m_axi_wlast) begin
+          void'(aw_len_queue.pop_front());
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready) aw_len_queue.push_back(m_axi_awlen);
+      writes_open <= writes_open + ((m_axi_awvalid && m_axi_awready) ? 1 : 0)
+          - ((m_axi_bvalid && m_axi_bready) ? 1 : 0);
+      if (m_axi_rvalid && m_axi_rready && ar_len_queue[m_axi_rid].size() != 0) begin
+        if (m_axi_rlast) begin
+          void'(ar_len_queue[m_axi_rid].pop_front());
+          r_beat[m_axi_rid] <= 0;
+        end else begin
+          r_beat[m_axi_rid] <= r_beat[m_axi_rid] + 1;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) ar_len_queue[m_axi_arid].push_back(m_axi_arlen);
+    end
+  end
+
+  w_after_aw :
+  assert property (m_axi_wvalid |-> w_have_burst);
+  w_last :
+  assert property (m_axi_wvalid |-> m_axi_wlast == w_expect_last);
+  b_after_w :
+  assert property (m_axi_bvalid |-> writes_open != 0);
+  r_known :
+  assert property (m_axi_rvalid |-> ar_len_queue[m_axi_rid].size() != 0);
+  r_last :
+  assert property (m_axi_rvalid |-> m_axi_rlast == r_expect_last);
+
+  // Client handshakes hold their payload
+  for (genvar c = 0; c < ReadClients; c++) begin : g_client
+    rd_req_hold :
+    assert property (client_axi_rd_req_valid[c] && !axi_client_rd_req_ready[c] |=>
+                     client_axi_rd_req_valid[c] && $stable(
+        client_axi_rd_req[c]
+    ));
+    rd_req_size :
+    assert property (client_axi_rd_req_valid[c] |-> client_axi_rd_req[c].beats != '0
+                     && int'(client_axi_rd_req[c].beats) <= MaxRequestBeats);
+  end
+
+  wr_req_hold :
+  assert property (client_axi_wr_req_valid && !axi_client_wr_req_ready |=>
+                   client_axi_wr_req_valid && $stable(
+      client_axi_wr_req
+  ));
+  wr_data_hold :
+  assert property (client_axi_wr_data_valid && !axi_client_wr_data_ready |=>
+                   client_axi_wr_data_valid && $stable(
+      client_axi_wr_data
+  ));
+
+  // Several reads in flight at once must be seen
+  cover_reads_overlap :
+  cover property (m_axi_arvalid && m_axi_arready && ar_len_queue[m_axi_arid].size() >= 2);
+
+  logic unused_ok;
+  assign unused_ok = ^{MaxOutstanding};
+
+endmodule

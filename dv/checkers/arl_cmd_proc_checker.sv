@@ -1,0 +1,116 @@
+// Slot handshake, budget and table-write bus checks on the command processor
+
+// The checker binds whole structs and looks at a few of their fields
+/* verilator lint_off UNUSEDSIGNAL */
+module arl_cmd_proc_checker
+  import arl_pkg::*;
+  import arl_ctrl_pkg::*;
+#(
+    parameter int unsigned RingDepth = 4,
+    parameter int unsigned ListDepth = 6
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input ctrl_config_t                          regs_cp_config,
+    input table_write_t                          cp_table_write,
+    input logic                                  cp_fe_tw_valid,
+    input logic         [TableWriteSeqWidth-1:0] cp_fe_tw_seq,
+    input logic                                  fe_cp_tw_grant,
+    input logic                                  resolver_cp_tw_done_valid,
+    input logic         [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
+    input ctrl_status_t                          cp_regs_status,
+
+    // Prefetch and completion queues
+    input logic                           ring_entry_valid,
+    input logic                           ring_entry_pop,
+    input logic [$clog2(RingDepth+1)-1:0] ring_entry_count,
+    input logic                           list_entry_valid,
+    input logic                           list_entry_pop,
+    input logic [$clog2(ListDepth+1)-1:0] list_entry_count,
+    input logic                           exec_complete_push,
+    input logic                           complete_exec_space
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [TableWriteSeqWidth-1:0] grants_q;
+  logic [TableWriteSeqWidth-1:0] dones_q;
+  int unsigned outstanding_q;
+  int unsigned budget;
+  logic posted_q;
+  logic [TableWriteSeqWidth-1:0] posted_seq_q;
+
+  always_comb begin
+    budget = int'(regs_cp_config.tw_budget);
+    if (budget == 0) budget = 1;
+    if (budget > int'(BudgetMax)) budget = int'(BudgetMax);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grants_q <= '0;
+      dones_q <= '0;
+      outstanding_q <= 0;
+      posted_q <= 1'b0;
+      posted_seq_q <= '0;
+    end else begin
+      if (cp_fe_tw_valid && fe_cp_tw_grant) grants_q <= grants_q + 1'b1;
+      if (resolver_cp_tw_done_valid) dones_q <= dones_q + 1'b1;
+      outstanding_q <= outstanding_q + ((cp_fe_tw_valid && fe_cp_tw_grant) ? 1 : 0)
+          - (resolver_cp_tw_done_valid ? 1 : 0);
+      if (cp_table_write.valid) begin
+        posted_q <= 1'b1;
+        posted_seq_q <= cp_table_write.seq;
+      end else if (cp_fe_tw_valid && fe_cp_tw_grant) begin
+        posted_q <= 1'b0;
+      end
+    end
+  end
+
+  // Slot request holds its seq until granted, and each seq follows the previous grant
+  tw_hold :
+  assert property (cp_fe_tw_valid && !fe_cp_tw_grant |=> cp_fe_tw_valid && $stable(cp_fe_tw_seq));
+  tw_seq_order :
+  assert property (cp_fe_tw_valid |-> cp_fe_tw_seq == grants_q);
+  grant_when_asked :
+  assert property (fe_cp_tw_grant |-> cp_fe_tw_valid);
+
+  // Words are posted under the seq of the next slot and before its request
+  post_seq :
+  assert property (cp_table_write.valid |-> cp_table_write.seq == grants_q);
+  request_after_post :
+  assert property (cp_fe_tw_valid |-> posted_q || cp_table_write.valid);
+  request_seq_posted :
+  assert property (cp_fe_tw_valid && !cp_table_write.valid |-> posted_seq_q == cp_fe_tw_seq);
+
+  // Budget: granted and not done never exceeds TW_BUDGET
+  budget_kept :
+  assert property (outstanding_q <= budget);
+  grant_in_budget :
+  assert property (cp_fe_tw_valid && fe_cp_tw_grant |-> outstanding_q < budget);
+
+  // Done reports come back in grant order
+  done_in_order :
+  assert property (resolver_cp_tw_done_valid |-> resolver_cp_tw_done_seq == dones_q
+                   && outstanding_q != 0);
+
+  // Queues never overflow or pop empty
+  ring_bound :
+  assert property (int'(ring_entry_count) <= RingDepth);
+  list_bound :
+  assert property (int'(list_entry_count) <= ListDepth);
+  ring_pop_valid :
+  assert property (ring_entry_pop |-> ring_entry_valid);
+  list_pop_valid :
+  assert property (list_entry_pop |-> list_entry_valid);
+  completion_room :
+  assert property (exec_complete_push |-> complete_exec_space);
+
+  // Error reports name exactly one source
+  error_source :
+  assert property (cp_regs_status.error.valid |-> $onehot(cp_regs_status.error.source));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,440 @@
+// AXI4 manager unit test: two read clients and the write client against the host memory model
+
+// Testbench code: processes drive at the falling edge with blocking assignments, share counters
+// between processes and keep plain integer arithmetic, so these style checks do not apply here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module arl_tb_axi_manager;
+  import arl_ctrl_pkg::*;
+
+  localparam int unsigned ReadClients = 2;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned ReadRequests = 120;
+  localparam int unsigned WriteRequests = 60;
+  localparam longint unsigned WriteArea = 64'h0000_0008_0000_0000;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Manager ports
+  logic             [  ReadClients-1:0] client_axi_rd_req_valid;
+  logic             [  ReadClients-1:0] axi_client_rd_req_ready;
+  host_request_t    [  ReadClients-1:0] client_axi_rd_req;
+  logic             [  ReadClients-1:0] axi_client_rd_beat_valid;
+  host_read_beat_t                      axi_client_rd_beat;
+  logic                                 client_axi_wr_req_valid;
+  logic                                 axi_client_wr_req_ready;
+  host_request_t                        client_axi_wr_req;
+  logic                                 client_axi_wr_data_valid;
+  logic                                 axi_client_wr_data_ready;
+  logic             [HostDataWidth-1:0] client_axi_wr_data;
+  logic                                 axi_client_wr_done_valid;
+  host_write_done_t                     axi_client_wr_done;
+
+  logic             [              3:0] m_axi_awid;
+  logic             [             63:0] m_axi_awaddr;
+  logic             [              7:0] m_axi_awlen;
+  logic             [              2:0] m_axi_awsize;
+  logic             [              1:0] m_axi_awburst;
+  logic                                 m_axi_awvalid;
+  logic                                 m_axi_awready;
+  logic             [            127:0] m_axi_wdata;
+  logic             [             15:0] m_axi_wstrb;
+  logic                                 m_axi_wlast;
+  logic                                 m_axi_wvalid;
+  logic                                 m_axi_wready;
+  logic             [              3:0] m_axi_bid;
+  logic             [              1:0] m_axi_bresp;
+  logic                                 m_axi_bvalid;
+  logic                                 m_axi_bready;
+  logic             [              3:0] m_axi_arid;
+  logic             [             63:0] m_axi_araddr;
+  logic             [              7:0] m_axi_arlen;
+  logic             [              2:0] m_axi_arsize;
+  logic             [              1:0] m_axi_arburst;
+  logic                                 m_axi_arvalid;
+  logic                                 m_axi_arready;
+  logic             [              3:0] m_axi_rid;
+  logic             [            127:0] m_axi_rdata;
+  logic             [              1:0] m_axi_rresp;
+  logic                                 m_axi_rlast;
+  logic                                 m_axi_rvalid;
+  logic                                 m_axi_rready;
+
+  arl_axi_manager #(
+      .ReadClients   (ReadClients),
+      .MaxBurstBeats (MaxBurstBeats),
+      .MaxOutstanding(8)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .client_axi_rd_req_valid (client_axi_rd_req_valid),
+      .axi_client_rd_req_ready (axi_client_rd_req_ready),
+      .client_axi_rd_req       (client_axi_rd_req),
+      .axi_client_rd_beat_valid(axi_client_rd_beat_valid),
+      .axi_client_rd_beat      (axi_client_rd_beat),
+      .client_axi_wr_req_valid (client_axi_wr_req_valid),
+      .axi_client_wr_req_ready (axi_client_wr_req_ready),
+      .client_axi_wr_req       (client_axi_wr_req),
+      .client_axi_wr_data_valid(client_axi_wr_data_valid),
+      .axi_client_wr_data_ready(axi_client_wr_data_ready),
+      .client_axi_wr_data      (client_axi_wr_data),
+      .axi_client_wr_done_valid(axi_client_wr_done_valid),
+      .axi_client_wr_done      (axi_client_wr_done),
+      .m_axi_awid              (m_axi_awid),
+      .m_axi_awaddr            (m_axi_awaddr),
+      .m_axi_awlen             (m_axi_awlen),
+      .m_axi_awsize            (m_axi_awsize),
+      .m_axi_awburst           (m_axi_awburst),
+      .m_axi_awvalid           (m_axi_awvalid),
+      .m_axi_awready           (m_axi_awready),
+      .m_axi_wdata             (m_axi_wdata),
+      .m_axi_wstrb             (m_axi_wstrb),
+      .m_axi_wlast             (m_axi_wlast),
+      .m_axi_wvalid            (m_axi_wvalid),
+      .m_axi_wready            (m_axi_wready),
+      .m_axi_bid               (m_axi_bid),
+      .m_axi_bresp             (m_axi_bresp),
+      .m_axi_bvalid            (m_axi_bvalid),
+      .m_axi_bready            (m_axi_bready),
+      .m_axi_arid              (m_axi_arid),
+      .m_axi_araddr            (m_axi_araddr),
+      .m_axi_arlen             (m_axi_arlen),
+      .m_axi_arsize            (m_axi_arsize),
+      .m_axi_arburst           (m_axi_arburst),
+      .m_axi_arvalid           (m_axi_arvalid),
+      .m_axi_arready           (m_axi_arready),
+      .m_axi_rid               (m_axi_rid),
+      .m_axi_rdata             (m_axi_rdata),
+      .m_axi_rresp             (m_axi_rresp),
+      .m_axi_rlast             (m_axi_rlast),
+      .m_axi_rvalid            (m_axi_rvalid),
+      .m_axi_rready            (m_axi_rready)
+  );
+
+  arl_tb_host_memory u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  // Expected traffic
+  typedef struct {
+    longint unsigned addr;
+    logic [127:0] data;
+    logic [1:0] resp;
+  } beat_t;
+
+  typedef struct {
+    logic error;
+    logic [1:0] resp;
+    longint unsigned addr;
+  } outcome_t;
+
+  beat_t expected_beats[ReadClients][$];
+  outcome_t expected_outcomes[$];
+  logic [127:0] expected_memory[longint unsigned];
+  int unsigned failures = 0;
+  int unsigned read_requests_done[ReadClients];
+  int unsigned read_error_beats = 0;
+  int unsigned write_errors = 0;
+  int unsigned write_requests_sent = 0;
+  int unsigned outcomes_seen = 0;
+
+  task automatic fail(input string why);
+    failures++;
+    if (failures <= 10) $display("error: %s", why);
+  endtask
+
+  // Read area per client: a random page, often starting near its end
+  function automatic longint unsigned pick_read_addr(int unsigned client);
+    longint unsigned page;
+    longint unsigned offset;
+    page   = 64'h0000_0001_0000_0000 * (client + 1) + 64'(($urandom % 64) * 4096);
+    offset = ($urandom % 2) ? 64'(4096 - 16 * (1 + $urandom % 24)) : 64'(16 * ($urandom % 256));
+    return page + offset;
+  endfunction
+
+  function automatic int unsigned pick_beats();
+    case ($urandom % 4)
+      0: return 1 + $urandom % 4;
+      1: return 1 + $urandom % 40;
+      2: return 1 + $urandom % 256;
+      default: return 256;
+    endcase
+  endfunction
+
+  // Read client stimulus
+  for (genvar c = 0; c < ReadClients; c++) begin : g_reader
+    initial begin
+      client_axi_rd_req_valid[c] = 1'b0;
+      client_axi_rd_req[c] = '0;
+      read_requests_done[c] = 0;
+      wait (rst_n);
+      for (int n = 0; n < ReadRequests; n++) begin
+        longint unsigned addr;
+        int unsigned beats;
+        addr  = pick_read_addr(c);
+        beats = pick_beats();
+        for (int b = 0; b < beats; b++) begin
+          beat_t beat;
+          beat.addr = addr + 16 * b;
+          beat.data = u_host.peek(beat.addr);
+          beat.resp = u_host.resp_at(beat.addr);
+          expected_beats[c].push_back(beat);
+        end
+        repeat (1 + $urandom % 6) @(negedge clk);
+        client_axi_rd_req_valid[c] = 1'b1;
+        client_axi_rd_req[c].addr  = addr;
+        client_axi_rd_req[c].beats = RequestBeatsWidth'(beats);
+        while (!axi_client_rd_req_ready[c]) @(negedge clk);
+        @(negedge clk);
+        client_axi_rd_req_valid[c] = 1'b0;
+        client_axi_rd_req[c] = '0;
+        read_requests_done[c]++;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && axi_client_rd_beat_valid[c]) begin
+        if (expected_beats[c].size() == 0) begin
+          fail($sformatf("client %0d: unexpected beat at %h", c, axi_client_rd_beat.addr));
+        end else begin
+          beat_t beat;
+          beat = expected_beats[c].pop_front();
+          if (axi_client_rd_beat.addr != beat.addr) begin
+            fail($sformatf(
+                 "client %0d: beat address %h, expected %h", c, axi_client_rd_beat.addr, beat.addr
+                 ));
+          end
+          if (axi_client_rd_beat.resp != beat.resp ||
+              axi_client_rd_beat.error != (beat.resp[1] == 1'b1)) begin
+            fail($sformatf(
+                 "client %0d: beat %h resp %0d error %0d, expected resp %0d",
+                 c,
+                 beat.addr,
+                 axi_client_rd_beat.resp,
+                 axi_client_rd_beat.error,
+                 beat.resp
+                 ));
+          end
+          if (beat.resp == 2'b00 && axi_client_rd_beat.data != beat.data) begin
+            fail($sformatf("client %0d: beat %h data mismatch", c, beat.addr));
+          end
+          if (beat.resp[1]) read_error_beats++;
+        end
+      end
+    end
+  end
+
+  // Write client stimulus, with outcomes from our own burst split of each request
+  logic [127:0] write_data_queue[$];
+
+  initial begin
+    client_axi_wr_req_valid = 1'b0;
+    client_axi_wr_req = '0;
+    wait (rst_n);
+    for (int n = 0; n < WriteRequests; n++) begin
+      longint unsigned addr;
+      int unsigned beats;
+      int unsigned done_beats;
+      outcome_t outcome;
+      addr = WriteArea + 64'(($urandom % 16) * 4096)
+          + (($urandom % 2) ? 64'(4096 - 16 * (1 + $urandom % 20)) : 64'(16 * ($urandom % 256)));
+      beats = 1 + $urandom % 64;
+      outcome = '{error: 1'b0, resp: 2'b00, addr: 0};
+      done_beats = 0;
+      while (done_beats < beats) begin
+        longint unsigned burst_addr;
+        int unsigned to_page;
+        int unsigned burst;
+        logic [1:0] burst_resp;
+        burst_addr = addr + 16 * done_beats;
+        to_page = (4096 - int'(burst_addr % 4096)) / 16;
+        burst = beats - done_beats;
+        if (burst > to_page) burst = to_page;
+        if (burst > MaxBurstBeats) burst = MaxBurstBeats;
+        burst_resp = 2'b00;
+        for (int b = 0; b < burst; b++) begin
+          if (burst_resp == 2'b00) burst_resp = u_host.resp_at(burst_addr + 16 * b);
+        end
+        for (int b = 0; b < burst; b++) begin
+          logic [127:0] data;
+          data = {$urandom, $urandom, $urandom, $urandom};
+          write_data_queue.push_back(data);
+          if (burst_resp == 2'b00) expected_memory[burst_addr+16*b] = data;
+        end
+        if (burst_resp != 2'b00 && !outcome.error) begin
+          outcome = '{error: 1'b1, resp: burst_resp, addr: burst_addr};
+        end
+        done_beats += burst;
+      end
+      expected_outcomes.push_back(outcome);
+      repeat (1 + $urandom % 8) @(negedge clk);
+      client_axi_wr_req_valid = 1'b1;
+      client_axi_wr_req.addr  = addr;
+      client_axi_wr_req.beats = RequestBeatsWidth'(beats);
+      while (!axi_client_wr_req_ready) @(negedge clk);
+      @(negedge clk);
+      client_axi_wr_req_valid = 1'b0;
+      write_requests_sent++;
+    end
+  end
+
+  // Write data with random gaps. Offers change at the falling edge and the handshake is sampled
+  // just before the rising edge, when ready has settled.
+  initial begin
+    logic taken;
+    taken = 1'b0;
+    client_axi_wr_data_valid = 1'b0;
+    client_axi_wr_data = '0;
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      if (taken) begin
+        void'(write_data_queue.pop_front());
+        client_axi_wr_data_valid = 1'b0;
+      end
+      if (!client_axi_wr_data_valid && write_data_queue.size() > 0 && ($urandom % 4) != 0) begin
+        client_axi_wr_data_valid = 1'b1;
+        client_axi_wr_data = write_data_queue[0];
+      end
+      #4;
+      taken = client_axi_wr_data_valid && axi_client_wr_data_ready;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && axi_client_wr_done_valid) begin
+      outcomes_seen++;
+      if (expected_outcomes.size() == 0) begin
+        fail("unexpected write outcome");
+      end else begin
+        outcome_t outcome;
+        outcome = expected_outcomes.pop_front();
+        if (axi_client_wr_done.error != outcome.error ||
+            (outcome.error && (axi_client_wr_done.resp != outcome.resp ||
+                               axi_client_wr_done.addr != outcome.addr))) begin
+          fail($sformatf(
+               "write outcome error %0d resp %0d addr %h, expected %0d %0d %h",
+               axi_client_wr_done.error,
+               axi_client_wr_done.resp,
+               axi_client_wr_done.addr,
+               outcome.error,
+               outcome.resp,
+               outcome.addr
+               ));
+        end
+        if (outcome.error) write_errors++;
+      end
+    end
+  end
+
+  // Sequence, watchdog and verdict
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    u_host.stall_percent = 30;
+    u_host.min_latency   = 1;
+    u_host.max_latency   = 60;
+    // Error regions: one small range in each read area and two in the write area
+    for (int c = 0; c < ReadClients; c++) begin
+      for (int page = 0; page < 64; page += 9) begin
+        longint unsigned base;
+        base = 64'h0000_0001_0000_0000 * (c + 1) + 64'(page * 4096) + 64'h7C0;
+        u_host.add_region(base, base + 64'h40, (page % 2) ? 2'b10 : 2'b11);
+      end
+    end
+    for (int page = 0; page < 16; page += 5) begin
+      u_host.add_region(WriteArea + 64'(page * 4096) + 64'hFE0,
+                        WriteArea + 64'(page * 4096) + 64'h1010, 2'b10);
+      u_host.add_region(WriteArea + 64'(page * 4096) + 64'h400,
+                        WriteArea + 64'(page * 4096) + 64'h410, 2'b11);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  initial begin
+    int unsigned cycles;
+    cycles = 0;
+    wait (rst_n);
+    while (cycles < WatchdogCycles) begin
+      @(posedge clk);
+      cycles++;
+      if (read_requests_done[0] == ReadRequests && read_requests_done[1] == ReadRequests
+          && write_requests_sent == WriteRequests && expected_beats[0].size() == 0
+          && expected_beats[1].size() == 0 && expected_outcomes.size() == 0
+          && write_data_queue.size() == 0) begin
+        break;
+      end
+    end
+    repeat (10) @(posedge clk);
+    if (cycles >= WatchdogCycles) fail("watchdog: traffic did not finish");
+    foreach (expected_memory[addr]) begin
+      if (u_host.peek(addr) != expected_memory[addr]) begin
+        fail($sformatf("memory at %h not written as expected", addr));
+      end
+    end
+    if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
+    if (u_host.max_reads_outstanding < 4) begin
+      fail($sformatf("only %0d reads outstanding at most", u_host.max_reads_outstanding));
+    end
+    if (u_host.read_bursts <= 2 * ReadRequests) fail("requests were not split into bursts");
+    if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
+    if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
+    $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
+             u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
+    if (failures == 0) begin
+      $display("TEST PASSED axi_manager");
+      $finish;
+    end else begin
+      $display("TEST FAILED axi_manager: %0d mismatches", failures);
+      $fatal(1);
+    end
+  end
+
+endmodule
+
+bind arl_axi_manager arl_axi_manager_checker #(
+    .ReadClients   (ReadClients),
+    .MaxBurstBeats (MaxBurstBeats),
+    .MaxOutstanding(MaxOutstanding)
+) u_checker (.*);

@@ -1,0 +1,332 @@
+// Host memory behind an AXI4 subordinate with random latency, ready stalls and error regions
+
+// Testbench code: processes drive at the falling edge with blocking assignments, share counters
+// between processes and keep plain integer arithmetic, so these style checks do not apply here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module arl_tb_host_memory (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  3:0] awid,
+    input  logic [ 63:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [127:0] wdata,
+    input  logic [ 15:0] wstrb,
+    input  logic         wlast,
+    input  logic         wvalid,
+    output logic         wready,
+    output logic [  3:0] bid,
+    output logic [  1:0] bresp,
+    output logic         bvalid,
+    input  logic         bready,
+    input  logic [  3:0] arid,
+    input  logic [ 63:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic         arvalid,
+    output logic         arready,
+    output logic [  3:0] rid,
+    output logic [127:0] rdata,
+    output logic [  1:0] rresp,
+    output logic         rlast,
+    output logic         rvalid,
+    input  logic         rready
+);
+
+  // Knobs, set by the testbench
+  int unsigned stall_percent = 30;
+  int unsigned min_latency = 1;
+  int unsigned max_latency = 40;
+
+  // Observations
+  int unsigned protocol_errors = 0;
+  int unsigned read_bursts = 0;
+  int unsigned write_bursts = 0;
+  int unsigned reads_outstanding = 0;
+  int unsigned max_reads_outstanding = 0;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned id;
+    longint unsigned ready_cycle;
+  } burst_t;
+
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    logic [1:0] resp;
+  } region_t;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [127:0] data;
+    longint unsigned cycle;
+  } write_record_t;
+
+  typedef struct {
+    int unsigned id;
+    logic [1:0] resp;
+    longint unsigned ready_cycle;
+  } response_t;
+
+  logic [127:0] memory[longint unsigned];
+  region_t regions[$];
+  write_record_t write_log[$];
+  burst_t read_queue[16][$];
+  burst_t write_queue[$];
+  response_t response_queue[$];
+  longint unsigned cycle = 0;
+
+  // Unwritten memory reads as a pattern of its address
+  function automatic logic [127:0] pattern(longint unsigned addr);
+    longint unsigned beat;
+    beat = addr >> 4;
+    return {beat ^ 64'h5A5A_0F0F_C3C3_9696, beat * 64'd2654435761};
+  endfunction
+
+  function automatic logic [127:0] peek(longint unsigned addr);
+    if (memory.exists(addr >> 4)) return memory[addr>>4];
+    return pattern(addr);
+  endfunction
+
+  function automatic void poke(longint unsigned addr, logic [127:0] data);
+    memory[addr>>4] = data;
+  endfunction
+
+  function automatic void add_region(longint unsigned low, longint unsigned high, logic [1:0] resp);
+    region_t region;
+    region.low  = low;
+    region.high = high;
+    region.resp = resp;
+    regions.push_back(region);
+  endfunction
+
+  function automatic void clear_regions();
+    regions.delete();
+  endfunction
+
+  function automatic logic [1:0] resp_at(longint unsigned addr);
+    foreach (regions[i]) begin
+      if ((addr >= regions[i].low) && (addr < regions[i].high)) return regions[i].resp;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic int unsigned latency();
+    return min_latency + ($urandom % (max_latency - min_latency + 1));
+  endfunction
+
+  function automatic logic stall();
+    return ($urandom % 100) < stall_percent;
+  endfunction
+
+  function automatic void check_burst(longint unsigned addr, int unsigned len, logic [2:0] size,
+                                      logic [1:0] burst);
+    if (size != 3'd4 || burst != 2'b01 || addr[3:0] != 0) begin
+      protocol_errors++;
+      $display("host memory: bad burst attributes at %h", addr);
+    end
+    if ((addr & 64'hFFF) + (len + 1) * 16 > 4096) begin
+      protocol_errors++;
+      $display("host memory: burst at %h of %0d beats crosses 4 KB", addr, len + 1);
+    end
+  endfunction
+
+  // Read address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        burst_t burst;
+        check_burst(araddr, int'(arlen), arsize, arburst);
+        burst.addr = araddr;
+        burst.beats = int'(arlen) + 1;
+        burst.id = int'(arid);
+        burst.ready_cycle = cycle + latency();
+        read_queue[arid].push_back(burst);
+        read_bursts++;
+        reads_outstanding++;
+        if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
+      end
+      arready <= !stall();
+    end
+  end
+
+  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back.
+  logic active_q;
+  int unsigned active_id_q;
+  int unsigned beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid   <= 1'b0;
+      active_q <= 1'b0;
+      beat_q   <= 0;
+      rid      <= '0;
+      rdata    <= '0;
+      rresp    <= '0;
+      rlast    <= 1'b0;
+    end else begin
+      logic busy;
+      busy = rvalid && !rready;
+      if (rvalid && rready) begin
+        if (rlast) begin
+          void'(read_queue[active_id_q].pop_front());
+          active_q <= 1'b0;
+          reads_outstanding--;
+          beat_q <= 0;
+        end else begin
+          beat_q <= beat_q + 1;
+        end
+      end
+      if (!busy) begin
+        rvalid <= 1'b0;
+        if (!stall()) begin
+          int unsigned id;
+          logic found;
+          int unsigned beat;
+          found = 1'b0;
+          id = active_id_q;
+          beat = (rvalid && rready) ? beat_q + 1 : beat_q;
+          if (active_q && !(rvalid && rready && rlast)) begin
+            found = 1'b1;
+          end else begin
+            int unsigned start;
+            start = $urandom % 16;
+            beat  = 0;
+            for (int k = 0; k < 16; k++) begin
+              int unsigned candidate;
+              candidate = (start + k) % 16;
+              if (!found && read_queue[candidate].size() != 0) begin
+                if (read_queue[candidate][0].ready_cycle <= cycle) begin
+                  found = 1'b1;
+                  id = candidate;
+                end
+              end
+            end
+          end
+          if (found) begin
+            longint unsigned addr;
+            addr = read_queue[id][0].addr + 16 * beat;
+            active_q <= 1'b1;
+            active_id_q <= id;
+            rvalid <= 1'b1;
+            rid <= 4'(id);
+            rdata <= peek(addr);
+            rresp <= resp_at(addr);
+            rlast <= (beat == read_queue[id][0].beats - 1);
+          end
+        end
+      end
+    end
+  end
+
+  // Write address and data, with data taken only for an accepted address
+  logic [1:0] write_resp_q;
+  int unsigned write_beat_q;
+  write_record_t pending_writes[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready <= 1'b0;
+      write_beat_q <= 0;
+      write_resp_q <= 2'b00;
+    end else begin
+      if (awvalid && awready) begin
+        burst_t burst;
+        check_burst(awaddr, int'(awlen), awsize, awburst);
+        burst.addr = awaddr;
+        burst.beats = int'(awlen) + 1;
+        burst.id = int'(awid);
+        burst.ready_cycle = 0;
+        write_queue.push_back(burst);
+        write_bursts++;
+      end
+      if (wvalid && wready) begin
+        longint unsigned addr;
+        write_record_t record;
+        logic [1:0] resp;
+        addr = write_queue[0].addr + 16 * write_beat_q;
+        if (wstrb != '1) begin
+          protocol_errors++;
+          $display("host memory: partial strobe at %h", addr);
+        end
+        record.addr  = addr;
+        record.data  = wdata;
+        record.cycle = cycle;
+        pending_writes.push_back(record);
+        resp = write_resp_q;
+        if (resp_at(addr) != 2'b00 && resp == 2'b00) resp = resp_at(addr);
+        if (wlast != (write_beat_q == write_queue[0].beats - 1)) begin
+          protocol_errors++;
+          $display("host memory: wlast %b on beat %0d of %0d", wlast, write_beat_q,
+                   write_queue[0].beats);
+        end
+        if (wlast) begin
+          response_t response;
+          // A burst that touches an error region writes nothing
+          if (resp == 2'b00) begin
+            foreach (pending_writes[i]) begin
+              poke(pending_writes[i].addr, pending_writes[i].data);
+              write_log.push_back(pending_writes[i]);
+            end
+          end
+          pending_writes.delete();
+          response.id = write_queue[0].id;
+          response.resp = resp;
+          response.ready_cycle = cycle + latency();
+          response_queue.push_back(response);
+          void'(write_queue.pop_front());
+          write_beat_q <= 0;
+          write_resp_q <= 2'b00;
+        end else begin
+          write_beat_q <= write_beat_q + 1;
+          write_resp_q <= resp;
+        end
+      end
+      awready <= !stall();
+      wready  <= !stall() && (write_queue.size() != 0 || (awvalid && awready));
+    end
+  end
+
+  // Write response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+    end else begin
+      if (bvalid && bready) begin
+        void'(response_queue.pop_front());
+      end
+      if (!(bvalid && !bready)) begin
+        bvalid <= 1'b0;
+        if ((response_queue.size() != 0) && !stall()) begin
+          if (response_queue[0].ready_cycle <= cycle) begin
+            bvalid <= 1'b1;
+            bid <= 4'(response_queue[0].id);
+            bresp <= response_queue[0].resp;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+endmodule

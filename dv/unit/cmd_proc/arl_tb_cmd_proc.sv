@@ -1,0 +1,1136 @@
+// Command processor unit test: command processor, AXI manager and registers against the host
+// memory model, a front-end grant model and a resolver done delay line of 50..60 cycles
+// Testbench code: processes drive at the falling edge with blocking assignments, share counters
+// between processes and keep plain integer arithmetic, so these style checks do not apply here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module arl_tb_cmd_proc;
+  import arl_pkg::*;
+  import arl_ctrl_pkg::*;
+
+  localparam int unsigned EccSources = 4;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam longint unsigned CmdBase = 64'h0000_0001_0000_0E00;
+  localparam int unsigned CmdSize = 16;
+  localparam longint unsigned CplBase = 64'h0000_0002_0000_0FC0;
+  localparam int unsigned CplSize = 8;
+  localparam longint unsigned ListArea = 64'h0000_0003_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Design under test
+
+  ctrl_config_t regs_cp_config;
+  logic regs_cp_resume;
+  ctrl_status_t cp_regs_status;
+  logic all_init_done;
+  logic [7:0] regs_fe_scrub_interval;
+  ecc_event_t [EccSources-1:0] ecc_event;
+  logic irq;
+  table_write_t cp_table_write;
+  logic cp_fe_tw_valid;
+  logic [TableWriteSeqWidth-1:0] cp_fe_tw_seq;
+  logic fe_cp_tw_grant;
+  logic resolver_cp_tw_done_valid;
+  logic [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq;
+
+  logic [15:0] s_axil_awaddr;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [15:0] s_axil_araddr;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  logic [3:0] m_axi_awid;
+  logic [63:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [63:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+
+  arl_cmd_proc u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_cp_config           (regs_cp_config),
+      .regs_cp_resume           (regs_cp_resume),
+      .cp_regs_status           (cp_regs_status),
+      .all_init_done            (all_init_done),
+      .cp_table_write           (cp_table_write),
+      .cp_fe_tw_valid           (cp_fe_tw_valid),
+      .cp_fe_tw_seq             (cp_fe_tw_seq),
+      .fe_cp_tw_grant           (fe_cp_tw_grant),
+      .resolver_cp_tw_done_valid(resolver_cp_tw_done_valid),
+      .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
+      .m_axi_awid               (m_axi_awid),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_bid                (m_axi_bid),
+      .m_axi_bresp              (m_axi_bresp),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready)
+  );
+
+  arl_regs #(
+      .EccSources(EccSources)
+  ) u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .regs_cp_config        (regs_cp_config),
+      .regs_cp_resume        (regs_cp_resume),
+      .cp_regs_status        (cp_regs_status),
+      .all_init_done         (all_init_done),
+      .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .ecc_event             (ecc_event),
+      .irq                   (irq)
+  );
+
+  arl_tb_host_memory u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Reporting
+
+  int unsigned failures = 0;
+
+  task automatic fail(input string why);
+    failures++;
+    if (failures <= 20) $display("error at cycle %0d: %s", cycle, why);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Expected results
+
+  typedef struct {
+    table_id_t table_id;
+    logic [TableWriteAddrWidth-1:0] addr;
+    logic [TableWriteDataWidth-1:0] data;
+  } write_t;
+
+  typedef struct {write_t writes[$];} slot_group_t;
+
+  typedef struct {
+    int unsigned seq;
+    logic [7:0]  status;
+    logic [7:0]  opcode;
+  } completion_model_t;
+
+  slot_group_t expected_slots[$];
+  completion_model_t expected_completions[$];
+  int unsigned slots_needed[int unsigned];
+  int unsigned slots_expected_total = 0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Front end: grants a held slot request after a random delay
+
+  int unsigned grant_delay = 0;
+  int unsigned posted_in_group = 0;
+  int unsigned grants_seen = 0;
+  int unsigned dones_seen = 0;
+  int unsigned outstanding = 0;
+  int unsigned max_outstanding = 0;
+  int unsigned max_grant_delay = 4;
+  int unsigned slot_checks = 0;
+
+  typedef struct {
+    longint unsigned due;
+    logic [TableWriteSeqWidth-1:0] seq;
+  } done_t;
+
+  done_t done_line[$];
+  longint unsigned last_due = 0;
+
+  // Posted words, checked against the next expected slot
+  always @(negedge clk) begin
+    if (rst_n && cp_table_write.valid) begin
+      if (expected_slots.size() == 0) begin
+        fail($sformatf(
+             "unexpected table write to %h:%h", cp_table_write.table_id, cp_table_write.addr));
+      end else if (posted_in_group >= expected_slots[0].writes.size()) begin
+        fail("more words posted than the slot holds");
+      end else begin
+        write_t expected;
+        expected = expected_slots[0].writes[posted_in_group];
+        if (cp_table_write.table_id != expected.table_id || cp_table_write.addr != expected.addr
+            || cp_table_write.data != expected.data) begin
+          fail($sformatf(
+               "posted %h:%h, expected %h:%h%s",
+               cp_table_write.table_id,
+               cp_table_write.addr,
+               expected.table_id,
+               expected.addr,
+               (cp_table_write.data != expected.data) ? " (data differs)" : ""
+               ));
+        end
+        if (cp_table_write.seq != 4'(grants_seen)) begin
+          fail($sformatf("posted seq %0d, expected %0d", cp_table_write.seq, 4'(grants_seen)));
+        end
+      end
+      posted_in_group++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      fe_cp_tw_grant = 1'b0;
+    end else begin
+      if (fe_cp_tw_grant) begin
+        // The request was granted at the rising edge just passed
+        int unsigned delay;
+        done_t done;
+        fe_cp_tw_grant = 1'b0;
+        if (expected_slots.size() == 0) begin
+          fail("slot granted with nothing expected");
+        end else begin
+          if (posted_in_group != expected_slots[0].writes.size()) begin
+            fail($sformatf(
+                 "slot requested after %0d of %0d words",
+                 posted_in_group,
+                 expected_slots[0].writes.size()
+                 ));
+          end
+          void'(expected_slots.pop_front());
+          slot_checks++;
+        end
+        delay = 50 + $urandom % 11;
+        done.due = cycle + delay;
+        if (done.due <= last_due) done.due = last_due + 1;
+        last_due = done.due;
+        done.seq = 4'(grants_seen);
+        done_line.push_back(done);
+        grants_seen++;
+        posted_in_group = 0;
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (outstanding > int'(regs_cp_config.tw_budget)) fail("budget exceeded");
+        grant_delay = $urandom % (max_grant_delay + 1);
+      end else if (cp_fe_tw_valid) begin
+        if (cp_fe_tw_seq != 4'(grants_seen)) fail("slot request seq out of order");
+        if (grant_delay == 0) fe_cp_tw_grant = 1'b1;
+        else grant_delay--;
+      end
+    end
+  end
+
+  // Cycles in a row with budget left but no slot requested, while a bulk load has work queued
+  logic measure_starved = 1'b0;
+  int unsigned measure_from = 0;
+  int unsigned starved_run = 0;
+  int unsigned starved_run_max = 0;
+
+  always @(negedge clk) begin
+    if (measure_starved && expected_slots.size() > 4 && outstanding < 4 && !cp_fe_tw_valid
+        && grants_seen > measure_from) begin
+      starved_run++;
+      if (starved_run > starved_run_max) starved_run_max = starved_run;
+    end else begin
+      starved_run = 0;
+    end
+  end
+
+  // Resolver: done reports in grant order, 50..60 cycles after the grant
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      resolver_cp_tw_done_valid = 1'b0;
+      resolver_cp_tw_done_seq   = '0;
+    end else begin
+      if (resolver_cp_tw_done_valid) begin
+        dones_seen++;
+        outstanding--;
+      end
+      resolver_cp_tw_done_valid = 1'b0;
+      if (done_line.size() != 0 && done_line[0].due <= cycle) begin
+        resolver_cp_tw_done_valid = 1'b1;
+        resolver_cp_tw_done_seq   = done_line[0].seq;
+        void'(done_line.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Host observations: no fetch before init, and completions only after their slots are done
+
+  int unsigned reads_before_init = 0;
+  int unsigned completion_writes_seen = 0;
+  int unsigned write_log_index = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !all_init_done && m_axi_arvalid) reads_before_init++;
+    while (write_log_index < u_host.write_log.size()) begin
+      longint unsigned addr;
+      int unsigned seq;
+      addr = u_host.write_log[write_log_index].addr;
+      if (addr >= CplBase && addr < CplBase + CplSize * 16) begin
+        seq = u_host.write_log[write_log_index].data[31:0];
+        completion_writes_seen++;
+        if (!slots_needed.exists(seq)) begin
+          fail($sformatf("completion written for unknown seq %0d", seq));
+        end else if (dones_seen < slots_needed[seq]) begin
+          fail($sformatf(
+               "completion of seq %0d written after %0d of %0d slots done",
+               seq,
+               dones_seen,
+               slots_needed[seq]
+               ));
+        end
+      end
+      write_log_index++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // CPU model: AXI4-Lite accesses, driven at the falling edge and sampled before the rising edge
+
+  semaphore bus = new(1);
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    bus.get(1);
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    #4;
+    while (!(s_axil_awready && s_axil_wready)) begin
+      @(negedge clk);
+      #4;
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b1;
+    while (!s_axil_bvalid) @(negedge clk);
+    if (s_axil_bresp != 2'b00)
+      fail($sformatf("register write to %h answered %0d", addr, s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    bus.put(1);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bus.get(1);
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    #4;
+    while (!s_axil_arready) begin
+      @(negedge clk);
+      #4;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    while (!s_axil_rvalid) @(negedge clk);
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'b00)
+      fail($sformatf("register read of %h answered %0d", addr, s_axil_rresp));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    bus.put(1);
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected) fail($sformatf("%s: read %h, expected %h", what, value, expected));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Command ring producer
+
+  int unsigned cmd_prod = 0;
+  longint unsigned list_next = ListArea;
+
+  task automatic wait_ring_space();
+    logic [31:0] cons;
+    reg_read(RegCmdCons, cons);
+    while (cmd_prod - cons >= CmdSize) begin
+      repeat (20) @(negedge clk);
+      reg_read(RegCmdCons, cons);
+    end
+  endtask
+
+  function automatic void put_entry(longint unsigned addr, logic [511:0] entry);
+    for (int beat = 0; beat < 4; beat++) u_host.poke(addr + 16 * beat, entry[128*beat+:128]);
+  endfunction
+
+  // Places a command in the ring and records its completion. The caller writes PROD.
+  task automatic push_command(input logic [511:0] entry, input logic [7:0] status);
+    completion_model_t completion;
+    wait_ring_space();
+    put_entry(CmdBase + 64 * (cmd_prod % CmdSize), entry);
+    completion.seq = cmd_prod;
+    completion.status = status;
+    completion.opcode = entry[7:0];
+    expected_completions.push_back(completion);
+    slots_needed[cmd_prod] = slots_expected_total;
+    cmd_prod++;
+  endtask
+
+  task automatic publish();
+    reg_write(RegCmdProd, cmd_prod);
+  endtask
+
+  task automatic submit(input logic [511:0] entry, input logic [7:0] status);
+    push_command(entry, status);
+    publish();
+  endtask
+
+  // Table-write list entry: header beat, then the 512-bit word
+  function automatic void put_list_entry(longint unsigned addr, write_t write);
+    logic [127:0] header;
+    header = '0;
+    header[7:0] = write.table_id;
+    header[55:32] = write.addr;
+    u_host.poke(addr, header);
+    for (int beat = 0; beat < 4; beat++)
+    u_host.poke(addr + 16 + 16 * beat, write.data[128*beat+:128]);
+  endfunction
+
+  function automatic longint unsigned alloc_list(int unsigned entries);
+    longint unsigned addr;
+    // Lists sometimes start just below a 4 KB page
+    if ($urandom % 3 == 0) list_next = ((list_next >> 12) + 1) * 4096 - 16 * (1 + $urandom % 12);
+    addr = list_next;
+    list_next += 80 * entries + 16 * ($urandom % 4);
+    return addr;
+  endfunction
+
+  function automatic void expect_slot(write_t writes[$]);
+    slot_group_t group;
+    group.writes = writes;
+    expected_slots.push_back(group);
+    slots_expected_total++;
+  endfunction
+
+  // Table depths: the fixed levels are build parameters, the other tables fixed by the format
+  typedef struct {
+    logic [7:0]  id;
+    int unsigned depth;
+  } table_t;
+
+  table_t tables[$];
+
+  function automatic void build_tables();
+    tables.push_back('{8'h00, 8192});
+    for (int level = 0; level < 6; level++) begin
+      for (int mem = 0; mem < 3; mem++)
+      tables.push_back('{8'(16 * (level + 1) + mem), FixedNodeDepth[level]});
+      tables.push_back('{8'(16 * (level + 1) + 3), FixedActionDepth[level]});
+    end
+    tables.push_back('{8'h70, 65536});
+    tables.push_back('{8'h71, 524288});
+    tables.push_back('{8'h72, 64});
+    tables.push_back('{8'h80, 4096});
+    tables.push_back('{8'h81, 262144});
+    tables.push_back('{8'h82, 65536});
+    tables.push_back('{8'h83, 4096});
+    tables.push_back('{8'h84, 4096});
+  endfunction
+
+  function automatic logic [511:0] random_word();
+    logic [511:0] word;
+    for (int i = 0; i < 16; i++) word[32*i+:32] = $urandom;
+    return word;
+  endfunction
+
+  function automatic write_t random_write();
+    write_t write;
+    table_t entry;
+    entry = tables[$urandom%tables.size()];
+    write.table_id = entry.id;
+    write.addr = ($urandom % 4 == 0) ? 24'(entry.depth - 1) : 24'($urandom % entry.depth);
+    write.data = random_word();
+    return write;
+  endfunction
+
+  function automatic logic [511:0] command(logic [7:0] opcode);
+    logic [511:0] entry;
+    entry = random_word();
+    entry[7:0] = opcode;
+    entry[15:8] = '0;
+    return entry;
+  endfunction
+
+  // Bulk load of valid entries, with a bad entry at bad_at when it is not negative
+  task automatic bulk(input int unsigned count, input int bad_at = -1, input logic defer = 1'b0);
+    longint unsigned addr;
+    logic [511:0] entry;
+    addr = alloc_list(count);
+    for (int i = 0; i < count; i++) begin
+      write_t write;
+      write = random_write();
+      if (i == bad_at) begin
+        table_t table_entry;
+        case ($urandom % 3)
+          0: write.table_id = 8'h14;
+          1: write.table_id = 8'h85;
+          default: begin
+            table_entry = tables[$urandom%tables.size()];
+            write.table_id = table_entry.id;
+            write.addr = 24'(table_entry.depth + $urandom % 4);
+          end
+        endcase
+      end
+      put_list_entry(addr + 80 * i, write);
+      if (bad_at < 0 || i < bad_at) begin
+        write_t writes[$];
+        writes.push_back(write);
+        expect_slot(writes);
+      end
+    end
+    entry = command(OpBulkLoad);
+    entry[319:256] = addr;
+    entry[351:320] = count;
+    push_command(entry, (bad_at >= 0) ? CplBadCommand : CplDone);
+    if (!defer) publish();
+  endtask
+
+  // Commit of a fixed level's words (or a root entry) at one address
+  task automatic commit(input logic root, input int unsigned count,
+                        input logic expect_posts = 1'b1);
+    longint unsigned addr;
+    logic [511:0] entry;
+    write_t writes[$];
+    int unsigned level;
+    int unsigned mems[$] = '{0, 1, 2};
+    logic [23:0] word_addr;
+    mems.shuffle();
+    level = $urandom % 6;
+    word_addr = 24'($urandom % FixedNodeDepth[level]);
+    for (int i = 0; i < count; i++) begin
+      write_t write;
+      write.table_id = root ? 8'h00 : 8'(16 * (level + 1) + mems[i]);
+      write.addr = root ? 24'($urandom % 8192) : word_addr;
+      write.data = random_word();
+      writes.push_back(write);
+    end
+    addr = alloc_list(count);
+    foreach (writes[i]) put_list_entry(addr + 80 * i, writes[i]);
+    if (expect_posts) expect_slot(writes);
+    entry = command(OpCommit);
+    entry[319:256] = addr;
+    entry[351:320] = count;
+    entry[463:448] = 16'($urandom % 1025);
+    entry[447:384] = {entry[447:388], 4'h0};
+    submit(entry, CplDone);
+  endtask
+
+  // Commit whose targets break one rule
+  task automatic bad_commit(input int unsigned kind);
+    longint unsigned addr;
+    logic [511:0] entry;
+    write_t writes[$];
+    int unsigned count;
+    count = 2 + $urandom % 2;
+    for (int i = 0; i < count; i++) begin
+      write_t write;
+      write.table_id = 8'(16 * 2 + i);
+      write.addr = 24'd77;
+      write.data = random_word();
+      writes.push_back(write);
+    end
+    case (kind)
+      0: writes[1].table_id = 8'h32;  // two levels
+      1: writes[1].table_id = writes[0].table_id;  // same memory twice
+      2: writes[1].addr = 24'd78;  // two addresses
+      3: writes[0].table_id = 8'h00;  // root entry with others
+      4: writes[count-1].table_id = 8'h23;  // action table
+      5: begin  // beyond the level's depth
+        foreach (writes[i]) writes[i].addr = 24'(FixedNodeDepth[1]);
+      end
+      default: writes[0].table_id = 8'h70;  // not a fixed level
+    endcase
+    addr = alloc_list(count);
+    foreach (writes[i]) put_list_entry(addr + 80 * i, writes[i]);
+    entry = command(OpCommit);
+    entry[319:256] = addr;
+    entry[351:320] = count;
+    entry[463:448] = '0;
+    submit(entry, CplBadCommand);
+  endtask
+
+  task automatic simple(input logic [7:0] opcode, input logic [7:0] status,
+                        input logic defer = 1'b0);
+    logic [511:0] entry;
+    entry = command(opcode);
+    if (opcode == OpAdd || opcode == OpDelete) begin
+      entry[31] = $urandom % 2;
+      entry[39:32] = entry[31] ? 8'($urandom % 129) : 8'($urandom % 33);
+    end
+    if (opcode == OpCommit) begin
+      entry[351:320] = 0;
+      entry[10] = 1'b1;
+      entry[463:448] = 16'($urandom % 1025);
+      entry[447:384] = {entry[447:388], 4'h0};
+    end
+    push_command(entry, status);
+    if (!defer) publish();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion consumer
+
+  logic consume = 1'b1;
+  int unsigned cpl_cons = 0;
+  int unsigned completions_checked = 0;
+
+  initial begin
+    wait (rst_n);
+    forever begin
+      logic [31:0] prod;
+      repeat (5 + $urandom % 30) @(negedge clk);
+      if (consume) begin
+        reg_read(RegCplProd, prod);
+        if (prod - cpl_cons > CplSize)
+          fail($sformatf("CPL_PROD %0d passed CPL_CONS %0d", prod, cpl_cons));
+        while (cpl_cons != prod && consume) begin
+          logic [127:0] value;
+          value = u_host.peek(CplBase + 16 * (cpl_cons % CplSize));
+          if (expected_completions.size() == 0) begin
+            fail("completion with nothing expected");
+          end else begin
+            completion_model_t expected;
+            expected = expected_completions.pop_front();
+            if (value[31:0] != expected.seq || value[39:32] != expected.status
+                || value[47:40] != expected.opcode || value[127:48] != '0) begin
+              fail($sformatf(
+                   "completion seq %0d status %0d opcode %0d, expected %0d %0d %0d",
+                   value[31:0],
+                   value[39:32],
+                   value[47:40],
+                   expected.seq,
+                   expected.status,
+                   expected.opcode
+                   ));
+            end
+            completions_checked++;
+          end
+          cpl_cons++;
+          if ($urandom % 3 == 0) reg_write(RegCplCons, cpl_cons);
+        end
+        reg_write(RegCplCons, cpl_cons);
+      end
+    end
+  end
+
+  task automatic wait_drained(input string phase);
+    longint unsigned start;
+    start = cycle;
+    while ((expected_completions.size() != 0 || expected_slots.size() != 0)
+           && cycle - start < 60000) begin
+      repeat (50) @(negedge clk);
+    end
+    if (expected_completions.size() != 0 || expected_slots.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d completions and %0d slots still expected",
+           phase,
+           expected_completions.size(),
+           expected_slots.size()
+           ));
+      expected_completions.delete();
+      expected_slots.delete();
+    end
+  endtask
+
+  task automatic wait_halted(input string phase);
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    reg_read(RegStatus, status);
+    while (!status[1] && cycle - start < 20000) begin
+      repeat (20) @(negedge clk);
+      reg_read(RegStatus, status);
+    end
+    if (!status[1]) fail($sformatf("%s: not halted", phase));
+  endtask
+
+  task automatic resume();
+    reg_write(RegErrStatus, 32'hFFFF_FFFF);
+    reg_write(RegIrqStatus, 32'h2);
+    reg_write(RegCtrl, 32'h3);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Test sequence
+
+  initial begin
+    int unsigned seed;
+    logic [31:0] value;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    build_tables();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_araddr = '0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    all_init_done = 1'b0;
+    ecc_event = '0;
+    u_host.stall_percent = 25;
+    u_host.min_latency = 2;
+    u_host.max_latency = 50;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Configure and enable before the memories finish their clear. Nothing may be fetched yet.
+    reg_write(RegCmdBaseLo, CmdBase[31:0]);
+    reg_write(RegCmdBaseHi, CmdBase[63:32]);
+    reg_write(RegCmdSize, CmdSize);
+    reg_write(RegCplBaseLo, CplBase[31:0]);
+    reg_write(RegCplBaseHi, CplBase[63:32]);
+    reg_write(RegCplSize, CplSize);
+    reg_write(RegIrqEnable, 32'h3);
+    reg_write(RegCtrl, 32'h1);
+    simple(OpFence, CplDone);
+    repeat (100) @(negedge clk);
+    if (reads_before_init != 0) fail("ring fetched before init done");
+    expect_read(RegCmdCons, 0, "CMD_CONS before init");
+    all_init_done = 1'b1;
+    wait_drained("init");
+    expect_read(RegCmdCons, 1, "CMD_CONS after init");
+
+    // Normal traffic: bulk loads, commits, fences and release-only commits, with both rings wrapping
+    for (int budget = 4; budget >= 1; budget--) begin
+      reg_write(RegTwBudget, budget);
+      for (int n = 0; n < 12; n++) begin
+        case ($urandom % 6)
+          0, 1: bulk(1 + $urandom % 12);
+          2:
+          if ($urandom % 4 == 0) commit(1'b1, 1);
+          else commit(1'b0, 1 + $urandom % 3);
+          3: commit(1'b0, 3);
+          4: simple(OpFence, CplDone);
+          default: simple(OpCommit, CplDone);
+        endcase
+      end
+      wait_drained($sformatf("traffic with budget %0d", budget));
+    end
+
+    // A long bulk load keeps the whole budget in use
+    reg_write(RegTwBudget, 4);
+    max_outstanding = 0;
+    max_grant_delay = 0;
+    measure_starved = 1'b1;
+    measure_from = grants_seen + 4;
+    starved_run_max = 0;
+    bulk(48);
+    wait_drained("long bulk load");
+    measure_starved = 1'b0;
+    // Once running, the list prefetch must keep the budget full apart from the post and grant
+    if (starved_run_max > 4) begin
+      fail($sformatf("bulk load starved for %0d cycles with budget left", starved_run_max));
+    end
+    if (max_outstanding != 4) fail($sformatf("budget 4 used only up to %0d", max_outstanding));
+    max_grant_delay = 4;
+
+    // Disabled: queued commands wait and nothing is fetched, then run once enabled again
+    begin
+      logic [31:0] cons_before;
+      int unsigned reads_before;
+      reg_write(RegCtrl, 32'h0);
+      reg_read(RegCmdCons, cons_before);
+      reads_before = u_host.read_bursts;
+      bulk(3, -1, 1'b1);
+      simple(OpFence, CplDone, 1'b1);
+      publish();
+      repeat (500) @(negedge clk);
+      expect_read(RegCmdCons, cons_before, "CMD_CONS while disabled");
+      if (u_host.read_bursts != reads_before) fail("ring fetched while disabled");
+      if (expected_slots.size() != 3) fail("bulk load ran while disabled");
+      reg_write(RegCtrl, 32'h1);
+      wait_drained("re-enabled");
+    end
+
+    // Malformed commands complete with bad command and post nothing
+    begin
+      logic [511:0] entry;
+      entry = command(8'h00);
+      submit(entry, CplBadCommand);
+      entry = command(8'h06);
+      submit(entry, CplBadCommand);
+      entry = command(OpBulkLoad);
+      entry[351:320] = 0;
+      entry[319:256] = ListArea;
+      submit(entry, CplBadCommand);
+      entry = command(OpBulkLoad);
+      entry[351:320] = (1 << 20) + 1;
+      entry[319:256] = ListArea;
+      submit(entry, CplBadCommand);
+      entry = command(OpBulkLoad);
+      entry[351:320] = 3;
+      entry[319:256] = ListArea + 8;
+      submit(entry, CplBadCommand);
+      entry = command(OpCommit);
+      entry[351:320] = 4;
+      entry[319:256] = ListArea;
+      entry[463:448] = 0;
+      submit(entry, CplBadCommand);
+      entry = command(OpCommit);
+      entry[351:320] = 0;
+      entry[463:448] = 0;
+      submit(entry, CplBadCommand);
+      entry = command(OpCommit);
+      entry[351:320] = 1;
+      entry[319:256] = ListArea + 4;
+      entry[463:448] = 0;
+      submit(entry, CplBadCommand);
+      entry = command(OpCommit);
+      entry[351:320] = 0;
+      entry[10] = 1'b1;
+      entry[463:448] = 1025;
+      entry[447:384] = ListArea;
+      submit(entry, CplBadCommand);
+      entry = command(OpCommit);
+      entry[351:320] = 0;
+      entry[10] = 1'b1;
+      entry[463:448] = 5;
+      entry[447:384] = ListArea + 2;
+      submit(entry, CplBadCommand);
+    end
+    for (int kind = 0; kind < 7; kind++) bad_commit(kind);
+    bulk(5, 0);
+    bulk(6, 3);
+    bulk(4, 3);
+    simple(OpFence, CplDone);
+    wait_drained("malformed commands");
+    expect_read(RegStatus, 32'h0000_0009, "STATUS idle after malformed commands");
+
+    // Skipping: after an add or delete every command is skipped until resume
+    simple(OpAdd, CplNotSupported, 1'b1);
+    simple(OpFence, CplSkipped, 1'b1);
+    begin
+      logic [511:0] entry;
+      entry = command(OpBulkLoad);
+      entry[351:320] = 2;
+      entry[319:256] = alloc_list(2);
+      push_command(entry, CplSkipped);
+      entry = command(OpCommit);
+      entry[351:320] = 1;
+      entry[319:256] = alloc_list(1);
+      push_command(entry, CplSkipped);
+      entry = command(OpDelete);
+      push_command(entry, CplSkipped);
+    end
+    publish();
+    wait_drained("skipping");
+    expect_read(RegStatus, 32'h0000_000D, "STATUS skipping");
+    reg_write(RegCtrl, 32'h3);
+    expect_read(RegStatus, 32'h0000_0009, "STATUS after resume");
+    bulk(3);
+    begin
+      logic [511:0] entry;
+      entry = command(OpDelete);
+      entry[31] = 1'b0;
+      entry[39:32] = 8'd33;
+      submit(entry, CplBadCommand);
+    end
+    simple(OpFence, CplSkipped);
+    wait_drained("bad delete");
+    reg_write(RegCtrl, 32'h3);
+
+    // Completion ring full: the hardware waits until software frees entries
+    consume = 1'b0;
+    repeat (200) @(negedge clk);
+    for (int n = 0; n < 12; n++) begin
+      if (n % 4 == 0) bulk(2, -1, 1'b1);
+      else simple(OpFence, CplDone, 1'b1);
+    end
+    publish();
+    repeat (3000) @(negedge clk);
+    reg_read(RegCplProd, value);
+    if (value - cpl_cons != CplSize) begin
+      fail($sformatf("completion ring holds %0d entries, expected it full", value - cpl_cons));
+    end
+    repeat (500) @(negedge clk);
+    expect_read(RegCplProd, value, "CPL_PROD while full");
+    consume = 1'b1;
+    wait_drained("completion ring full");
+
+    // Interrupt: completion cause set, irq follows IRQ_ENABLE, write 1 to clear
+    reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("completion cause not set");
+    if (!irq) fail("irq low with an enabled cause");
+    reg_write(RegIrqEnable, 32'h0);
+    repeat (3) @(negedge clk);
+    if (irq) fail("irq high with causes disabled");
+    reg_write(RegIrqStatus, 32'h1);
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared");
+    reg_write(RegIrqEnable, 32'h3);
+
+    // Ring fetch error: the command before completes, the failing one waits for resume
+    begin
+      longint unsigned bad_entry;
+      simple(OpFence, CplDone);
+      wait_drained("before ring error");
+      bad_entry = CmdBase + 64 * ((cmd_prod + 1) % CmdSize);
+      u_host.add_region(bad_entry + 16, bad_entry + 32, 2'b10);
+      simple(OpFence, CplDone, 1'b1);
+      bulk(4, -1, 1'b1);
+      simple(OpFence, CplDone, 1'b1);
+      publish();
+      wait_halted("ring fetch error");
+      expect_read(RegCmdCons, cmd_prod - 2, "CMD_CONS at the failing command");
+      expect_read(RegErrStatus, 32'h201, "ERR_STATUS ring fetch");
+      expect_read(RegErrAddrLo, 32'(bad_entry + 16), "ERR_ADDR_LO ring fetch");
+      expect_read(RegErrAddrHi, 32'((bad_entry + 16) >> 32), "ERR_ADDR_HI ring fetch");
+      expect_read(RegIrqStatus, 32'h3, "error cause");
+      if (!irq) fail("irq low on halt");
+      repeat (300) @(negedge clk);
+      if (expected_slots.size() != 4) fail("commands ran while halted");
+      u_host.clear_regions();
+      resume();
+      wait_drained("ring fetch resume");
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after ring fetch resume");
+    end
+
+    // List fetch error in a bulk load: earlier entries stand, the whole load runs again
+    begin
+      longint unsigned addr;
+      write_t writes[$];
+      logic [511:0] entry;
+      writes.delete();
+      addr = alloc_list(6);
+      for (int i = 0; i < 6; i++) begin
+        writes.push_back(random_write());
+        put_list_entry(addr + 80 * i, writes[i]);
+      end
+      u_host.add_region(addr + 80 * 3 + 32, addr + 80 * 3 + 48, 2'b11);
+      for (int i = 0; i < 3; i++) begin
+        write_t one[$];
+        one.delete();
+        one.push_back(writes[i]);
+        expect_slot(one);
+      end
+      entry = command(OpBulkLoad);
+      entry[319:256] = addr;
+      entry[351:320] = 6;
+      push_command(entry, CplDone);
+      simple(OpFence, CplDone, 1'b1);
+      publish();
+      wait_halted("list fetch error");
+      expect_read(RegErrStatus, 32'h302, "ERR_STATUS list fetch");
+      expect_read(RegErrAddrLo, 32'(addr + 80 * 3 + 32), "ERR_ADDR_LO list fetch");
+      expect_read(RegCmdCons, cmd_prod - 2, "CMD_CONS at the failing bulk load");
+      if (expected_slots.size() != 0) fail("entries before the failing one not all written");
+      for (int i = 0; i < 6; i++) begin
+        write_t one[$];
+        one.delete();
+        one.push_back(writes[i]);
+        expect_slot(one);
+      end
+      slots_needed[cmd_prod-2] = slots_expected_total;
+      slots_needed[cmd_prod-1] = slots_expected_total;
+      u_host.clear_regions();
+      resume();
+      wait_drained("list fetch resume");
+    end
+
+    // List fetch error on commit targets: nothing posted until resume
+    begin
+      longint unsigned addr;
+      write_t writes[$];
+      logic [511:0] entry;
+      writes.delete();
+      for (int i = 0; i < 3; i++) begin
+        write_t write;
+        write.table_id = 8'(16 * 4 + i);
+        write.addr = 24'd1234;
+        write.data = random_word();
+        writes.push_back(write);
+      end
+      addr = alloc_list(3);
+      foreach (writes[i]) put_list_entry(addr + 80 * i, writes[i]);
+      u_host.add_region(addr + 80 * 2, addr + 80 * 2 + 16, 2'b10);
+      entry = command(OpCommit);
+      entry[319:256] = addr;
+      entry[351:320] = 3;
+      entry[463:448] = 0;
+      push_command(entry, CplDone);
+      publish();
+      wait_halted("commit list error");
+      expect_read(RegErrStatus, 32'h202, "ERR_STATUS commit list");
+      repeat (200) @(negedge clk);
+      expect_slot(writes);
+      slots_needed[cmd_prod-1] = slots_expected_total;
+      u_host.clear_regions();
+      resume();
+      wait_drained("commit list resume");
+    end
+
+    // Completion write error: logged and halted, later commands wait, the write is retried
+    begin
+      longint unsigned slot_addr;
+      logic [31:0] prod_before;
+      reg_read(RegCplProd, prod_before);
+      slot_addr = CplBase + 16 * (prod_before % CplSize);
+      u_host.add_region(slot_addr, slot_addr + 16, 2'b10);
+      simple(OpFence, CplDone);
+      wait_halted("completion write error");
+      bulk(2);
+      repeat (400) @(negedge clk);
+      expect_read(RegCplProd, prod_before, "CPL_PROD after failed write");
+      expect_read(RegErrStatus, 32'h204, "ERR_STATUS completion write");
+      expect_read(RegErrAddrLo, 32'(slot_addr), "ERR_ADDR_LO completion write");
+      if (expected_slots.size() != 2) fail("command ran while halted on a completion error");
+      u_host.clear_regions();
+      resume();
+      wait_drained("completion write resume");
+    end
+
+    // Final state
+    repeat (200) @(negedge clk);
+    expect_read(RegStatus, 32'h0000_0009, "STATUS idle at the end");
+    expect_read(RegCmdCons, cmd_prod, "CMD_CONS at the end");
+    expect_read(RegCplProd, cmd_prod, "CPL_PROD at the end");
+    if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
+    if (completion_writes_seen < cmd_prod) fail("fewer completion writes than commands");
+    $display("%0d commands, %0d slots checked, %0d completions checked", cmd_prod, slot_checks,
+             completions_checked);
+    if (failures == 0) begin
+      $display("TEST PASSED cmd_proc");
+      $finish;
+    end else begin
+      $display("TEST FAILED cmd_proc: %0d mismatches", failures);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED cmd_proc: watchdog at %0d commands", cmd_prod);
+    $fatal(1);
+  end
+
+endmodule
+
+bind arl_cmd_proc arl_cmd_proc_checker #(
+    .RingDepth(RingDepth),
+    .ListDepth(ListDepth)
+) u_checker (.*);
+
+bind arl_axi_manager arl_axi_manager_checker #(
+    .ReadClients   (ReadClients),
+    .MaxBurstBeats (MaxBurstBeats),
+    .MaxOutstanding(MaxOutstanding)
+) u_checker (.*);

@@ -1,0 +1,12 @@
+rtl/arl_pkg.sv
+rtl/arl_ctrl_pkg.sv
+rtl/arl_axi_manager.sv
+rtl/arl_cmd_fetch.sv
+rtl/arl_cmd_exec.sv
+rtl/arl_cmd_complete.sv
+rtl/arl_cmd_proc.sv
+rtl/arl_regs.sv
+dv/checkers/arl_axi_manager_checker.sv
+dv/checkers/arl_cmd_proc_checker.sv
+dv/unit/axi_manager/arl_tb_host_memory.sv
+dv/unit/cmd_proc/arl_tb_cmd_proc.sv

@@ -1,0 +1,379 @@
+// Register block unit test: reset behaviour, every field's access type, interrupt and ECC counters
+
+// Testbench code: processes drive at the falling edge with blocking assignments, share counters
+// between processes and keep plain integer arithmetic, so these style checks do not apply here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module arl_tb_regs;
+  import arl_pkg::*;
+  import arl_ctrl_pkg::*;
+
+  localparam int unsigned EccSources = 10;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [15:0] s_axil_awaddr;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [15:0] s_axil_araddr;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  ctrl_config_t regs_cp_config;
+  logic regs_cp_resume;
+  ctrl_status_t cp_regs_status;
+  logic all_init_done;
+  logic [7:0] regs_fe_scrub_interval;
+  ecc_event_t [EccSources-1:0] ecc_event;
+  logic irq;
+
+  arl_regs #(
+      .EccSources(EccSources)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .regs_cp_config        (regs_cp_config),
+      .regs_cp_resume        (regs_cp_resume),
+      .cp_regs_status        (cp_regs_status),
+      .all_init_done         (all_init_done),
+      .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .ecc_event             (ecc_event),
+      .irq                   (irq)
+  );
+
+  int unsigned failures = 0;
+  int unsigned resume_pulses = 0;
+
+  task automatic fail(input string why);
+    failures++;
+    if (failures <= 10) $display("error: %s", why);
+  endtask
+
+  // AXI4-Lite accesses: drive at the falling edge, sample ready just before the rising edge
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strobe;
+    #4;
+    while (!(s_axil_awready && s_axil_wready)) begin
+      if (s_axil_awready != s_axil_wready) fail("address and data ready differ");
+      @(negedge clk);
+      #4;
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = ($urandom % 2) == 0;
+    while (!s_axil_bvalid || !s_axil_bready) begin
+      @(negedge clk);
+      s_axil_bready = ($urandom % 2) == 0;
+    end
+    if (s_axil_bresp != 2'b00) fail($sformatf("write to %h answered %0d", addr, s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    #4;
+    while (!s_axil_arready) begin
+      @(negedge clk);
+      #4;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = ($urandom % 2) == 0;
+    while (!s_axil_rvalid || !s_axil_rready) begin
+      @(negedge clk);
+      s_axil_rready = ($urandom % 2) == 0;
+    end
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'b00) fail($sformatf("read of %h answered %0d", addr, s_axil_rresp));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected) fail($sformatf("%s: read %h, expected %h", what, value, expected));
+  endtask
+
+  // Read-write model of the plain registers
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] value;
+  } plain_t;
+
+  plain_t plain[$];
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strobe, logic [31:0] mask);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result & mask;
+  endfunction
+
+  // ECC event model
+  longint unsigned corrected_model = 0;
+  longint unsigned uncorrectable_model = 0;
+  logic drive_ecc = 1'b0;
+
+  always @(negedge clk) begin
+    if (regs_cp_resume) resume_pulses++;
+    if (drive_ecc) begin
+      for (int unit = 0; unit < EccSources; unit++) begin
+        ecc_event[unit].corrected = ($urandom % 3) == 0;
+        ecc_event[unit].uncorrectable = ($urandom % 7) == 0;
+        corrected_model += ecc_event[unit].corrected;
+        uncorrectable_model += ecc_event[unit].uncorrectable;
+      end
+    end else begin
+      ecc_event = '0;
+    end
+  end
+
+  task automatic pulse_status(input logic completion, input logic error, input logic [2:0] source,
+                              input logic [1:0] resp, input logic [63:0] addr);
+    @(negedge clk);
+    cp_regs_status.completion_written = completion;
+    cp_regs_status.error = '{valid: error, source: source, resp: resp, addr: addr};
+    @(negedge clk);
+    cp_regs_status.completion_written = 1'b0;
+    cp_regs_status.error = '0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    logic [31:0] value;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_araddr = '0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    cp_regs_status = '0;
+    all_init_done = 1'b0;
+    ecc_event = '0;
+
+    // Nothing is accepted while in reset, even with every valid high
+    repeat (2) @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    s_axil_arvalid = 1'b1;
+    repeat (5) begin
+      @(negedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_arready) fail("ready while in reset");
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    rst_n = 1'b1;
+
+    // Fixed values and reset values
+    expect_read(RegId, 32'h41524C01, "ID");
+    expect_read(RegParams, {16'd0, 8'd61, 4'd3, 4'd6}, "PARAMS");
+    expect_read(RegTwBudget, 32'd4, "TW_BUDGET reset");
+    expect_read(RegCtrl, 32'd0, "CTRL reset");
+    expect_read(RegIrqStatus, 32'd0, "IRQ_STATUS reset");
+    expect_read(RegScrubInterval, 32'd0, "SCRUB_INTERVAL reset");
+    expect_read(RegStatus, 32'd0, "STATUS before init");
+    expect_read(16'h0100, 32'd0, "unmapped address");
+    expect_read(16'h003C, 32'd0, "unmapped gap");
+    if (regs_cp_config.tw_budget != 3'd4) fail("budget output after reset");
+
+    // Plain read-write registers with random strobes
+    plain = '{
+        '{RegCmdBaseLo, 32'hFFFF_FFFF, 0},
+        '{RegCmdBaseHi, 32'hFFFF_FFFF, 0},
+        '{RegCmdSize, 32'hFFFF_FFFF, 0},
+        '{RegCmdProd, 32'hFFFF_FFFF, 0},
+        '{RegCplBaseLo, 32'hFFFF_FFFF, 0},
+        '{RegCplBaseHi, 32'hFFFF_FFFF, 0},
+        '{RegCplSize, 32'hFFFF_FFFF, 0},
+        '{RegCplCons, 32'hFFFF_FFFF, 0},
+        '{RegIrqEnable, 32'h7, 0},
+        '{RegScrubInterval, 32'hFF, 0}
+    };
+    for (int n = 0; n < 200; n++) begin
+      int unsigned index;
+      logic [31:0] data;
+      logic [3:0] strobe;
+      index  = $urandom % plain.size();
+      data   = $urandom;
+      strobe = 4'($urandom);
+      reg_write(plain[index].addr, data, strobe);
+      plain[index].value = merge(plain[index].value, data, strobe, plain[index].mask);
+      index = $urandom % plain.size();
+      expect_read(plain[index].addr, plain[index].value, $sformatf("register %h", plain[index].addr
+                  ));
+    end
+
+    // Configuration outputs follow the registers
+    foreach (plain[i]) expect_read(plain[i].addr, plain[i].value, "final value");
+    if (regs_cp_config.cmd_base != {plain[1].value, plain[0].value}) fail("cmd_base output");
+    if (regs_cp_config.cmd_size != plain[2].value) fail("cmd_size output");
+    if (regs_cp_config.cmd_prod != plain[3].value) fail("cmd_prod output");
+    if (regs_cp_config.cpl_base != {plain[5].value, plain[4].value}) fail("cpl_base output");
+    if (regs_cp_config.cpl_size != plain[6].value) fail("cpl_size output");
+    if (regs_cp_config.cpl_cons != plain[7].value) fail("cpl_cons output");
+    if (regs_fe_scrub_interval != plain[9].value[7:0]) fail("scrub interval output");
+
+    // Budget: 1..4, zero reads as one
+    reg_write(RegTwBudget, 0);
+    expect_read(RegTwBudget, 1, "budget 0");
+    if (regs_cp_config.tw_budget != 3'd1) fail("budget output 0");
+    reg_write(RegTwBudget, 3);
+    expect_read(RegTwBudget, 3, "budget 3");
+    if (regs_cp_config.tw_budget != 3'd3) fail("budget output 3");
+    reg_write(RegTwBudget, 7);
+    expect_read(RegTwBudget, 4, "budget 7");
+
+    // Enable and resume. Resume is one pulse and reads back as zero.
+    reg_write(RegCtrl, 32'h1);
+    expect_read(RegCtrl, 32'h1, "CTRL enable");
+    if (!regs_cp_config.enable) fail("enable output");
+    resume_pulses = 0;
+    reg_write(RegCtrl, 32'h3);
+    expect_read(RegCtrl, 32'h1, "CTRL after resume");
+    if (resume_pulses != 1) fail($sformatf("%0d resume pulses", resume_pulses));
+    reg_write(RegCtrl, 32'h0);
+    if (regs_cp_config.enable) fail("enable output cleared");
+
+    // Read-only registers ignore writes and show the inputs
+    @(negedge clk);
+    cp_regs_status.cmd_cons = 32'h1234_5678;
+    cp_regs_status.cpl_prod = 32'h9ABC_DEF0;
+    cp_regs_status.halted = 1'b1;
+    cp_regs_status.idle = 1'b1;
+    all_init_done = 1'b1;
+    reg_write(RegCmdCons, 0);
+    reg_write(RegCplProd, 0);
+    reg_write(RegId, 0);
+    expect_read(RegCmdCons, 32'h1234_5678, "CMD_CONS");
+    expect_read(RegCplProd, 32'h9ABC_DEF0, "CPL_PROD");
+    expect_read(RegId, 32'h41524C01, "ID after write");
+    expect_read(RegStatus, 32'h0000_000B, "STATUS halted idle");
+    cp_regs_status.halted = 1'b0;
+    cp_regs_status.skipping = 1'b1;
+    cp_regs_status.idle = 1'b0;
+    expect_read(RegStatus, 32'h0000_0005, "STATUS skipping");
+
+    // Interrupt causes, enable and write-1-to-clear
+    reg_write(RegIrqEnable, 0);
+    pulse_status(1'b1, 1'b0, '0, '0, '0);
+    repeat (3) @(negedge clk);
+    expect_read(RegIrqStatus, 32'h1, "completion cause");
+    if (irq) fail("irq raised while disabled");
+    reg_write(RegIrqEnable, 32'h1);
+    repeat (3) @(negedge clk);
+    if (!irq) fail("irq not raised for completion");
+    reg_write(RegIrqStatus, 32'h6);
+    expect_read(RegIrqStatus, 32'h1, "clear of other bits");
+    reg_write(RegIrqStatus, 32'h1);
+    expect_read(RegIrqStatus, 32'h0, "completion cleared");
+    repeat (3) @(negedge clk);
+    if (irq) fail("irq still high after clear");
+
+    pulse_status(1'b0, 1'b1, 3'b010, 2'b11, 64'h0000_00AB_CDEF_0120);
+    expect_read(RegIrqStatus, 32'h2, "error cause");
+    expect_read(RegErrStatus, 32'h302, "ERR_STATUS list fetch");
+    expect_read(RegErrAddrLo, 32'hCDEF_0120, "ERR_ADDR_LO");
+    expect_read(RegErrAddrHi, 32'h0000_00AB, "ERR_ADDR_HI");
+    if (irq) fail("irq for a disabled cause");
+    reg_write(RegIrqEnable, 32'h2);
+    repeat (3) @(negedge clk);
+    if (!irq) fail("irq not raised for error");
+    pulse_status(1'b0, 1'b1, 3'b100, 2'b10, 64'h40);
+    expect_read(RegErrStatus, 32'h206, "ERR_STATUS two sources");
+    reg_write(RegErrStatus, 32'h002);
+    expect_read(RegErrStatus, 32'h204, "ERR_STATUS one cleared");
+    reg_write(RegErrStatus, 32'h304);
+    expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared");
+    reg_write(RegIrqStatus, 32'h7);
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared");
+
+    // ECC counters against the event model
+    reg_write(RegIrqEnable, 32'h4);
+    drive_ecc = 1'b1;
+    repeat (300) @(negedge clk);
+    drive_ecc = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_read(RegEccCorrected, 32'(corrected_model), "ECC_CORRECTED");
+    expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE");
+    expect_read(RegIrqStatus, 32'h4, "ECC cause");
+    if (!irq) fail("irq not raised for ECC");
+    reg_write(RegEccCorrected, 0);
+    expect_read(RegEccCorrected, 0, "ECC_CORRECTED cleared");
+    expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE kept");
+    reg_write(RegEccUncorrectable, 0);
+    expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
+
+    if (failures == 0) begin
+      $display("TEST PASSED regs");
+      $finish;
+    end else begin
+      $display("TEST FAILED regs: %0d mismatches", failures);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED regs: watchdog");
+    $fatal(1);
+  end
+
+endmodule

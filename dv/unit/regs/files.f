@@ -1,0 +1,4 @@
+rtl/arl_pkg.sv
+rtl/arl_ctrl_pkg.sv
+rtl/arl_regs.sv
+dv/unit/regs/arl_tb_regs.sv

@@ -1,0 +1,476 @@
+// AXI4 manager for the command processor's host traffic.
+// Each read client hands over requests of up to 256 beats, which we cut into INCR bursts of at most
+// MaxBurstBeats that never cross a 4 KB page, with up to MaxOutstanding bursts in flight per client.
+// A client uses its own read ID, so its beats come back in order and are returned to it with the
+// address of every beat and the response. The one write client streams its data after its request.
+// We cut it the same way and report one outcome per request once every burst response is back.
+
+module arl_axi_manager
+  import arl_ctrl_pkg::*;
+#(
+    parameter int unsigned ReadClients = 2,
+    parameter int unsigned MaxBurstBeats = 16,
+    parameter int unsigned MaxOutstanding = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Read clients
+    input  logic            [ReadClients-1:0] client_axi_rd_req_valid,
+    output logic            [ReadClients-1:0] axi_client_rd_req_ready,
+    input  host_request_t   [ReadClients-1:0] client_axi_rd_req,
+    output logic            [ReadClients-1:0] axi_client_rd_beat_valid,
+    output host_read_beat_t                   axi_client_rd_beat,
+
+    // Write client
+    input  logic                                 client_axi_wr_req_valid,
+    output logic                                 axi_client_wr_req_ready,
+    input  host_request_t                        client_axi_wr_req,
+    input  logic                                 client_axi_wr_data_valid,
+    output logic                                 axi_client_wr_data_ready,
+    input  logic             [HostDataWidth-1:0] client_axi_wr_data,
+    output logic                                 axi_client_wr_done_valid,
+    output host_write_done_t                     axi_client_wr_done,
+
+    // AXI4 write address
+    output logic [              3:0] m_axi_awid,
+    output logic [HostAddrWidth-1:0] m_axi_awaddr,
+    output logic [              7:0] m_axi_awlen,
+    output logic [              2:0] m_axi_awsize,
+    output logic [              1:0] m_axi_awburst,
+    output logic                     m_axi_awvalid,
+    input  logic                     m_axi_awready,
+
+    // AXI4 write data
+    output logic [HostDataWidth-1:0] m_axi_wdata,
+    output logic [HostBeatBytes-1:0] m_axi_wstrb,
+    output logic                     m_axi_wlast,
+    output logic                     m_axi_wvalid,
+    input  logic                     m_axi_wready,
+
+    // AXI4 write response
+    input  logic [3:0] m_axi_bid,
+    input  logic [1:0] m_axi_bresp,
+    input  logic       m_axi_bvalid,
+    output logic       m_axi_bready,
+
+    // AXI4 read address
+    output logic [              3:0] m_axi_arid,
+    output logic [HostAddrWidth-1:0] m_axi_araddr,
+    output logic [              7:0] m_axi_arlen,
+    output logic [              2:0] m_axi_arsize,
+    output logic [              1:0] m_axi_arburst,
+    output logic                     m_axi_arvalid,
+    input  logic                     m_axi_arready,
+
+    // AXI4 read data
+    input  logic [              3:0] m_axi_rid,
+    input  logic [HostDataWidth-1:0] m_axi_rdata,
+    input  logic [              1:0] m_axi_rresp,
+    input  logic                     m_axi_rlast,
+    input  logic                     m_axi_rvalid,
+    output logic                     m_axi_rready
+);
+
+  localparam int unsigned ClientWidth = (ReadClients > 1) ? $clog2(ReadClients) : 1;
+  localparam int unsigned SlotWidth = $clog2(MaxOutstanding);
+  localparam int unsigned CountWidth = $clog2(MaxOutstanding + 1);
+  localparam int unsigned PageBeatWidth = HostPageShift - HostBeatShift;
+  localparam logic [RequestBeatsWidth-1:0] BurstLimit = RequestBeatsWidth'(MaxBurstBeats);
+  localparam logic [CountWidth-1:0] OutstandingLimit = CountWidth'(MaxOutstanding);
+
+  typedef struct packed {
+    logic [HostAddrWidth-1:0] addr;
+    logic last;
+  } burst_record_t;
+
+  // Beats that fit before the next 4 KB page, capped by the request and the burst limit
+  function automatic logic [RequestBeatsWidth-1:0] burst_beats(
+      input logic [PageBeatWidth-1:0] page_beat, input logic [RequestBeatsWidth-1:0] beats_left);
+    logic [RequestBeatsWidth-1:0] to_page;
+    logic [RequestBeatsWidth-1:0] beats;
+    to_page = RequestBeatsWidth'(MaxRequestBeats) - RequestBeatsWidth'(page_beat);
+    beats   = (beats_left < to_page) ? beats_left : to_page;
+    return (beats < BurstLimit) ? beats : BurstLimit;
+  endfunction
+
+  // Address after a burst, where only the page number can carry
+  function automatic logic [HostAddrWidth-1:0] advance(
+      input logic [HostAddrWidth-1:HostBeatShift] addr, input logic [RequestBeatsWidth-1:0] beats);
+    logic [PageBeatWidth:0] offset;
+    logic [HostAddrWidth-HostPageShift-1:0] page;
+    offset = {1'b0, addr[HostPageShift-1:HostBeatShift]} + beats[PageBeatWidth:0];
+    page = addr[HostAddrWidth-1:HostPageShift] +
+        (HostAddrWidth - HostPageShift)'(offset[PageBeatWidth]);
+    return {page, offset[PageBeatWidth-1:0], {HostBeatShift{1'b0}}};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Read request splitters, one per client
+
+  logic [   ReadClients-1:0]                        rd_active_q;
+  logic [   ReadClients-1:0][    HostAddrWidth-1:0] rd_addr_q;
+  logic [   ReadClients-1:0][RequestBeatsWidth-1:0] rd_beats_q;
+  logic [   ReadClients-1:0][RequestBeatsWidth-1:0] rd_burst_beats;
+  logic [   ReadClients-1:0]                        rd_candidate;
+  logic [   ReadClients-1:0]                        rd_issue;
+
+  // Outstanding bursts per client, oldest first
+  logic [   ReadClients-1:0][       CountWidth-1:0] rd_count_q;
+  logic [   ReadClients-1:0][        SlotWidth-1:0] rd_push_ptr_q;
+  logic [   ReadClients-1:0][        SlotWidth-1:0] rd_pop_ptr_q;
+  logic [MaxOutstanding-1:0][    HostAddrWidth-1:0] rd_burst_addr_q  [ReadClients];
+  logic [   ReadClients-1:0][    PageBeatWidth-1:0] rd_beat_offset_q;
+  logic [   ReadClients-1:0]                        rd_pop;
+
+  logic                                             ar_load;
+  logic                                             ar_valid_q;
+  logic [   ClientWidth-1:0]                        ar_client_q;
+  logic [ HostAddrWidth-1:0]                        ar_addr_q;
+  logic [               7:0]                        ar_len_q;
+  logic [   ClientWidth-1:0]                        rr_next_q;
+  logic [   ClientWidth-1:0]                        ar_pick;
+  logic                                             ar_pick_valid;
+
+  always_comb begin
+    for (int c = 0; c < ReadClients; c++) begin
+      axi_client_rd_req_ready[c] = !rd_active_q[c];
+      rd_burst_beats[c] = burst_beats(rd_addr_q[c][HostPageShift-1:HostBeatShift], rd_beats_q[c]);
+      rd_candidate[c] = rd_active_q[c] && (rd_count_q[c] < OutstandingLimit);
+    end
+  end
+
+  // Round-robin pick starting at rr_next_q
+  always_comb begin
+    ar_pick = '0;
+    ar_pick_valid = 1'b0;
+    for (int step = ReadClients - 1; step >= 0; step--) begin
+      int unsigned index;
+      index = int'(rr_next_q) + step;
+      if (index >= ReadClients) index = index - ReadClients;
+      if (rd_candidate[index]) begin
+        ar_pick = ClientWidth'(index);
+        ar_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign ar_load = ar_pick_valid && (!ar_valid_q || m_axi_arready);
+
+  always_comb begin
+    rd_issue = '0;
+    if (ar_load) rd_issue[ar_pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_active_q <= '0;
+      rd_addr_q   <= '0;
+      rd_beats_q  <= '0;
+    end else begin
+      for (int c = 0; c < ReadClients; c++) begin
+        if (client_axi_rd_req_valid[c] && axi_client_rd_req_ready[c]) begin
+          rd_active_q[c] <= 1'b1;
+          rd_addr_q[c] <= {
+            client_axi_rd_req[c].addr[HostAddrWidth-1:HostBeatShift], {HostBeatShift{1'b0}}
+          };
+          rd_beats_q[c] <= client_axi_rd_req[c].beats;
+        end else if (rd_issue[c]) begin
+          rd_active_q[c] <= (rd_beats_q[c] != rd_burst_beats[c]);
+          rd_addr_q[c]   <= advance(rd_addr_q[c][HostAddrWidth-1:HostBeatShift], rd_burst_beats[c]);
+          rd_beats_q[c]  <= rd_beats_q[c] - rd_burst_beats[c];
+        end
+      end
+    end
+  end
+
+  // Read address channel register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q  <= 1'b0;
+      ar_client_q <= '0;
+      ar_addr_q   <= '0;
+      ar_len_q    <= '0;
+      rr_next_q   <= '0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_q  <= 1'b1;
+        ar_client_q <= ar_pick;
+        ar_addr_q   <= rd_addr_q[ar_pick];
+        ar_len_q    <= 8'(rd_burst_beats[ar_pick] - 1'b1);
+        rr_next_q   <= (int'(ar_pick) == ReadClients - 1) ? '0 : ar_pick + 1'b1;
+      end else if (m_axi_arready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid    = 4'(ar_client_q);
+  assign m_axi_araddr  = ar_addr_q;
+  assign m_axi_arlen   = ar_len_q;
+  assign m_axi_arsize  = AxiSize16;
+  assign m_axi_arburst = AxiBurstIncr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read data, routed by ID
+
+  // Every client reserves room before it asks, so read data is always taken.
+  assign m_axi_rready = 1'b1;
+
+  logic [ClientWidth-1:0] r_client;
+  logic                   r_known;
+
+  assign r_client = m_axi_rid[ClientWidth-1:0];
+  assign r_known  = (int'(m_axi_rid) < ReadClients);
+
+  always_comb begin
+    rd_pop = '0;
+    if (m_axi_rvalid && r_known && m_axi_rlast) rd_pop[r_client] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_count_q       <= '0;
+      rd_push_ptr_q    <= '0;
+      rd_pop_ptr_q     <= '0;
+      rd_beat_offset_q <= '0;
+    end else begin
+      for (int c = 0; c < ReadClients; c++) begin
+        case ({
+          rd_issue[c], rd_pop[c]
+        })
+          2'b10:   rd_count_q[c] <= rd_count_q[c] + 1'b1;
+          2'b01:   rd_count_q[c] <= rd_count_q[c] - 1'b1;
+          default: rd_count_q[c] <= rd_count_q[c];
+        endcase
+        if (rd_issue[c]) rd_push_ptr_q[c] <= rd_push_ptr_q[c] + 1'b1;
+        if (rd_pop[c]) rd_pop_ptr_q[c] <= rd_pop_ptr_q[c] + 1'b1;
+        if (m_axi_rvalid && r_known && (r_client == ClientWidth'(c))) begin
+          rd_beat_offset_q[c] <= m_axi_rlast ? '0 : rd_beat_offset_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Burst addresses are data only, the pointers above are reset
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < ReadClients; c++) begin
+      if (rd_issue[c]) rd_burst_addr_q[c][rd_push_ptr_q[c]] <= rd_addr_q[c];
+    end
+  end
+
+  // Beat register towards the clients
+  logic            [              ReadClients-1:0] beat_valid_q;
+  host_read_beat_t                                 beat_q;
+  logic            [HostAddrWidth-1:HostBeatShift] r_burst_addr;
+
+  assign r_burst_addr =
+      rd_burst_addr_q[r_client][rd_pop_ptr_q[r_client]][HostAddrWidth-1:HostBeatShift];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= '0;
+    end else begin
+      beat_valid_q <= '0;
+      if (m_axi_rvalid && r_known) beat_valid_q[r_client] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      beat_q.data <= m_axi_rdata;
+      beat_q.error <= m_axi_rresp[1];
+      beat_q.resp <= m_axi_rresp;
+      beat_q.addr <= {
+        r_burst_addr[HostAddrWidth-1:HostPageShift],
+        r_burst_addr[HostPageShift-1:HostBeatShift] + rd_beat_offset_q[r_client],
+        {HostBeatShift{1'b0}}
+      };
+    end
+  end
+
+  assign axi_client_rd_beat_valid = beat_valid_q;
+  assign axi_client_rd_beat       = beat_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Write request splitter
+
+  logic                                  wr_active_q;
+  logic          [    HostAddrWidth-1:0] wr_addr_q;
+  logic          [RequestBeatsWidth-1:0] wr_beats_q;
+  logic          [RequestBeatsWidth-1:0] wr_burst_beats;
+  logic                                  wr_last_burst;
+  logic                                  aw_load;
+  logic                                  aw_valid_q;
+  logic          [    HostAddrWidth-1:0] aw_addr_q;
+  logic          [                  7:0] aw_len_q;
+  logic                                  aw_done;
+
+  // Burst records for responses, and burst lengths for the data channel
+  logic          [       CountWidth-1:0] b_count_q;
+  logic          [        SlotWidth-1:0] b_push_ptr_q;
+  logic          [        SlotWidth-1:0] b_pop_ptr_q;
+  burst_record_t                         b_record_q     [MaxOutstanding];
+  logic          [       CountWidth-1:0] w_count_q;
+  logic          [        SlotWidth-1:0] w_push_ptr_q;
+  logic          [        SlotWidth-1:0] w_pop_ptr_q;
+  logic          [                  7:0] w_len_q        [MaxOutstanding];
+  logic          [                  7:0] w_beat_q;
+  logic                                  b_pop;
+
+  assign axi_client_wr_req_ready = !wr_active_q;
+  assign wr_burst_beats = burst_beats(wr_addr_q[HostPageShift-1:HostBeatShift], wr_beats_q);
+  assign wr_last_burst = (wr_beats_q == wr_burst_beats);
+  assign aw_load = wr_active_q && (b_count_q < OutstandingLimit) && (!aw_valid_q || m_axi_awready);
+  assign aw_done = aw_valid_q && m_axi_awready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_active_q <= 1'b0;
+      wr_addr_q   <= '0;
+      wr_beats_q  <= '0;
+      aw_valid_q  <= 1'b0;
+      aw_addr_q   <= '0;
+      aw_len_q    <= '0;
+    end else begin
+      if (client_axi_wr_req_valid && axi_client_wr_req_ready) begin
+        wr_active_q <= 1'b1;
+        wr_addr_q <= {client_axi_wr_req.addr[HostAddrWidth-1:HostBeatShift], {HostBeatShift{1'b0}}};
+        wr_beats_q <= client_axi_wr_req.beats;
+      end else if (aw_load) begin
+        wr_active_q <= !wr_last_burst;
+        wr_addr_q   <= advance(wr_addr_q[HostAddrWidth-1:HostBeatShift], wr_burst_beats);
+        wr_beats_q  <= wr_beats_q - wr_burst_beats;
+      end
+
+      if (aw_load) begin
+        aw_valid_q <= 1'b1;
+        aw_addr_q  <= wr_addr_q;
+        aw_len_q   <= 8'(wr_burst_beats - 1'b1);
+      end else if (m_axi_awready) begin
+        aw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid_q;
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = aw_addr_q;
+  assign m_axi_awlen   = aw_len_q;
+  assign m_axi_awsize  = AxiSize16;
+  assign m_axi_awburst = AxiBurstIncr;
+
+  // Write data register. A burst's beats follow its accepted address.
+  logic                     w_valid_q;
+  logic [HostDataWidth-1:0] w_data_q;
+  logic                     w_last_q;
+  logic                     w_load;
+  logic                     w_load_last;
+
+  assign w_load = client_axi_wr_data_valid && (w_count_q != '0) && (!w_valid_q || m_axi_wready);
+  assign w_load_last = (w_beat_q == w_len_q[w_pop_ptr_q]);
+  assign axi_client_wr_data_ready = w_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q    <= 1'b0;
+      w_last_q     <= 1'b0;
+      w_beat_q     <= '0;
+      w_count_q    <= '0;
+      w_push_ptr_q <= '0;
+      w_pop_ptr_q  <= '0;
+    end else begin
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+        w_last_q  <= w_load_last;
+        w_beat_q  <= w_load_last ? '0 : w_beat_q + 1'b1;
+      end else if (m_axi_wready) begin
+        w_valid_q <= 1'b0;
+      end
+
+      case ({
+        aw_done, w_load && w_load_last
+      })
+        2'b10:   w_count_q <= w_count_q + 1'b1;
+        2'b01:   w_count_q <= w_count_q - 1'b1;
+        default: w_count_q <= w_count_q;
+      endcase
+      if (aw_done) w_push_ptr_q <= w_push_ptr_q + 1'b1;
+      if (w_load && w_load_last) w_pop_ptr_q <= w_pop_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) w_data_q <= client_axi_wr_data;
+    if (aw_done) w_len_q[w_push_ptr_q] <= aw_len_q;
+  end
+
+  assign m_axi_wvalid = w_valid_q;
+  assign m_axi_wdata = w_data_q;
+  assign m_axi_wstrb = '1;
+  assign m_axi_wlast = w_last_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Write responses, merged per request
+
+  assign m_axi_bready = 1'b1;
+  assign b_pop = m_axi_bvalid;
+
+  logic             done_valid_q;
+  host_write_done_t done_q;
+  host_write_done_t outcome_q;
+  host_write_done_t merged;
+
+  always_comb begin
+    merged = outcome_q;
+    if (m_axi_bresp[1] && !outcome_q.error) begin
+      merged.error = 1'b1;
+      merged.resp  = m_axi_bresp;
+      merged.addr  = b_record_q[b_pop_ptr_q].addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_count_q    <= '0;
+      b_push_ptr_q <= '0;
+      b_pop_ptr_q  <= '0;
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+      outcome_q    <= '0;
+    end else begin
+      case ({
+        aw_load, b_pop
+      })
+        2'b10:   b_count_q <= b_count_q + 1'b1;
+        2'b01:   b_count_q <= b_count_q - 1'b1;
+        default: b_count_q <= b_count_q;
+      endcase
+      if (aw_load) b_push_ptr_q <= b_push_ptr_q + 1'b1;
+      if (b_pop) b_pop_ptr_q <= b_pop_ptr_q + 1'b1;
+
+      done_valid_q <= 1'b0;
+      if (b_pop) begin
+        if (b_record_q[b_pop_ptr_q].last) begin
+          done_valid_q <= 1'b1;
+          done_q <= merged;
+          outcome_q <= '0;
+        end else begin
+          outcome_q <= merged;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) b_record_q[b_push_ptr_q] <= '{addr: wr_addr_q, last: wr_last_burst};
+  end
+
+  assign axi_client_wr_done_valid = done_valid_q;
+  assign axi_client_wr_done       = done_q;
+
+  logic unused_ok;
+  assign unused_ok = ^{m_axi_bid, m_axi_rid};
+
+endmodule

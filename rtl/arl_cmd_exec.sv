@@ -1,0 +1,535 @@
+// Command executor: takes ring entries in order, checks them and turns them into table writes.
+// A bulk load posts one list entry per table-write slot and a commit posts its 1..3 checked target
+// words under one seq. Every other command only queues its completion. We post a write only while
+// fewer than TW_BUDGET slots are granted and not done, and hold the slot request until the grant,
+// so a command's first slot always follows the previous command's last. The ring entry stays at
+// the head of the prefetch queue until its command has finished issuing.
+
+module arl_cmd_exec
+  import arl_pkg::*;
+  import arl_ctrl_pkg::*;
+#(
+    parameter int unsigned ListDepth = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input ctrl_config_t regs_cp_config,
+    input logic         regs_cp_resume,
+    input logic         all_init_done,
+
+    // Command ring prefetch
+    output logic                      ring_run,
+    output logic                      ring_restart,
+    output logic [ HostAddrWidth-1:0] ring_base,
+    output logic [RingIndexWidth-1:0] ring_index,
+    output logic [RingIndexWidth-1:0] ring_mask,
+    input  logic                      ring_entry_valid,
+    input  logic [  CommandWidth-1:0] ring_entry_data,
+    input  logic                      ring_entry_error,
+    input  logic [               1:0] ring_entry_resp,
+    input  logic [ HostAddrWidth-1:0] ring_entry_error_addr,
+    output logic                      ring_entry_pop,
+
+    // Table-write list prefetch
+    output logic                                              list_restart,
+    output logic [      HostAddrWidth-1:0]                    list_base,
+    output logic [     RingIndexWidth-1:0]                    list_limit,
+    input  logic                                              list_entry_valid,
+    input  logic [     ListEntryWidth-1:0]                    list_entry_data,
+    input  logic                                              list_entry_error,
+    input  logic [                    1:0]                    list_entry_resp,
+    input  logic [      HostAddrWidth-1:0]                    list_entry_error_addr,
+    output logic                                              list_entry_pop,
+    input  logic [$clog2(ListDepth+1)-1:0]                    list_entry_count,
+    input  logic [   MaxCommitTargets-1:0][HostDataWidth-1:0] list_peek_header,
+    input  logic [   MaxCommitTargets-1:0]                    list_peek_error,
+    input  logic [   MaxCommitTargets-1:0][              1:0] list_peek_resp,
+    input  logic [   MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr,
+
+    // Table writes and slots
+    output table_write_t                          cp_table_write,
+    output logic                                  cp_fe_tw_valid,
+    output logic         [TableWriteSeqWidth-1:0] cp_fe_tw_seq,
+    input  logic                                  fe_cp_tw_grant,
+    input  logic                                  resolver_cp_tw_done_valid,
+    input  logic         [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
+
+    // Completion queue
+    output logic                             exec_complete_push,
+    output completion_t                      exec_complete_entry,
+    output logic        [SlotCountWidth-1:0] exec_complete_target,
+    input  logic                             complete_exec_space,
+    output logic        [SlotCountWidth-1:0] exec_complete_done_count,
+    input  logic                             complete_exec_failed,
+
+    // Status
+    output logic                             exec_halted,
+    output logic                             exec_skipping,
+    output logic                             exec_idle,
+    output logic        [RingIndexWidth-1:0] exec_cmd_cons,
+    output ctrl_error_t                      exec_error
+);
+
+  typedef enum logic [2:0] {
+    StateIdle,
+    StateBulk,
+    StateCommitFetch,
+    StateCommitPost,
+    StateRequest
+  } state_e;
+
+  // Table depth check shared by bulk-load entries and commit targets
+  function automatic logic table_address_ok(input table_id_t id,
+                                            input logic [TableWriteAddrWidth-1:0] addr);
+    logic ok;
+    int unsigned depth;
+    depth = 0;
+    if (id.unit == UnitFrontEnd) begin
+      if (id.mem == MemRoot) depth = RootEntries;
+    end else if ((id.unit >= UnitFixedFirst) && (id.unit < UnitFixedFirst + 4'(FixedLevels))) begin
+      for (int level = 0; level < FixedLevels; level++) begin
+        if (id.unit == UnitFixedFirst + 4'(level)) begin
+          if ((id.mem == MemNode) || (id.mem == MemLength) || (id.mem == MemPointer)) begin
+            depth = FixedNodeDepth[level];
+          end else if (id.mem == MemAction) begin
+            depth = FixedActionDepth[level];
+          end
+        end
+      end
+    end else if (id.unit == UnitSpare) begin
+      case (id.mem)
+        MemSpareNode:   depth = SpareNodes;
+        MemSpareAction: depth = SpareNodes * SpareBlockNodes;
+        MemSpareOwner:  depth = SparePages;
+        default:        depth = 0;
+      endcase
+    end else if (id.unit == UnitResolver) begin
+      case (id.mem)
+        MemEcmpGroup, MemEcmpThresholdLow, MemEcmpThresholdHigh: depth = EcmpGroups;
+        MemEcmpMember: depth = EcmpGroups * EcmpMaxMembers;
+        MemNextHop: depth = NextHops;
+        default: depth = 0;
+      endcase
+    end
+    ok = ({8'd0, addr} < depth);
+    return ok;
+  endfunction
+
+  // Ring entry fields
+  logic [              7:0] cmd_opcode;
+  logic [              7:0] cmd_flags;
+  logic                     cmd_family;
+  logic [              7:0] cmd_prefix_len;
+  logic [HostAddrWidth-1:0] cmd_list_addr;
+  logic [             31:0] cmd_count;
+  logic [HostAddrWidth-1:0] cmd_release_addr;
+  logic [             15:0] cmd_release_count;
+
+  assign cmd_opcode        = ring_entry_data[7:0];
+  assign cmd_flags         = ring_entry_data[15:8];
+  assign cmd_family        = ring_entry_data[31];
+  assign cmd_prefix_len    = ring_entry_data[39:32];
+  assign cmd_list_addr     = ring_entry_data[319:256];
+  assign cmd_count         = ring_entry_data[351:320];
+  assign cmd_release_addr  = ring_entry_data[447:384];
+  assign cmd_release_count = ring_entry_data[463:448];
+
+  // Command checks
+  logic cmd_update;
+  logic cmd_update_bad;
+  logic cmd_bulk_bad;
+  logic cmd_commit_bad;
+  logic cmd_bad;
+  logic cmd_release_only;
+
+  assign cmd_update = (cmd_opcode == OpAdd) || (cmd_opcode == OpDelete);
+  assign cmd_update_bad = cmd_prefix_len > (cmd_family ? 8'd128 : 8'd32);
+  assign cmd_bulk_bad = (cmd_count == '0) || (cmd_count > MaxBulkEntries)
+      || (cmd_list_addr[HostBeatShift-1:0] != '0);
+  assign cmd_release_only = cmd_flags[FlagReleaseOnly] && (cmd_count == '0);
+  assign cmd_commit_bad = (cmd_count > MaxCommitTargets)
+      || ((cmd_count == '0) && !cmd_flags[FlagReleaseOnly])
+      || ((cmd_count != '0) && (cmd_list_addr[HostBeatShift-1:0] != '0))
+      || (32'(cmd_release_count) > MaxReleaseEntries)
+      || ((cmd_release_count != '0) && (cmd_release_addr[HostBeatShift-1:0] != '0));
+
+  always_comb begin
+    case (cmd_opcode)
+      OpAdd, OpDelete: cmd_bad = cmd_update_bad;
+      OpBulkLoad:      cmd_bad = cmd_bulk_bad;
+      OpCommit:        cmd_bad = cmd_commit_bad;
+      OpFence:         cmd_bad = 1'b0;
+      default:         cmd_bad = 1'b1;
+    endcase
+  end
+
+  // List entry fields
+  table_id_t                           list_table_id;
+  logic      [TableWriteAddrWidth-1:0] list_addr;
+  logic                                list_entry_ok;
+
+  assign list_table_id = list_entry_data[7:0];
+  assign list_addr     = list_entry_data[55:32];
+  assign list_entry_ok = table_address_ok(list_table_id, list_addr);
+
+  // Registers
+  state_e                                state_q;
+  logic                                  halted_q;
+  logic                                  skipping_q;
+  logic        [     RingIndexWidth-1:0] cons_q;
+  logic        [     RingIndexWidth-1:0] list_limit_q;
+  logic        [     RingIndexWidth-1:0] posted_q;
+  logic        [     SlotCountWidth-1:0] grant_count_q;
+  logic        [     SlotCountWidth-1:0] done_count_q;
+  logic        [                    1:0] target_index_q;
+  logic        [                    1:0] target_count_q;
+  logic                                  request_last_q;
+  logic                                  tw_valid_q;
+  logic                                  table_write_valid_q;
+  logic        [ TableWriteSeqWidth-1:0] table_write_seq_q;
+  table_id_t                             table_write_table_id_q;
+  logic        [TableWriteAddrWidth-1:0] table_write_addr_q;
+  logic        [TableWriteDataWidth-1:0] table_write_data_q;
+  ctrl_error_t                           error_q;
+
+  // Slot budget
+  logic        [        BudgetWidth-1:0] budget;
+  logic        [     SlotCountWidth-1:0] outstanding;
+  logic                                  budget_free;
+
+  always_comb begin
+    budget = regs_cp_config.tw_budget;
+    if (budget == '0) budget = BudgetWidth'(1);
+    if (budget > BudgetMax) budget = BudgetMax;
+  end
+
+  assign outstanding = grant_count_q - done_count_q;
+  assign budget_free = (outstanding < SlotCountWidth'(budget));
+
+  // Commit target check over the first target_count entries of the list queue
+  logic [MaxCommitTargets-1:0] target_present;
+  logic                        targets_arrived;
+  logic                        targets_error;
+  logic                        targets_ok;
+  logic [                 1:0] targets_resp;
+  logic [   HostAddrWidth-1:0] targets_error_addr;
+
+  always_comb begin
+    table_id_t id[MaxCommitTargets];
+    logic [TableWriteAddrWidth-1:0] addr[MaxCommitTargets];
+    logic fixed_ok;
+    for (int i = 0; i < MaxCommitTargets; i++) begin
+      id[i] = list_peek_header[i][7:0];
+      addr[i] = list_peek_header[i][55:32];
+      target_present[i] = (i < int'(target_count_q)) && (i < int'(list_entry_count));
+    end
+    targets_arrived = (int'(list_entry_count) >= int'(target_count_q));
+    targets_error = |(target_present & list_peek_error);
+    targets_resp = '0;
+    targets_error_addr = '0;
+    for (int i = MaxCommitTargets - 1; i >= 0; i--) begin
+      if (target_present[i] && list_peek_error[i]) begin
+        targets_resp = list_peek_resp[i];
+        targets_error_addr = list_peek_error_addr[i];
+      end
+    end
+
+    // One fixed level's node, length and pointer words at one address, each at most once
+    fixed_ok = (id[0].unit >= UnitFixedFirst) && (id[0].unit < UnitFixedFirst + 4'(FixedLevels))
+        && table_address_ok(id[0], addr[0]);
+    for (int i = 0; i < MaxCommitTargets; i++) begin
+      if (i < int'(target_count_q)) begin
+        if ((id[i].unit != id[0].unit) || (addr[i] != addr[0])) fixed_ok = 1'b0;
+        if ((id[i].mem != MemNode) && (id[i].mem != MemLength) && (id[i].mem != MemPointer)) begin
+          fixed_ok = 1'b0;
+        end
+        for (int j = 0; j < i; j++) begin
+          if (id[j].mem == id[i].mem) fixed_ok = 1'b0;
+        end
+      end
+    end
+    targets_ok = fixed_ok
+        || ((target_count_q == 2'd1) && (id[0].unit == UnitFrontEnd) && (id[0].mem == MemRoot)
+            && table_address_ok(id[0], addr[0]));
+  end
+
+  // Next-state decisions
+  logic         start;
+  logic         finish;
+  logic   [7:0] finish_status;
+  logic         halt_ring;
+  logic         halt_list;
+  logic         post;
+  logic         list_stop;
+  logic         list_start;
+  logic         grant;
+  logic         set_skipping;
+  state_e       state_d;
+
+  assign grant = tw_valid_q && fe_cp_tw_grant;
+
+  always_comb begin
+    state_d        = state_q;
+    start          = 1'b0;
+    finish         = 1'b0;
+    finish_status  = CplDone;
+    halt_ring      = 1'b0;
+    halt_list      = 1'b0;
+    post           = 1'b0;
+    list_stop      = 1'b0;
+    list_start     = 1'b0;
+    set_skipping   = 1'b0;
+    list_entry_pop = 1'b0;
+
+    case (state_q)
+      StateIdle: begin
+        if (ring_run && ring_entry_valid && complete_exec_space) begin
+          start = 1'b1;
+          if (ring_entry_error) begin
+            halt_ring = 1'b1;
+          end else if (skipping_q) begin
+            finish = 1'b1;
+            finish_status = CplSkipped;
+          end else if (cmd_bad) begin
+            finish = 1'b1;
+            finish_status = CplBadCommand;
+            set_skipping = cmd_update;
+          end else if (cmd_update) begin
+            finish = 1'b1;
+            finish_status = CplNotSupported;
+            set_skipping = 1'b1;
+          end else if ((cmd_opcode == OpFence) || cmd_release_only) begin
+            finish = 1'b1;
+          end else if (cmd_opcode == OpBulkLoad) begin
+            list_start = 1'b1;
+            state_d = StateBulk;
+          end else begin
+            list_start = 1'b1;
+            state_d = StateCommitFetch;
+          end
+        end
+      end
+
+      StateBulk: begin
+        if (list_entry_valid) begin
+          if (list_entry_error) begin
+            halt_list = 1'b1;
+            list_stop = 1'b1;
+            state_d   = StateIdle;
+          end else if (!list_entry_ok) begin
+            list_stop = 1'b1;
+            finish = 1'b1;
+            finish_status = CplBadCommand;
+            state_d = StateIdle;
+          end else if (budget_free) begin
+            post = 1'b1;
+            list_entry_pop = 1'b1;
+            state_d = StateRequest;
+          end
+        end
+      end
+
+      StateCommitFetch: begin
+        if (targets_error) begin
+          halt_list = 1'b1;
+          list_stop = 1'b1;
+          state_d   = StateIdle;
+        end else if (targets_arrived) begin
+          if (targets_ok) begin
+            state_d = StateCommitPost;
+          end else begin
+            list_stop = 1'b1;
+            finish = 1'b1;
+            finish_status = CplBadCommand;
+            state_d = StateIdle;
+          end
+        end
+      end
+
+      // Every target word is already in the queue, so the posts run back to back
+      StateCommitPost: begin
+        if (budget_free || (target_index_q != '0)) begin
+          post = 1'b1;
+          list_entry_pop = 1'b1;
+          if (target_index_q == target_count_q - 1'b1) state_d = StateRequest;
+        end
+      end
+
+      StateRequest: begin
+        if (grant && request_last_q) begin
+          list_stop = 1'b1;
+          finish = 1'b1;
+          state_d = StateIdle;
+        end else if (grant) begin
+          state_d = StateBulk;
+        end
+      end
+
+      default: state_d = StateIdle;
+    endcase
+  end
+
+  assign ring_entry_pop = finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= StateIdle;
+      halted_q       <= 1'b0;
+      skipping_q     <= 1'b0;
+      cons_q         <= '0;
+      list_limit_q   <= '0;
+      posted_q       <= '0;
+      grant_count_q  <= '0;
+      done_count_q   <= '0;
+      target_index_q <= '0;
+      target_count_q <= '0;
+      request_last_q <= 1'b0;
+      tw_valid_q     <= 1'b0;
+      error_q        <= '0;
+    end else begin
+      state_q <= state_d;
+
+      // Halt and resume
+      if (halt_ring || halt_list || complete_exec_failed) begin
+        halted_q <= 1'b1;
+      end else if (regs_cp_resume) begin
+        halted_q <= 1'b0;
+      end
+      if (set_skipping) begin
+        skipping_q <= 1'b1;
+      end else if (regs_cp_resume) begin
+        skipping_q <= 1'b0;
+      end
+
+      // Error report for the register log
+      error_q <= '0;
+      if (halt_ring) begin
+        error_q <= '{
+            valid: 1'b1,
+            source: ErrSources'(1 << ErrRingFetch),
+            resp: ring_entry_resp,
+            addr: ring_entry_error_addr
+        };
+      end else if (halt_list) begin
+        error_q <= '{
+            valid: 1'b1,
+            source: ErrSources'(1 << ErrListFetch),
+            resp: (state_q == StateCommitFetch) ? targets_resp : list_entry_resp,
+            addr: (state_q == StateCommitFetch) ? targets_error_addr : list_entry_error_addr
+        };
+      end
+
+      if (finish) cons_q <= cons_q + 1'b1;
+
+      // List window of the running command
+      if (list_start) begin
+        list_limit_q   <= (cmd_opcode == OpBulkLoad) ? cmd_count : {30'd0, cmd_count[1:0]};
+        target_count_q <= cmd_count[1:0];
+        posted_q       <= '0;
+      end else if (list_stop) begin
+        list_limit_q <= '0;
+      end
+
+      // Posting and slot request
+      if (post) begin
+        target_index_q <= target_index_q + 1'b1;
+        posted_q <= posted_q + 1'b1;
+      end
+      if (start) target_index_q <= '0;
+
+      if (state_q == StateBulk && post) begin
+        tw_valid_q <= 1'b1;
+        request_last_q <= (posted_q + 1'b1 == list_limit_q);
+      end else if (state_q == StateCommitPost && state_d == StateRequest) begin
+        tw_valid_q <= 1'b1;
+        request_last_q <= 1'b1;
+      end else if (grant) begin
+        tw_valid_q <= 1'b0;
+      end
+
+      if (grant) grant_count_q <= grant_count_q + 1'b1;
+      if (resolver_cp_tw_done_valid) done_count_q <= done_count_q + 1'b1;
+    end
+  end
+
+  // Table-write bus, valid for one cycle per posted word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_write_valid_q <= 1'b0;
+    end else begin
+      table_write_valid_q <= post;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post) begin
+      table_write_seq_q      <= grant_count_q[TableWriteSeqWidth-1:0];
+      table_write_table_id_q <= list_table_id;
+      table_write_addr_q     <= list_addr;
+      table_write_data_q     <= list_entry_data[ListEntryWidth-1:HostDataWidth];
+    end
+  end
+
+  always_comb begin
+    cp_table_write.valid    = table_write_valid_q;
+    cp_table_write.seq      = table_write_seq_q;
+    cp_table_write.table_id = table_write_table_id_q;
+    cp_table_write.addr     = table_write_addr_q;
+    cp_table_write.data     = table_write_data_q;
+  end
+  assign cp_fe_tw_valid = tw_valid_q;
+  assign cp_fe_tw_seq = grant_count_q[TableWriteSeqWidth-1:0];
+
+  // Completion of the command at the ring head waits for every slot granted so far
+  assign exec_complete_push = finish;
+  assign exec_complete_entry = '{seq: cons_q, status: finish_status, opcode: cmd_opcode};
+  assign exec_complete_target = grant_count_q + (grant ? SlotCountWidth'(1) : '0);
+  assign exec_complete_done_count = done_count_q;
+
+  // Ring prefetch runs only while enabled, initialized and not halted. It restarts at the
+  // consumer index between commands so that a halt or a ring change re-reads from there.
+  assign ring_run = regs_cp_config.enable && all_init_done && !halted_q;
+  assign ring_restart = !ring_run && (state_q == StateIdle);
+  assign ring_base = {regs_cp_config.cmd_base[HostAddrWidth-1:6], 6'd0};
+  assign ring_index = cons_q;
+  assign ring_mask = regs_cp_config.cmd_size - 1'b1;
+
+  assign list_restart = list_start || list_stop;
+  assign list_base = cmd_list_addr;
+  assign list_limit   = list_start ? ((cmd_opcode == OpBulkLoad) ? cmd_count :
+                                      {30'd0, cmd_count[1:0]}) : (list_stop ? '0 : list_limit_q);
+
+  assign exec_halted = halted_q;
+  assign exec_skipping = skipping_q;
+  assign exec_idle = (state_q == StateIdle) && (grant_count_q == done_count_q);
+  assign exec_cmd_cons = cons_q;
+  assign exec_error = error_q;
+
+  // Entry fields that only later commands or other units use
+  logic unused_ok;
+  assign unused_ok = ^{
+    regs_cp_config.cmd_base[5:0],
+    regs_cp_config.cmd_prod,
+    regs_cp_config.cpl_base,
+    regs_cp_config.cpl_size,
+    regs_cp_config.cpl_cons,
+    resolver_cp_tw_done_seq,
+    cmd_flags,
+    cmd_release_addr[HostAddrWidth-1:HostBeatShift],
+    ring_entry_data[CommandWidth-1:464],
+    ring_entry_data[383:352],
+    ring_entry_data[255:40],
+    ring_entry_data[30:16],
+    list_entry_data[HostDataWidth-1:56],
+    list_entry_data[31:8],
+    list_peek_header[0][HostDataWidth-1:56],
+    list_peek_header[1][HostDataWidth-1:56],
+    list_peek_header[2][HostDataWidth-1:56],
+    list_peek_header[0][31:8],
+    list_peek_header[1][31:8],
+    list_peek_header[2][31:8]
+  };
+
+endmodule

@@ -1,0 +1,322 @@
+// AXI4-Lite register block: ring and control registers, interrupt, error log and ECC counters.
+// One write and one read are handled at a time, and both ports stay not ready until the cycle
+// after reset is released. ECC events from every unit are counted in two stages, a registered
+// population count and then the add.
+
+module arl_regs
+  import arl_pkg::*;
+  import arl_ctrl_pkg::*;
+#(
+    parameter int unsigned EccSources = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite subordinate
+    input  logic [RegAddrWidth-1:0] s_axil_awaddr,
+    input  logic                    s_axil_awvalid,
+    output logic                    s_axil_awready,
+    input  logic [            31:0] s_axil_wdata,
+    input  logic [             3:0] s_axil_wstrb,
+    input  logic                    s_axil_wvalid,
+    output logic                    s_axil_wready,
+    output logic [             1:0] s_axil_bresp,
+    output logic                    s_axil_bvalid,
+    input  logic                    s_axil_bready,
+    input  logic [RegAddrWidth-1:0] s_axil_araddr,
+    input  logic                    s_axil_arvalid,
+    output logic                    s_axil_arready,
+    output logic [            31:0] s_axil_rdata,
+    output logic [             1:0] s_axil_rresp,
+    output logic                    s_axil_rvalid,
+    input  logic                    s_axil_rready,
+
+    // Command processor
+    output ctrl_config_t regs_cp_config,
+    output logic         regs_cp_resume,
+    input  ctrl_status_t cp_regs_status,
+    input  logic         all_init_done,
+
+    // Front end
+    output logic [7:0] regs_fe_scrub_interval,
+
+    // ECC events, one per unit
+    input ecc_event_t [EccSources-1:0] ecc_event,
+
+    output logic irq
+);
+
+  localparam int unsigned EventCountWidth = $clog2(EccSources + 1);
+
+  function automatic logic [31:0] apply_strobe(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [BudgetWidth-1:0] clamp_budget(input logic [BudgetWidth-1:0] value);
+    if (value == '0) return BudgetWidth'(1);
+    if (value > BudgetMax) return BudgetMax;
+    return value;
+  endfunction
+
+  // Ports open one cycle after reset
+  logic port_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_open_q <= 1'b0;
+    else port_open_q <= 1'b1;
+  end
+
+  // Write channel
+  logic                    bvalid_q;
+  logic                    write_accept;
+  logic [RegAddrWidth-1:0] write_addr;
+  logic [            31:0] write_mask;
+
+  assign write_accept = port_open_q && s_axil_awvalid && s_axil_wvalid && !bvalid_q;
+  assign write_addr = {s_axil_awaddr[RegAddrWidth-1:2], 2'b00};
+  assign write_mask = {
+    {8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}
+  };
+
+  assign s_axil_awready = write_accept;
+  assign s_axil_wready = write_accept;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = AxiRespOkay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bvalid_q <= 1'b0;
+    else if (write_accept) bvalid_q <= 1'b1;
+    else if (s_axil_bready) bvalid_q <= 1'b0;
+  end
+
+  function automatic logic write_hits(input logic [RegAddrWidth-1:0] offset);
+    return write_accept && (write_addr == offset);
+  endfunction
+
+  // Register state
+  logic                       enable_q;
+  logic                       resume_q;
+  logic [      IrqCauses-1:0] irq_status_q;
+  logic [      IrqCauses-1:0] irq_enable_q;
+  logic [    BudgetWidth-1:0] tw_budget_q;
+  logic [                7:0] scrub_interval_q;
+  logic [  HostAddrWidth-1:0] cmd_base_q;
+  logic [ RingIndexWidth-1:0] cmd_size_q;
+  logic [ RingIndexWidth-1:0] cmd_prod_q;
+  logic [  HostAddrWidth-1:0] cpl_base_q;
+  logic [ RingIndexWidth-1:0] cpl_size_q;
+  logic [ RingIndexWidth-1:0] cpl_cons_q;
+  logic [     ErrSources-1:0] err_source_q;
+  logic [                1:0] err_resp_q;
+  logic [  HostAddrWidth-1:0] err_addr_q;
+  logic [               31:0] ecc_corrected_q;
+  logic [               31:0] ecc_uncorrectable_q;
+  logic                       irq_q;
+
+  // ECC event counts, first stage
+  logic [EventCountWidth-1:0] count_corrected;
+  logic [EventCountWidth-1:0] count_uncorrectable;
+  logic [EventCountWidth-1:0] corrected_events_q;
+  logic [EventCountWidth-1:0] uncorrectable_events_q;
+
+  always_comb begin
+    count_corrected = '0;
+    count_uncorrectable = '0;
+    for (int unit = 0; unit < EccSources; unit++) begin
+      count_corrected = count_corrected + EventCountWidth'(ecc_event[unit].corrected);
+      count_uncorrectable = count_uncorrectable + EventCountWidth'(ecc_event[unit].uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_events_q     <= '0;
+      uncorrectable_events_q <= '0;
+    end else begin
+      corrected_events_q     <= count_corrected;
+      uncorrectable_events_q <= count_uncorrectable;
+    end
+  end
+
+  // Saturating counter step
+  function automatic logic [31:0] count_up(input logic [31:0] value,
+                                           input logic [EventCountWidth-1:0] events);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(events);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q            <= 1'b0;
+      resume_q            <= 1'b0;
+      irq_status_q        <= '0;
+      irq_enable_q        <= '0;
+      tw_budget_q         <= BudgetMax;
+      scrub_interval_q    <= '0;
+      cmd_base_q          <= '0;
+      cmd_size_q          <= '0;
+      cmd_prod_q          <= '0;
+      cpl_base_q          <= '0;
+      cpl_size_q          <= '0;
+      cpl_cons_q          <= '0;
+      err_source_q        <= '0;
+      err_resp_q          <= '0;
+      err_addr_q          <= '0;
+      ecc_corrected_q     <= '0;
+      ecc_uncorrectable_q <= '0;
+      irq_q               <= 1'b0;
+    end else begin
+      // Control
+      resume_q <= write_hits(RegCtrl) && s_axil_wstrb[0] && s_axil_wdata[1];
+      if (write_hits(RegCtrl) && s_axil_wstrb[0]) enable_q <= s_axil_wdata[0];
+      if (write_hits(RegIrqEnable) && s_axil_wstrb[0]) irq_enable_q <= s_axil_wdata[IrqCauses-1:0];
+      if (write_hits(RegTwBudget) && s_axil_wstrb[0]) begin
+        tw_budget_q <= clamp_budget(s_axil_wdata[BudgetWidth-1:0]);
+      end
+      if (write_hits(RegScrubInterval) && s_axil_wstrb[0]) scrub_interval_q <= s_axil_wdata[7:0];
+
+      // Rings
+      if (write_hits(RegCmdBaseLo)) begin
+        cmd_base_q[31:0] <= apply_strobe(cmd_base_q[31:0], s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCmdBaseHi)) begin
+        cmd_base_q[63:32] <= apply_strobe(cmd_base_q[63:32], s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCmdSize)) begin
+        cmd_size_q <= apply_strobe(cmd_size_q, s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCmdProd)) begin
+        cmd_prod_q <= apply_strobe(cmd_prod_q, s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCplBaseLo)) begin
+        cpl_base_q[31:0] <= apply_strobe(cpl_base_q[31:0], s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCplBaseHi)) begin
+        cpl_base_q[63:32] <= apply_strobe(cpl_base_q[63:32], s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCplSize)) begin
+        cpl_size_q <= apply_strobe(cpl_size_q, s_axil_wdata, s_axil_wstrb);
+      end
+      if (write_hits(RegCplCons)) begin
+        cpl_cons_q <= apply_strobe(cpl_cons_q, s_axil_wdata, s_axil_wstrb);
+      end
+
+      // Interrupt causes: a new event wins over a clear in the same cycle
+      irq_status_q <= (irq_status_q & ~(write_hits(
+          RegIrqStatus
+      ) ? write_mask[IrqCauses-1:0] & s_axil_wdata[IrqCauses-1:0] : '0)) |
+          {(uncorrectable_events_q != '0), cp_regs_status.error.valid,
+           cp_regs_status.completion_written};
+      irq_q <= |(irq_status_q & irq_enable_q);
+
+      // Error log
+      if (cp_regs_status.error.valid) begin
+        err_source_q <= err_source_q | cp_regs_status.error.source;
+        err_resp_q   <= cp_regs_status.error.resp;
+        err_addr_q   <= cp_regs_status.error.addr;
+      end else if (write_hits(RegErrStatus)) begin
+        err_source_q <= err_source_q & ~(write_mask[ErrSources-1:0] & s_axil_wdata[ErrSources-1:0]);
+        err_resp_q <= err_resp_q & ~(write_mask[9:8] & s_axil_wdata[9:8]);
+      end
+
+      // ECC counters, a write clears and keeps this cycle's events
+      ecc_corrected_q <= write_hits(
+          RegEccCorrected
+      ) ? 32'(corrected_events_q) : count_up(
+          ecc_corrected_q, corrected_events_q
+      );
+      ecc_uncorrectable_q <= write_hits(
+          RegEccUncorrectable
+      ) ? 32'(uncorrectable_events_q) : count_up(
+          ecc_uncorrectable_q, uncorrectable_events_q
+      );
+    end
+  end
+
+  // Read channel
+  logic        rvalid_q;
+  logic [31:0] rdata_q;
+  logic        read_accept;
+  logic [31:0] read_value;
+
+  assign read_accept = port_open_q && s_axil_arvalid && !rvalid_q;
+  assign s_axil_arready = read_accept;
+  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_rdata = rdata_q;
+  assign s_axil_rresp = AxiRespOkay;
+
+  always_comb begin
+    read_value = '0;
+    case ({
+      s_axil_araddr[RegAddrWidth-1:2], 2'b00
+    })
+      RegId: read_value = IdValue;
+      RegParams: read_value = {16'd0, 8'(LookupLatency), 4'(SpareLevels), 4'(FixedLevels)};
+      RegCtrl: read_value = {31'd0, enable_q};
+      RegStatus: begin
+        read_value = {
+          28'd0, cp_regs_status.idle, cp_regs_status.skipping, cp_regs_status.halted, all_init_done
+        };
+      end
+      RegIrqStatus: read_value = 32'(irq_status_q);
+      RegIrqEnable: read_value = 32'(irq_enable_q);
+      RegTwBudget: read_value = 32'(tw_budget_q);
+      RegScrubInterval: read_value = 32'(scrub_interval_q);
+      RegCmdBaseLo: read_value = cmd_base_q[31:0];
+      RegCmdBaseHi: read_value = cmd_base_q[63:32];
+      RegCmdSize: read_value = cmd_size_q;
+      RegCmdProd: read_value = cmd_prod_q;
+      RegCmdCons: read_value = cp_regs_status.cmd_cons;
+      RegCplBaseLo: read_value = cpl_base_q[31:0];
+      RegCplBaseHi: read_value = cpl_base_q[63:32];
+      RegCplSize: read_value = cpl_size_q;
+      RegCplProd: read_value = cp_regs_status.cpl_prod;
+      RegCplCons: read_value = cpl_cons_q;
+      RegErrStatus: read_value = {22'd0, err_resp_q, 5'd0, err_source_q};
+      RegErrAddrLo: read_value = err_addr_q[31:0];
+      RegErrAddrHi: read_value = err_addr_q[63:32];
+      RegEccCorrected: read_value = ecc_corrected_q;
+      RegEccUncorrectable: read_value = ecc_uncorrectable_q;
+      default: read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid_q <= 1'b0;
+      rdata_q  <= '0;
+    end else if (read_accept) begin
+      rvalid_q <= 1'b1;
+      rdata_q  <= read_value;
+    end else if (s_axil_rready) begin
+      rvalid_q <= 1'b0;
+    end
+  end
+
+  // Outputs
+  assign regs_cp_config = '{
+          enable: enable_q,
+          tw_budget: tw_budget_q,
+          cmd_base: cmd_base_q,
+          cmd_size: cmd_size_q,
+          cmd_prod: cmd_prod_q,
+          cpl_base: cpl_base_q,
+          cpl_size: cpl_size_q,
+          cpl_cons: cpl_cons_q
+      };
+  assign regs_cp_resume = resume_q;
+
+  // Registers are word aligned, so the byte offset and upper strobes of narrow fields are unused
+  logic unused_ok;
+  assign unused_ok = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0], write_mask[31:10],
+                       write_mask[7:IrqCauses]};
+  assign regs_fe_scrub_interval = scrub_interval_q;
+  assign irq = irq_q;
+
+endmodule
