@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Draws the mutant lines into mutants.tsv; rows already in the table are kept.
+#
+# Candidates are the statement lines of the files in units.txt that some operator in operators.txt
+# can change. Each class (control, datapath) is shuffled with a fixed random source, and lines are
+# taken in that order until the class has its share. A row whose mutant does not build, or whose
+# line is gone from the RTL, moves to removed.tsv; a later draw adds replacement rows only.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+share=${SHARE:-15}
+work=${BUILD:-build}/mutants/draw
+rm -rf "$work"
+mkdir -p "$work"
+
+python3 dv/mutants/mutants.py candidates >"$work/candidates.tsv"
+for class in control datapath; do
+  awk -F'\t' -v class="$class" '$4 == class' "$work/candidates.tsv" |
+    shuf --random-source=<(yes) >"$work/order_$class.tsv"
+done
+
+python3 dv/mutants/mutants.py fill --work "$work" --per-class "$share"
+echo "$(($(wc -l <dv/mutants/mutants.tsv) - 1)) rows in dv/mutants/mutants.tsv"
