@@ -1,0 +1,12 @@
+rtl/arl_pkg.sv
+rtl/arl_fifo.sv
+rtl/arl_tw_buffer.sv
+rtl/arl_secded_enc.sv
+rtl/arl_secded_dec.sv
+rtl/arl_sram_sp.sv
+rtl/arl_nh_resolver.sv
+dv/checkers/arl_fifo_checker.sv
+dv/checkers/arl_tw_buffer_checker.sv
+dv/checkers/arl_nh_resolver_checker.sv
+dv/unit/nh_resolver/arl_tb_nh_resolver_bind.sv
+dv/unit/nh_resolver/arl_tb_nh_resolver.sv

@@ -1,0 +1,46 @@
+// Checker attachment for the spare level testbench
+
+bind arl_spare_level arl_spare_level_checker #(
+    .SpareLevel(SpareLevel)
+) u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prev_slot           (prev_slot),
+    .next_slot           (next_slot),
+    .next_action         (next_action),
+    .level_mem_node_req  (level_mem_node_req),
+    .level_mem_action_req(level_mem_action_req)
+);
+
+bind arl_spare_mem arl_spare_mem_checker u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .level_mem_node_req (level_mem_node_req),
+    .mem_level_node_resp(mem_level_node_resp),
+    .owner_q            (owner_q),
+    .node_write_valid   (node_write_valid),
+    .node_write_node    ({node_write[2].node, node_write[1].node, node_write[0].node}),
+    .page_node_read     (page_node_read),
+    .page_node_write    (page_node_write)
+);
+
+bind arl_fifo arl_fifo_checker #(
+    .Depth(Depth)
+) u_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full),
+    .pop  (pop),
+    .empty(empty),
+    .count(count)
+);
+
+bind arl_tw_buffer arl_tw_buffer_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .capture    (capture),
+    .buffer_full(buffer_full),
+    .head_valid (head_valid),
+    .pop        (pop)
+);

@@ -1,0 +1,515 @@
+// Spare node pool
+//
+// The pool is 64 pages of 1K nodes, each page with its own node RAM and action RAM, and a page
+// owner table that says which spare level may read a page. Each page takes its read address from
+// its owner level, so the three levels read in the same cycle without meeting on a RAM. A node read
+// is registered through the page return mux and then ECC-corrected, which gives the level its node
+// three cycles after the request. An action read returns corrected in the next cycle.
+module arl_spare_mem
+  import arl_pkg::*;
+  import arl_spare_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  spare_node_req_t    [SpareLevels-1:0] level_mem_node_req,
+    output spare_node_resp_t   [SpareLevels-1:0] mem_level_node_resp,
+    input  spare_action_req_t  [SpareLevels-1:0] level_mem_action_req,
+    output spare_action_resp_t [SpareLevels-1:0] mem_level_action_resp,
+    input  table_write_t                         cp_table_write,
+    output logic                                 init_done,
+    output ecc_event_t                           ecc_event
+);
+
+  localparam logic [7:0] NodeTableId = {UnitSpare, MemSpareNode};
+  localparam logic [7:0] ActionTableId = {UnitSpare, MemSpareAction};
+  localparam logic [7:0] OwnerTableId = {UnitSpare, MemSpareOwner};
+  localparam int unsigned LevelIndexWidth = 2;
+  localparam int unsigned NodeRamTileDepth = 256;
+
+  typedef struct packed {
+    logic [TableWriteSeqWidth-1:0] seq;
+    logic [SpareNodeWidth-1:0] node;
+    logic [SpareNodeCodeWidth-1:0] code;
+  } node_write_t;
+
+  typedef struct packed {
+    logic [TableWriteSeqWidth-1:0]   seq;
+    logic [SpareActionAddrWidth-1:0] addr;
+    logic [SpareActionCodeWidth-1:0] code;
+  } action_write_t;
+
+  localparam int unsigned NodeWriteWidth = $bits(node_write_t);
+  localparam int unsigned ActionWriteWidth = $bits(action_write_t);
+
+  // Table-write buffers. The command processor rejects addresses beyond a table's depth, so the
+  // upper address bits of a buffered write are not looked at here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TableWriteAddrWidth-1:0] node_head_addr;
+  logic [TableWriteAddrWidth-1:0] action_head_addr;
+  logic [TableWriteAddrWidth-1:0] owner_head_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic node_head_valid;
+  logic [TableWriteSeqWidth-1:0] node_head_seq;
+  logic [SpareNodeWordWidth-1:0] node_head_data;
+  logic node_take;
+
+  logic action_head_valid;
+  logic [TableWriteSeqWidth-1:0] action_head_seq;
+  logic [ActionWidth-1:0] action_head_data;
+  logic action_take;
+
+  logic owner_head_valid;
+  logic [TableWriteSeqWidth-1:0] owner_head_seq;
+  logic [SpareOwnerWidth-1:0] owner_head_data;
+  logic owner_apply;
+
+  arl_tw_buffer #(
+      .Width  (SpareNodeWordWidth),
+      .TableId(NodeTableId)
+  ) u_node_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (node_head_valid),
+      .head_seq      (node_head_seq),
+      .head_addr     (node_head_addr),
+      .head_data     (node_head_data),
+      .pop           (node_take)
+  );
+
+  arl_tw_buffer #(
+      .Width  (ActionWidth),
+      .TableId(ActionTableId)
+  ) u_action_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (action_head_valid),
+      .head_seq      (action_head_seq),
+      .head_addr     (action_head_addr),
+      .head_data     (action_head_data),
+      .pop           (action_take)
+  );
+
+  arl_tw_buffer #(
+      .Width  (SpareOwnerWidth),
+      .TableId(OwnerTableId)
+  ) u_owner_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_table_write(cp_table_write),
+      .head_valid    (owner_head_valid),
+      .head_seq      (owner_head_seq),
+      .head_addr     (owner_head_addr),
+      .head_data     (owner_head_data),
+      .pop           (owner_apply)
+  );
+
+  // Buffered writes leave at spare level 1's node access point
+  logic first_table_write_s0;
+  logic [TableWriteSeqWidth-1:0] first_seq_s0;
+
+  assign first_table_write_s0 = level_mem_node_req[0].table_write;
+  assign first_seq_s0 = level_mem_node_req[0].seq;
+  assign owner_apply = first_table_write_s0 && owner_head_valid && (owner_head_seq == first_seq_s0);
+  assign node_take = first_table_write_s0 && node_head_valid && (node_head_seq == first_seq_s0);
+  assign action_take = first_table_write_s0 && action_head_valid
+      && (action_head_seq == first_seq_s0);
+
+  // Page owner table
+  spare_owner_t [SparePages-1:0] owner_q;
+  logic [SparePageWidth-1:0] owner_write_page;
+
+  assign owner_write_page = owner_head_addr[SparePageWidth-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else if (owner_apply) begin
+      owner_q[owner_write_page] <= spare_owner_t'(owner_head_data);
+    end
+  end
+
+  // A node or action write lands at the access point of the level that owns its page, whose own
+  // read port is free in that cycle because the table-write slot holds it. The owner is taken
+  // after this slot's owner write, and a page without an owner is written at once by level 1.
+  function automatic logic [LevelIndexWidth-1:0] write_level(
+      input logic [SparePageWidth-1:0] page, input spare_owner_t [SparePages-1:0] owner_table,
+      input logic owner_write, input logic [SparePageWidth-1:0] owner_page,
+      input spare_owner_t owner_value);
+    spare_owner_t owner;
+    owner = (owner_write && (owner_page == page)) ? owner_value : owner_table[page];
+    if (owner.valid && (owner.level != '0)) begin
+      return owner.level - LevelIndexWidth'(1);
+    end
+    return '0;
+  endfunction
+
+  logic [LevelIndexWidth-1:0] node_target;
+  logic [LevelIndexWidth-1:0] action_target;
+  logic [SpareNodeCodeWidth-1:0] node_head_code;
+  logic [SpareActionCodeWidth-1:0] action_head_code;
+  node_write_t node_head_write;
+  action_write_t action_head_write;
+
+  assign node_target = write_level(
+      node_head_addr[SpareNodeWidth-1-:SparePageWidth],
+      owner_q,
+      owner_apply,
+      owner_write_page,
+      spare_owner_t'(owner_head_data)
+  );
+  assign action_target = write_level(
+      action_head_addr[SpareActionAddrWidth-1-:SparePageWidth],
+      owner_q,
+      owner_apply,
+      owner_write_page,
+      spare_owner_t'(owner_head_data)
+  );
+
+  arl_secded_enc #(
+      .DataWidth(SpareNodeWordWidth)
+  ) u_node_enc (
+      .data(node_head_data),
+      .code(node_head_code)
+  );
+
+  arl_secded_enc #(
+      .DataWidth(ActionWidth)
+  ) u_action_enc (
+      .data(action_head_data),
+      .code(action_head_code)
+  );
+
+  assign node_head_write.seq = node_head_seq;
+  assign node_head_write.node = node_head_addr[SpareNodeWidth-1:0];
+  assign node_head_write.code = node_head_code;
+  assign action_head_write.seq = action_head_seq;
+  assign action_head_write.addr = action_head_addr[SpareActionAddrWidth-1:0];
+  assign action_head_write.code = action_head_code;
+
+  // Writes waiting for their level's access point
+  logic [SpareLevels-1:0] node_write_valid;
+  node_write_t [SpareLevels-1:0] node_write;
+  logic [SpareLevels-1:0] action_write_valid;
+  action_write_t [SpareLevels-1:0] action_write;
+
+  assign node_write_valid[0] = node_take && (node_target == '0);
+  assign node_write[0] = node_head_write;
+
+  for (genvar level = 1; level < SpareLevels; level++) begin : gen_node_pending
+    logic push;
+    logic empty;
+    // The table-write budget keeps this FIFO from filling, and its checker flags an overflow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic full;
+    logic [$clog2(TableWriteBufferDepth+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    node_write_t head;
+
+    assign push = node_take && (node_target == LevelIndexWidth'(level));
+    assign node_write_valid[level] = level_mem_node_req[level].table_write && !empty
+        && (head.seq == level_mem_node_req[level].seq);
+    assign node_write[level] = head;
+
+    arl_fifo #(
+        .Width(NodeWriteWidth),
+        .Depth(TableWriteBufferDepth)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (push),
+        .push_data(node_head_write),
+        .full     (full),
+        .pop      (node_write_valid[level]),
+        .pop_data (head),
+        .empty    (empty),
+        .count    (count)
+    );
+  end
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_action_pending
+    logic push;
+    logic empty;
+    // The table-write budget keeps this FIFO from filling, and its checker flags an overflow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic full;
+    logic [$clog2(TableWriteBufferDepth+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    action_write_t head;
+
+    assign push = action_take && (action_target == LevelIndexWidth'(level));
+    assign action_write_valid[level] = level_mem_action_req[level].table_write && !empty
+        && (head.seq == level_mem_action_req[level].seq);
+    assign action_write[level] = head;
+
+    arl_fifo #(
+        .Width(ActionWriteWidth),
+        .Depth(TableWriteBufferDepth)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (push),
+        .push_data(action_head_write),
+        .full     (full),
+        .pop      (action_write_valid[level]),
+        .pop_data (head),
+        .empty    (empty),
+        .count    (count)
+    );
+  end
+
+  // Init clear of every page at once
+  logic init_started_q;
+  logic clear_start;
+  logic [SparePages-1:0] page_node_clear_done;
+  logic [SparePages-1:0] page_action_clear_done;
+
+  assign clear_start = !init_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_started_q <= 1'b0;
+      init_done <= 1'b0;
+    end else begin
+      init_started_q <= 1'b1;
+      init_done <= init_started_q && (&page_node_clear_done) && (&page_action_clear_done);
+    end
+  end
+
+  // Pages
+  logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
+  logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages];
+  logic [SparePages-1:0] page_node_read;
+  logic [SparePages-1:0] page_node_write;
+  logic [SparePages-1:0] page_action_read;
+  logic [SparePages-1:0] page_action_write;
+
+  for (genvar page = 0; page < SparePages; page++) begin : gen_page
+    logic owned;
+    logic [LevelIndexWidth-1:0] reader;
+    logic [LevelIndexWidth-1:0] node_writer;
+    logic [LevelIndexWidth-1:0] action_writer;
+    logic [SpareRowWidth-1:0] node_row;
+    logic [SpareActionRowWidth-1:0] action_row;
+
+    assign owned = owner_q[page].valid && (owner_q[page].level != '0);
+    assign reader = owned ? owner_q[page].level - LevelIndexWidth'(1) : '0;
+
+    assign page_node_read[page] = owned && level_mem_node_req[reader].valid
+        && (level_mem_node_req[reader].node[SpareNodeWidth-1-:SparePageWidth] == page);
+    assign page_action_read[page] = owned && level_mem_action_req[reader].valid
+        && (level_mem_action_req[reader].addr[SpareActionAddrWidth-1-:SparePageWidth] == page);
+
+    // Write select, level 1 first
+    always_comb begin
+      page_node_write[page] = 1'b0;
+      node_writer = '0;
+      page_action_write[page] = 1'b0;
+      action_writer = '0;
+      for (int level = SpareLevels - 1; level >= 0; level--) begin
+        if (node_write_valid[level]
+            && (node_write[level].node[SpareNodeWidth-1-:SparePageWidth] == page)) begin
+          page_node_write[page] = 1'b1;
+          node_writer = LevelIndexWidth'(level);
+        end
+        if (action_write_valid[level]
+            && (action_write[level].addr[SpareActionAddrWidth-1-:SparePageWidth] == page)) begin
+          page_action_write[page] = 1'b1;
+          action_writer = LevelIndexWidth'(level);
+        end
+      end
+    end
+
+    assign node_row = page_node_write[page] ? node_write[node_writer].node[SpareRowWidth-1:0]
+        : level_mem_node_req[reader].node[SpareRowWidth-1:0];
+    assign action_row = page_action_write[page]
+        ? action_write[action_writer].addr[SpareActionRowWidth-1:0]
+        : level_mem_action_req[reader].addr[SpareActionRowWidth-1:0];
+
+    arl_sram_sp #(
+        .Width    (SpareNodeCodeWidth),
+        .Depth    (SparePageNodes),
+        .TileDepth(NodeRamTileDepth)
+    ) u_node_ram (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (page_node_read[page] || page_node_write[page]),
+        .write      (page_node_write[page]),
+        .addr       (node_row),
+        .wdata      (node_write[node_writer].code),
+        .rdata      (page_node_rdata[page]),
+        .clear_start(clear_start),
+        .clear_done (page_node_clear_done[page])
+    );
+
+    arl_sram_sp #(
+        .Width(SpareActionCodeWidth),
+        .Depth(SparePageActions)
+    ) u_action_ram (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (page_action_read[page] || page_action_write[page]),
+        .write      (page_action_write[page]),
+        .addr       (action_row),
+        .wdata      (action_write[action_writer].code),
+        .rdata      (page_action_rdata[page]),
+        .clear_start(clear_start),
+        .clear_done (page_action_clear_done[page])
+    );
+  end
+
+  // Level read paths
+  logic [SpareLevels-1:0] node_corrected_s2;
+  logic [SpareLevels-1:0] node_uncorrectable_s2;
+  logic [SpareLevels-1:0] action_corrected_s6;
+  logic [SpareLevels-1:0] action_uncorrectable_s6;
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_level
+    localparam spare_owner_t OwnEntry = '{valid: 1'b1, level: LevelIndexWidth'(level + 1)};
+
+    // Node: owner check and page select
+    logic [SparePageWidth-1:0] node_page_s0;
+    logic node_owner_ok_s0;
+    logic node_read_s1;
+    logic node_owner_ok_s1;
+    logic [SparePageWidth-1:0] node_page_s1;
+    logic node_read_s2;
+    logic node_owner_ok_s2;
+    logic [SpareNodeCodeWidth-1:0] node_code_s2;
+    logic [SpareNodeWordWidth-1:0] node_data_s2;
+    logic node_dec_corrected_s2;
+    logic node_dec_uncorrectable_s2;
+
+    assign node_page_s0 = level_mem_node_req[level].node[SpareNodeWidth-1-:SparePageWidth];
+    assign node_owner_ok_s0 = level_mem_node_req[level].valid
+        && (owner_q[node_page_s0] == OwnEntry) && !page_node_write[node_page_s0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_read_s1 <= 1'b0;
+        node_owner_ok_s1 <= 1'b0;
+        node_read_s2 <= 1'b0;
+        node_owner_ok_s2 <= 1'b0;
+      end else begin
+        node_read_s1 <= level_mem_node_req[level].valid;
+        node_owner_ok_s1 <= node_owner_ok_s0;
+        node_read_s2 <= node_read_s1;
+        node_owner_ok_s2 <= node_owner_ok_s1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_mem_node_req[level].valid) begin
+        node_page_s1 <= node_page_s0;
+      end
+      if (node_read_s1) begin
+        node_code_s2 <= page_node_rdata[node_page_s1];
+      end
+    end
+
+    // Node: correction
+    arl_secded_dec #(
+        .DataWidth(SpareNodeWordWidth)
+    ) u_node_dec (
+        .code         (node_code_s2),
+        .data         (node_data_s2),
+        .corrected    (node_dec_corrected_s2),
+        .uncorrectable(node_dec_uncorrectable_s2)
+    );
+
+    assign node_corrected_s2[level] = node_read_s2 && node_owner_ok_s2 && node_dec_corrected_s2;
+    assign node_uncorrectable_s2[level] = node_read_s2 && node_owner_ok_s2
+        && node_dec_uncorrectable_s2;
+
+    logic node_owner_ok_s3;
+    logic node_uncorrectable_s3;
+    spare_node_t node_data_s3;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_owner_ok_s3 <= 1'b0;
+        node_uncorrectable_s3 <= 1'b0;
+      end else begin
+        node_owner_ok_s3 <= node_owner_ok_s2;
+        node_uncorrectable_s3 <= node_uncorrectable_s2[level];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (node_read_s2) begin
+        node_data_s3 <= spare_node_t'(node_data_s2);
+      end
+    end
+
+    assign mem_level_node_resp[level] = '{
+            data: node_data_s3,
+            owner_ok: node_owner_ok_s3,
+            uncorrectable: node_uncorrectable_s3
+        };
+
+    // Action: owner check and page select
+    logic [SparePageWidth-1:0] action_page_s5;
+    logic action_owner_ok_s5;
+    logic action_read_s6;
+    logic action_owner_ok_s6;
+    logic [SparePageWidth-1:0] action_page_s6;
+    logic [ActionWidth-1:0] action_data_s6;
+    logic action_dec_corrected_s6;
+    logic action_dec_uncorrectable_s6;
+
+    assign action_page_s5 = level_mem_action_req[level].addr[SpareActionRowWidth+:SparePageWidth];
+    assign action_owner_ok_s5 = level_mem_action_req[level].valid
+        && (owner_q[action_page_s5] == OwnEntry)
+        && !page_action_write[action_page_s5];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        action_read_s6 <= 1'b0;
+        action_owner_ok_s6 <= 1'b0;
+      end else begin
+        action_read_s6 <= level_mem_action_req[level].valid;
+        action_owner_ok_s6 <= action_owner_ok_s5;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_mem_action_req[level].valid) begin
+        action_page_s6 <= action_page_s5;
+      end
+    end
+
+    // Action: correction, straight to the level
+    arl_secded_dec #(
+        .DataWidth(ActionWidth)
+    ) u_action_dec (
+        .code         (page_action_rdata[action_page_s6]),
+        .data         (action_data_s6),
+        .corrected    (action_dec_corrected_s6),
+        .uncorrectable(action_dec_uncorrectable_s6)
+    );
+
+    assign action_corrected_s6[level] = action_read_s6 && action_owner_ok_s6
+        && action_dec_corrected_s6;
+    assign action_uncorrectable_s6[level] = action_read_s6 && action_owner_ok_s6
+        && action_dec_uncorrectable_s6;
+
+    // A read that lost its page to the owner check returns no data and is flagged like an
+    // uncorrectable one, without an ECC event.
+    assign mem_level_action_resp[level] = '{
+            action: action_data_s6,
+            uncorrectable: action_read_s6 && (!action_owner_ok_s6 || action_dec_uncorrectable_s6)
+        };
+  end
+
+  // ECC events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event <= '0;
+    end else begin
+      ecc_event.corrected <= (|node_corrected_s2) || (|action_corrected_s6);
+      ecc_event.uncorrectable <= (|node_uncorrectable_s2) || (|action_uncorrectable_s6);
+    end
+  end
+
+endmodule

@@ -1,0 +1,56 @@
+// Spare pool formats shared by the spare levels and the spare memory
+
+package arl_spare_pkg;
+
+  import arl_pkg::*;
+
+  // Stored word widths
+  localparam int unsigned SpareNodeCodeWidth = ecc_code_width(SpareNodeWordWidth);
+  localparam int unsigned SpareActionCodeWidth = ecc_code_width(ActionWidth);
+  localparam int unsigned SpareOwnerWidth = $bits(spare_owner_t);
+
+  // Addressing inside one page
+  localparam int unsigned SpareRowWidth = SpareNodeWidth - SparePageWidth;
+  localparam int unsigned SpareActionRowWidth = SpareActionAddrWidth - SparePageWidth;
+  localparam int unsigned SparePageActions = SparePageNodes * SpareBlockNodes;
+  localparam int unsigned SpareBranchWidth = 3;
+
+  // Node read request, presented in the cycle the slot reaches the level
+  typedef struct packed {
+    logic valid;
+    logic [SpareNodeWidth-1:0] node;
+    logic table_write;
+    logic [TableWriteSeqWidth-1:0] seq;
+  } spare_node_req_t;
+
+  // Node read response, three cycles after the request
+  typedef struct packed {
+    spare_node_t data;
+    logic owner_ok;
+    logic uncorrectable;
+  } spare_node_resp_t;
+
+  // Action read request, presented in the cycle the slot leaves the level
+  typedef struct packed {
+    logic valid;
+    logic [SpareActionAddrWidth-1:0] addr;
+    logic table_write;
+    logic [TableWriteSeqWidth-1:0] seq;
+  } spare_action_req_t;
+
+  // Action read response, in the cycle after the request
+  typedef struct packed {
+    logic [ActionWidth-1:0] action;
+    logic uncorrectable;
+  } spare_action_resp_t;
+
+  // Compare outcome of a node read, for the update walk stage
+  typedef struct packed {
+    logic valid;
+    slot_kind_e kind;
+    logic [SpareNodeWidth-1:0] node;
+    logic [SpareBranchWidth-1:0] branch;
+    logic [SpareMaxBounds4-1:0] equal;
+  } spare_walk_info_t;
+
+endpackage
