@@ -14,7 +14,7 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(TOP_FILES) --top-module arl_top
-	slang -f $(TOP_FILES) --top arl_top -Weverything -Wno-unused-but-set-net -q
+	slang -f $(TOP_FILES) --top arl_top -Werror -q
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:

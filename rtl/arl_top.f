@@ -1,0 +1,27 @@
+rtl/arl_pkg.sv
+rtl/arl_ctrl_pkg.sv
+rtl/arl_spare_pkg.sv
+rtl/arl_reset_sync.sv
+rtl/arl_sram_sp.sv
+rtl/arl_sram_1r1w.sv
+rtl/arl_secded_enc.sv
+rtl/arl_secded_dec.sv
+rtl/arl_fifo.sv
+rtl/arl_tw_buffer.sv
+rtl/arl_slot_scheduler.sv
+rtl/arl_key_front_end.sv
+rtl/arl_fixed_pe.sv
+rtl/arl_level_mem.sv
+rtl/arl_fixed_level.sv
+rtl/arl_spare_pe.sv
+rtl/arl_spare_mem.sv
+rtl/arl_spare_level.sv
+rtl/arl_nh_resolver.sv
+rtl/arl_result_fifo.sv
+rtl/arl_axi_manager.sv
+rtl/arl_cmd_fetch.sv
+rtl/arl_cmd_exec.sv
+rtl/arl_cmd_complete.sv
+rtl/arl_cmd_proc.sv
+rtl/arl_regs.sv
+rtl/arl_top.sv
