@@ -312,3 +312,81 @@ arl_result_fifo                       not run yet           not run yet         
 arl_cmd_proc and arl_axi_manager      not run yet           not run yet           not run yet
 arl_regs                              not run yet           not run yet           not run yet
 ===================================== ===================== ===================== =====================
+
+Compare engines alone
+---------------------
+
+The two compare engines carry most of the logic per cycle, so we synthesize each one on its own
+and time it stage by stage. ``syn/synth_unit.sh <module> <build dir> [Parameter=Value ...]``
+runs the flow's synthesis and then OpenSTA on the netlist with the slow-corner (SS) libraries and
+``syn/constraint.sdc``. It groups the capturing registers by the stage suffix in their names and
+prints the worst setup path into each group, from anywhere and from registers only, followed by
+the worst input-to-register, register-to-output and input-to-output paths. The full paths are
+written to ``stage_paths.rpt`` in the build directory.
+
+The constraint file gives every data input 750 ps of input delay and every output 750 ps of
+output delay (0.4 of the period). For an engine alone, the input delay stands for the read path
+in front of it: the RAM macro, the tile mux and the SECDED decoder.
+
+The figures below were measured with ``syn/synth_unit.sh arl_fixed_pe <dir>`` (Level 0),
+``syn/synth_unit.sh arl_fixed_pe <dir> Level=5`` (the leaf level, which adds the spare pointer
+select) and ``syn/synth_unit.sh arl_spare_pe <dir>``. Levels 1 to 4 differ from level 0 only in
+a constant. Every stage meets 1876 ps, so the RTL needed no timing change. Slack is in ps and
+"Cells" counts the logic cells on the worst path of level 0.
+
+In the fixed engine, stage 0 shifts the key to the node window, stage 1 merges the action of the
+level above, subtracts the alignment and skips the shared prefix, stage 2 compares the byte lanes
+and combines them into bound parts, and stage 3 selects the branch, the child words and the next
+address.
+
+======================= ====================== ======= ======= ===== ====================================
+Stage of arl_fixed_pe   Captured in            Level 0 Level 5 Cells Worst path (level 0)
+======================= ====================== ======= ======= ===== ====================================
+0 window                ``*_s1``               498.2   502.1   14    window_top of ``mem_pe_node`` to
+                                                                     ``window_s1``
+1 align                 ``*_s2``               911.0   911.0   5     ``level_pe_action`` to ``slot_s2``
+1 from registers        ``*_s2``               1000.9  1001.0  15    ``window_s1`` to ``fields_s2``
+2 compare               ``*_s3``               915.9   897.8   19    part_bytes_m1 of ``compare_fields_s2``
+                                                                     to ``bound_ge_s3``
+3 select                ``pe_level_slot``,     383.7   403.5   15    ``mem_pe_length`` to the match_len
+                        ``pe_mem_action_*``                          field of ``pe_level_slot``
+3 from registers        same                   966.6   992.1   17    ``bound_ge_s3`` to ``pe_level_slot``
+3 walk info             ``pe_walk_info``       1051.2  1056.1  2     ``mem_pe_child_error`` to
+                                                                     ``pe_walk_info``
+Register to output      output ports           1026.3  1026.3  0     ``pe_mem_action_addr``
+======================= ====================== ======= ======= ===== ====================================
+
+The spare engine has one register stage. Stage 3 compares the key with every bound at full width.
+Stage 4 selects the branch and updates the slot, and it drives the outputs directly because the
+level registers them, so it shows up as the register-to-output path.
+
+======================= ====================== ======= ===== ===========================================
+Stage of arl_spare_pe   Captured in            Slack   Cells Worst path
+======================= ====================== ======= ===== ===========================================
+3 compare               ``*_s4``               530.3   14    IPv6 key bit of ``level_pe_slot_s3`` to
+                                                             ``bound_ge_s4``
+4 select                output ports           343.2   16    ``bound_ge_s4`` to the match_len field of
+                                                             ``pe_level_slot_s4``
+======================= ====================== ======= ===== ===========================================
+
+=================== ====== ==========
+Netlist             Cells  Area (µm²)
+=================== ====== ==========
+arl_fixed_pe, L0    16,378 2,146
+arl_fixed_pe, L5    17,038 2,260
+arl_spare_pe        3,078  401
+=================== ====== ==========
+
+These are synthesis figures only. Nothing was placed or routed, the clock is ideal, and the nets
+carry pin loads and no wire load, because the flow's synthesis adds none. Hold was not checked,
+and the reset pins are left out on purpose because the reset net is not buffered before
+placement.
+
+The RAM read paths are not part of an engine synthesized alone. The child words reach the fixed
+engine from registers, so the 750 ps input delay is pessimistic for stage 3. The node word is not
+registered and feeds stage 0 directly. On levels 0 to 3 it comes from the macro (about 220 ps),
+the tile mux and the SECDED decoder, and the decoder synthesized alone
+(``syn/synth_unit.sh arl_secded_dec <dir> DataWidth=232``) takes about 570 ps from code to
+corrected data and 620 ps to its error flags. The macro and the decoder therefore overrun the
+750 ps budget by about 40 ps before the tile mux is counted, and the stage 0 slack of 498.2 ps
+has to cover that and the mux. The whole-level run in the first table is the check that counts.
