@@ -9,7 +9,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: lint elab test unit model sizing cases
+.PHONY: lint elab test unit model sizing cases synth-unit
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -47,3 +47,8 @@ sizing:
 # Regenerate the committed test-case sets
 cases:
 	python3 dv/builder/make_cases.py --out dv/tests/cases
+
+# One unit through the flow's synthesis and per-stage timing at the slow corner, outside CI
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 1; }
+	syn/synth_unit.sh $(UNIT) $(BUILD)/synth_$(UNIT)

@@ -31,7 +31,7 @@ covers it. A test marked planned does not exist yet.
      - An add under fixed node N is followed in the ring by a commit rewriting N. The commit's table write lands between the add's read pass and its write slots, and the add's parked words then overwrite the new N.
      - high
      - A command's first slot is issued only after the previous command's last slot.
-     - Model run pipeline_no_command_order fails without the rule. Planned: directed test of a commit of the same node straight after an add and straight after a delete.
+     - Model run pipeline_no_command_order fails without the rule. The cmd_proc unit test checks that every posted table write and every slot request follow ring order. Planned: directed test of a commit of the same node straight after an add and straight after a delete.
    * - 4
      - A release list names block B1 under old leaf L. An earlier delete frees B1 and an add in another VRF is granted it, and then the commit releases B1, which is handed out twice.
      - high
@@ -41,7 +41,7 @@ covers it. A test marked planned does not exist yet.
      - A block released by a commit still holds another VRF's node at offset 5, and a new grant writes only offset 1. A lookup in the sibling range reads offset 5 and takes the other VRF's /25.
      - high
      - Every node has an occupancy bit in its parent. Lookups and tokens descend only through a set bit, and a node is written whole when it is first populated.
-     - Planned: directed test that reuses a released block whose other nodes were populated, with lookups in every sibling range.
+     - Lookup side: the fixed_level unit test (level 5 leaves with random occupancy masks) and the spare_level unit test (at least 20 lookups that stop at a clear occupancy bit of a block whose other nodes exist) check that lookups descend only through a set bit. Planned: directed test that reuses a released block whose other nodes were populated, with lookups in every sibling range.
    * - 6
      - A flap burst grows spare level 3 to 56 pages. After the withdrawal the blocks sit in the level 2 and 3 FIFOs, level 1 runs out, and every add in an untouched range fails until reset.
      - medium
@@ -56,22 +56,22 @@ covers it. A test marked planned does not exist yet.
      - 256K uniform IPv6 routes give about 480K bounds. With route bounds as internal keys the fan-out is about 8, and six levels hold only about 150K intervals.
      - high
      - Internal bounds are separators chosen by the builder with the fewest significant bits in each gap (fan-out up to 17). A seventh level would break the latency budget.
-     - Run: the builder's sizing run on the uniform IPv6 table, reported in the README.
+     - Run: ``make sizing``. The uniform 256K IPv6 table fits the six fixed levels, in one VRF (511,022 bounds) and spread over 4,096 VRFs (517,752 bounds).
    * - 9
      - The leaf level's node RAM is hundreds of macros deep, and its read-data mux and wires do not fit one cycle with the other work. The spare pages add a 64-way return mux.
      - medium
      - Two read cycles for the two deepest fixed levels and for the spare levels, and thresholds stored pre-scaled so the resolver needs no multiply. The total is 61 of 64 cycles.
-     - Run: make synth on the full-size build, with the slack of every stage.
+     - Run: ``syn/synth_unit.sh`` on arl_fixed_pe (levels 0 and 5) and arl_spare_pe meets 1876 ps in every stage (microarchitecture, Timing). Planned: the full-size build timed whole, with the RAM read paths.
    * - 10
      - Leaf rows of about 780 bits and one action row per interval give a leaf level near 440 Mbit.
      - low
      - The estimate is 300 to 550 Mbit until the builder reports, and the leaves' spare pointers may shrink.
-     - Run: the sizing run.
+     - Run: ``make sizing``. Level 5 needs 456,332 nodes and 3,036,461 action slots and is built with 571,392 and 3,796,992 after the 25 % shadow margin, 660 Mbit with SECDED, which is above the estimate. The fixed levels and the root table take 726 Mbit.
    * - a
      - An add fails, and a delete of the same route that software queued behind it runs anyway. It decrements the counter of a bound that another route shares and removes that route's bound.
      - high
      - After an add or delete ends in anything but done, every later command completes skipped until CTRL.resume.
-     - Model run messages_no_skip fails without the rule, and messages_ring passes. Planned: directed test of a failed add (uncorrectable error injected) followed by a delete of the same route and by another route on the same bound.
+     - Model run messages_no_skip fails without the rule, and messages_ring passes. The top-level test add_delete_skip and the cmd_proc unit test check that after an add or delete completes not supported or bad command, every later fence, bulk load, commit and delete completes skipped until CTRL.resume. Planned: directed test of a failed add (uncorrectable error injected) followed by a delete of the same route and by another route on the same bound.
    * - b
      - A release list names block B with its parent position. B is freed and granted again to the same parent position, and the stale release matches and frees a block that the leaf points to.
      - high
@@ -81,7 +81,7 @@ covers it. A test marked planned does not exist yet.
      - Depths sized with the routes in one VRF are too small when the same routes are spread over 4,096 VRFs, because many small tries fill their nodes less well.
      - medium
      - The builder sizes every level for both placements and takes the larger figure.
-     - Run: the builder's sizing run with both placements.
+     - Run: ``make sizing`` builds each of the four tables in one VRF and over 4,096 VRFs and sizes every level from the larger figures.
    * - d
      - The statistics table needs a read and a write every cycle, but the PDK's macros have one port.
      - medium
@@ -106,4 +106,4 @@ covers it. A test marked planned does not exist yet.
      - A commit that detaches a leaf is skipped, and after the resume a release-only commit names a block under that leaf. The tag still matches and a block in use is freed.
      - high
      - A release list names only blocks under leaves detached by a commit that completed done or is still ahead in the ring.
-     - Found by messages_ring while writing the host rules. Planned: directed test that a skipped commit changes no table word and no block owner.
+     - Found by messages_ring while writing the host rules. The cmd_proc unit test checks that a skipped commit and a skipped bulk load post no table write. Planned: directed test that a skipped commit changes no block owner.

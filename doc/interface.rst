@@ -62,8 +62,8 @@ for it, and a request that is not accepted leaves no trace.
 
 ``req_ready`` is high exactly in the cycles that the slot scheduler gives to a lookup while a
 result credit is free (see `Result credits and throughput`_). It is low during reset, during
-init and in cycles taken by table writes or update slots. For IPv4 the low 96 bits of
-``req_addr`` must be zero.
+init and in cycles taken by table writes, update slots or reserved scrub slots. For IPv4 the low
+96 bits of ``req_addr`` must be zero.
 
 Lookup result
 -------------
@@ -116,9 +116,10 @@ Result credits and throughput
 The pipeline never stalls. Instead the front end holds one credit per entry of the result FIFO
 (80 entries), takes one for every lookup it launches and gets one back for every result that
 transfers. With no credit left ``req_ready`` stays low, so a lookup is never launched without room
-for its result. Eighty entries cover the 61-cycle pipeline and the credit return path, so a
-consumer that holds ``res_ready`` high sees one result per cycle for as long as requests arrive
-and no other slot kind is scheduled.
+for its result. The credit of a result that transfers at edge T can be taken by a request
+accepted at edge T+2, so a full round trip is 63 cycles. Eighty entries cover it, and a consumer
+that holds ``res_ready`` high sees one result per cycle for as long as requests arrive and no
+other slot kind is scheduled.
 
 AXI4 manager
 ------------
@@ -192,10 +193,13 @@ s_axil_rvalid    out 1
 s_axil_rready    in  1
 ================ === ===== ======================================
 
-The write address and write data may arrive in either order or together. Registers are 32 bits
-wide at 4-byte aligned addresses, and the two low address bits are ignored. Byte strobes are
-honoured, so a byte whose strobe is low keeps its old value. A read of an unmapped address
-returns 0, a write to one is dropped, and both respond OKAY.
+The write address and write data may arrive in either order. The block raises ``awready`` and
+``wready`` together in a cycle in which both valids are high, and it handles one write and one read
+at a time: a new write is taken only after the previous write response has transferred, and a new
+read only after the previous read data. Registers are 32 bits wide at 4-byte aligned addresses, and
+the two low address bits are ignored. Byte strobes are honoured, so a byte whose strobe is low keeps
+its old value. A read of an unmapped address returns 0, a write to one is dropped, and both respond
+OKAY.
 
 Interrupt
 ---------
@@ -247,17 +251,21 @@ gives the branch j. Then:
 #. At level 5 the next read is spare level 1, node ``spare_block[j div 8]`` * 8 + (j mod 8), when
    ``spare_occupancy[j div 8]`` bit (j mod 8) is set. Otherwise the walk ends.
 
-At spare level S (1 to 3) the node word is read at the node number named by the level above.
-The page owner entry of the node's page (node number bits [15:10]) must be valid with level S,
-or the lookup ends with error. The spare compare gives branch j (see `Spare node`_), and then:
+At spare level S (1 to 3) the node word is read at the node number named by the level above. The
+page owner entry of the node's page (node number bits [15:10]) must be valid with level S, or the
+lookup ends with error. The same check applies to the action read of a win, and a failed check there
+sets the error flag like an uncorrectable read. The spare compare gives branch j (see `Spare
+node`_), and then:
 
 #. len = ``length[j]``. On a win as above, the action is read from the spare action table at
    address node * 8 + ``slot[j]``.
 #. When S < 3 and ``child_occupancy`` bit j is set, the next read is spare level S+1 at node
    ``child_block`` * 8 + j. Otherwise the walk ends.
 
-The last win's action is the matched action. An uncorrectable ECC error on any read of the
-lookup sets the error flag and ends the walk, and a read that errs never wins.
+The last win's action is the matched action. An uncorrectable ECC error on a root, node, length or
+pointer read sets the error flag and ends the walk, and a read that errs never wins. An
+uncorrectable error on the action read of a win also sets the error flag. The win's length is kept,
+and the walk goes on, but the result is error whatever follows.
 
 Result
 ------
@@ -338,7 +346,8 @@ Bits  Field  Meaning
 [0]   enable The command processor fetches and executes commands while this bit is 1.
               Clearing it stops the processor before the next command, and a command already
               executing runs to its completion.
-[1]   resume Writing 1 clears the halt and the skipping state. Reads 0.
+[1]   resume Writing 1 clears the halt and the skipping state. Reads 0. `Skipping rule`_
+              says when software may write it after a failed add or delete.
 ===== ====== ================================================================================
 
 STATUS
@@ -399,7 +408,8 @@ Bits   Field       Meaning
 ====== =========== ======================================================
 
 Every bit of ERR_STATUS is cleared by writing 1 to it. A new error sets its source bit and
-overwrites resp and ERR_ADDR. ERR_ADDR holds the address of the read beat that carried the error
+overwrites resp and ERR_ADDR. When a new error and a clearing write meet in one cycle, the error is
+logged and the write is ignored. ERR_ADDR holds the address of the read beat that carried the error
 response, or the start address of the write burst whose response was an error.
 
 ECC counters
@@ -407,7 +417,8 @@ ECC counters
 
 ECC_CORRECTED and ECC_UNCORRECTABLE count read events from every unit of the block, one per unit
 and cycle in which a correction or an uncorrectable error was seen. They saturate at 0xFFFFFFFF.
-Any write to a counter clears it.
+Any write to a counter clears it, whatever the data and strobes, and events that arrive in the
+cycle of the write are counted after the clear.
 
 
 Command and completion rings
@@ -579,22 +590,27 @@ written against the table as it would have been, and a delete queued behind a fa
 remove a bound that another route still needs. A bad command of another opcode does not start
 skipping.
 
+Software writes CTRL.resume only while STATUS.idle is set, so that every command queued behind the
+failed one has completed as skipped (see `Skipping after a failed update`_). It then writes again
+the commands that it still wants.
+
 
 Tables
 ======
 
 Every table is written only through table-write list entries (bulk load or commit) or by the
 update walker. A table id is the memory's unit in bits [7:4] and its memory in bits [3:0].
-Table words are stored with SECDED, which software never sees.
+Table words in RAM are stored with SECDED, which software never sees. An address at or beyond a
+table's depth is a bad command.
 
 =========== ====================== ======================== ======== ================================
 Table id    Table                  Address                  Word     Layout
 =========== ====================== ======================== ======== ================================
 0x00        VRF root and default   {family, vrf}, 0..8191   46 bits  `Root entry`_
-0x10..0x60  fixed level L node     node address             388 bits `Fixed node`_, level 5: 472 bits
-0x11..0x61  fixed level L length   node address             232 bits `Length and pointer words`_
-0x12..0x62  fixed level L pointer  node address             145 bits `Length and pointer words`_
-0x13..0x63  fixed level L action   action address           20 bits  `Action`_
+0x10..0x60  fixed level L node     0 .. node depth - 1      388 bits `Fixed node`_, level 5: 472 bits
+0x11..0x61  fixed level L length   0 .. node depth - 1      232 bits `Length and pointer words`_
+0x12..0x62  fixed level L pointer  0 .. node depth - 1      145 bits `Length and pointer words`_
+0x13..0x63  fixed level L action   0 .. action depth - 1    20 bits  `Action`_
 0x70        spare node             node 0..65535            438 bits `Spare node`_
 0x71        spare action           node * 8 + slot          20 bits  `Action`_
 0x72        spare page owner       page 0..63               3 bits   `Page owner`_
@@ -606,14 +622,22 @@ Table id    Table                  Address                  Word     Layout
 =========== ====================== ======================== ======== ================================
 
 The table id of fixed level L is 0x10 * (L + 1) plus 0 (node), 1 (length), 2 (pointer) or
-3 (action). The depths of the fixed levels are build parameters:
+3 (action). The depths of the fixed levels are build parameters, set from the builder's sizing
+run. In this build they are:
 
-========== ====== ====== ======= ======= ======= =========
-Level      0      1      2       3       4       5
-========== ====== ====== ======= ======= ======= =========
-Nodes      1,024  4,096  16,384  65,536  131,072 262,144
-Actions    8,192  65,536 262,144 1M      2M      4M
-========== ====== ====== ======= ======= ======= =========
+===== ========== ============== ============ ================
+Level Node depth Last node      Action depth Last action
+===== ========== ============== ============ ================
+0     2,048      0x7FF          2,048        0x7FF
+1     2,048      0x7FF          2,048        0x7FF
+2     2,048      0x7FF          2,048        0x7FF
+3     10,240     0x27FF         38,912       0x97FF
+4     38,912     0x97FF         571,392      0x8B7FF
+5     571,392    0x8B7FF        3,796,992    0x39EFFF
+===== ========== ============== ============ ================
+
+A node's ``child_base`` + count and its ``action_base`` + count must stay below the next level's
+node depth and its own level's action depth.
 
 Root entry
 ----------
@@ -804,9 +828,10 @@ Bits        Field            Meaning
 =========== ================ ===============================================================
 
 The compare takes key[127:96] against the IPv4 bounds and the whole key against the IPv6 bounds.
-ge_i = key >= bound_i, and the branch j is the number of i < count with ge_i. The family of a
-spare node is the family of the lookup that reaches it. The child j's action is at spare action
-address node * 8 + ``slot[j]``. The counters are used by the update walker only.
+ge_i = key >= bound_i, and the branch j is the number of i < count with ge_i. An IPv6 lookup
+compares at most two bounds, whatever the count says. The family of a spare node is the family of
+the lookup that reaches it. The child j's action is at spare action address node * 8 + ``slot[j]``.
+The counters are used by the update walker only.
 
 Page owner
 ----------
@@ -820,6 +845,10 @@ Bits        Field   Meaning
 [2]         valid   The page belongs to a spare level
 [1:0]       level   That spare level, 1 to 3
 =========== ======= ==============================================
+
+An entry with valid clear, or with level 0, gives the page no owner, and no level can read it.
+The owner table is held in flops, is cleared by reset and has no SECDED. `Ordering`_ describes
+when an owner change takes effect.
 
 ECMP and next hop
 -----------------
@@ -848,12 +877,25 @@ Ordering
 ========
 
 Lookups, commands and table writes meet in a single pipeline of slots that never stalls and
-never reorders. Every memory is read and written at its own access point, so a slot that enters
-behind a write sees the new word at every level and a slot ahead of it sees the old word at every
-level. The spare pool is the exception. It applies every table write when the slot passes spare
-level 1, so a lookup up to 5 slots ahead of the table-write slot can already see the new word at
-spare level 2, and one up to 10 slots ahead at spare level 3. The table below gives the outcome
-wherever two requests can meet on one address or resource.
+never reorders. Every memory is read and written at its own access point, the cycle in which a
+lookup in the writing slot's position would read it. A lookup that enters behind a table-write
+slot therefore sees the new word at every level, and a lookup ahead of it sees the old word at
+every level.
+
+The spare pool keeps this rule with one exception. Its page owner table is written when the
+table-write slot reaches spare level 1. A spare node or spare action write is applied when the
+slot reaches the access point of the spare level that owns the node's page, as the owner table
+reads after that slot's own owner write. A page with no owner is written at spare level 1's point.
+Because each page is read only by its owner level, node and action writes are seen in slot order.
+
+The exception is the owner entry itself. An owner-table write changes which level may read a
+page, and every level sees the change from the cycle after the slot passes spare level 1. A lookup
+1 to 4 slots ahead of the table-write slot then reads spare levels 2 and 3 with the new owner
+entry, and one 5 to 9 slots ahead reads spare level 3 with it. Such a lookup can fail the owner
+check and end with error, or read a page that was not yet its level's. Software therefore changes
+a page's owner only while no route uses the page.
+
+The table below gives the outcome wherever two requests can meet on one address or resource.
 
 ========================================= ==============================================================
 Requests that meet                        Outcome
@@ -877,8 +919,9 @@ Two table writes to one address           Applied in list and ring order, the la
 Table write and update token              Cannot overlap. The token's read pass and write slots belong
                                           to one command, and no other command's slot comes between
                                           them.
-Table write and scrub write-back          The write-back is dropped when a table-write slot or a token
-                                          write touched the word after the scrub read.
+Table write and scrub write-back          The scrubber reads memory only, never a pending entry. Its
+                                          write-back is dropped when a table-write slot, a write slot
+                                          or a new pending entry touched the word after the scrub read.
 Release list and block grants             A release acts only when its owner tag, grant sequence number
                                           included, matches the block's owner. Otherwise it is refused,
                                           so a stale list can leak a block but never free a block twice.
@@ -907,17 +950,19 @@ rises. A reset clears every piece of control state:
 * all credits return to the front end, and the result FIFO is emptied;
 * the command processor forgets every command and completion in flight, and the registers take
   their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
-* the halted and skipping states and the error log are cleared.
+* the halted and skipping states and the error log are cleared;
+* the page owner table is cleared, so no spare page has an owner.
 
 No port accepts a transfer while the logic behind it is in reset. During reset ``req_ready``,
 ``res_valid``, ``irq``, every AXI4 manager valid and every AXI4-Lite ready and valid are low.
 
 After reset every memory owner clears its RAMs to the all-zero codeword, which is a valid SECDED
-codeword of zero data. All tiles of a RAM are cleared at once, one row per cycle. Init takes 2,048
-cycles plus a few cycles of handshake in this build, and STATUS.init_done must rise within 4,096
-cycles of ``rst_n`` being released. Until then ``req_ready`` stays low and the command processor
-fetches nothing. The AXI4-Lite port works as soon as reset is released, so software can program
-the rings during init and poll STATUS.init_done.
+codeword of zero data. All tiles of a RAM are cleared at once, one row per cycle. In this build
+STATUS.init_done rises about 2,050 cycles after ``rst_n`` is released (2,048 rows, the reset
+synchronizer and a few cycles of handshake), and in any build it must rise within 4,096 cycles.
+The command processor fetches nothing before STATUS.init_done, and ``req_ready`` first rises two
+cycles after it. The AXI4-Lite port accepts transfers from the third cycle after ``rst_n`` is
+released, so software can program the rings during init and poll STATUS.init_done.
 
 Because every table is zero after init, every lookup then returns miss with ``res_len``,
 ``res_action`` and ``res_next_hop`` zero, until software loads tables. The contents of the RAMs

@@ -38,12 +38,15 @@ runs two cycles behind it.
 Field            Bits  Use
 ================ ===== ===============================================================
 kind             3     Slot kind, below
-seq              4     Table-write sequence number (table-write slots)
+seq              4     Table-write sequence number in a table-write slot, 0 in every
+                       other kind
 vrf, family      13    From the request
 key              128   Request address, or the bound of an update token
-hash, tag        32    From the request
+hash             16    From the request. A token high slot carries its top-of-space
+                       flag (hb = 2^W) in bit 0 and zeros above.
+tag              16    From the request, 0 in token slots
 next_level       4     Level id of the next read: 0..5 fixed, 6..8 spare levels 1..3,
-                        15 none
+                       15 none
 next_addr        20    Node address of the next read
 match_len        8     Remembered length
 match_action     20    Remembered action, filled in two cycles late (see below)
@@ -51,6 +54,9 @@ matched          1     A route or the default route matched
 default_hit      1     Only the default route matched so far
 error            1     An uncorrectable read hit this slot
 ================ ===== ===============================================================
+
+The front end zeroes every field that a slot kind does not use, and it sets next_level to 15 in
+every slot that does not read the root table.
 
 ======= ================ =====================================================================
 Code    Kind             Use of each memory it passes
@@ -70,18 +76,24 @@ Scheduler
 
 The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this priority:
 
-#. token low, then token high in the next cycle (update walker);
-#. write A, then write B (update walker);
+#. token high, in the cycle after its token low, and write B after write A;
+#. token low (update walker);
+#. write A (update walker);
 #. table write (command processor, within TW_BUDGET);
 #. the reserved scrub slot, one in every SCRUB_INTERVAL slots when the register is not zero;
 #. lookup, when a request is offered and a result credit is free;
 #. idle.
 
-``req_ready`` is a registered decision: the scheduler decides one cycle ahead whether the next
-cycle goes to a lookup and a credit is free, so ``req_ready`` never depends on ``req_valid``. The
-front end starts with 80 credits (ResultFifoDepth), takes one per launched lookup and gets one
-back per result popped from the result FIFO. Until every memory owner has finished its init clear,
-the front end launches nothing but idle slots.
+The scheduler plans each cycle one cycle ahead, and the grants and ``req_ready`` come straight
+from the plan register, so ``req_ready`` never depends on ``req_valid``. A scrub slot that loses
+to a higher kind stays due until a cycle is left to it. A cycle planned for a lookup becomes
+idle when no request transfers in it.
+
+The front end starts with 80 credits (ResultFifoDepth), takes one per launched lookup and gets one
+back per result that transfers on the result port. The result FIFO returns the credit through a
+register and the count is a register too, so a credit freed by a transfer at edge T serves a
+request accepted at edge T+2. The scheduler registers ``all_init_done`` and plans nothing but
+idle slots until it is set, so ``req_ready`` first rises two cycles after ``all_init_done``.
 
 Action results two cycles behind
 --------------------------------
@@ -91,9 +103,14 @@ ready when the slot leaves. Each unit therefore has two chain outputs, ``next_sl
 ``next_action``, both registers. ``next_action`` carries the action for the slot that was on
 ``next_slot`` exactly two cycles earlier (ActionLag). Every level merges the incoming
 ``prev_action`` into its copy of the slot before the slot leaves: a valid action replaces
-``match_action``, and an action error sets ``error``. The resolver does the last merge for spare
-level 3 in its first two cycles. We do it this way so that no level waits for its action read,
-and only the last level's read adds to the latency.
+``match_action``, and an action error sets ``error``. We do it this way so that no level waits
+for its action read, and only the last level's read adds to the latency.
+
+An uncorrectable action read gives ``next_action`` with both valid and error set, so the lookup
+keeps the length of its win and ends with status error. A spare action read of a page that the
+level does not own (the owner entry changed under it) is flagged the same way, without an ECC
+event. The fixed levels merge in engine stage 1 (the deep levels hold ``prev_action`` one cycle
+more), the spare levels in their third cycle, and the resolver in its first two cycles.
 
 
 Latency budget
@@ -114,8 +131,8 @@ arl_fixed_level 2                   5      E+18              as level 0
 arl_fixed_level 3                   5      E+23              as level 0
 arl_fixed_level 4                   6      E+29              as level 0, plus a read-data register
 arl_fixed_level 5                   6      E+35              as level 4, plus the leaf spare pointer select
-arl_spare_level 1                   5      E+40              Page crossbar read (2), ECC, full-width
-                                                              compares, branch and child select
+arl_spare_level 1                   5      E+40              Page read and return mux (2), ECC (1),
+                                                              full-width compares, branch and child select
 arl_spare_level 2                   5      E+45              as spare level 1
 arl_spare_level 3                   5      E+50              as spare level 1
 arl_nh_resolver                     2 + 7  E+59              Final action merge (2), group read, threshold
@@ -125,7 +142,7 @@ arl_result_fifo                     1      E+60 (res_valid)  Output register
 
 The result transfers at E+61 when ``res_ready`` is high, which gives the lookup latency of 61
 (LookupLatency in the package). The two deepest fixed levels get the extra cycle because their
-node RAMs are 64 and 128 tiles deep, and the read-data mux with its wires does not fit in a
+node RAMs are 19 and 279 tiles deep, and the read-data mux with its wires does not fit in a
 1876 ps cycle next to the ECC decoder. The stage split inside a unit belongs to its designer, but
 the unit's total must stay as listed, since a sixth cycle in every fixed level would take us past
 64.
@@ -144,10 +161,11 @@ Module                       Contents
                              and table-write buffers)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
 ``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
-                             spare levels
+                             spare levels, per-level queues of spare table writes
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
-``arl_cmd_proc``             Ring fetch, decode and checks, bulk load, commit, completions
+``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
+                             commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
 ``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
 ============================ ==================================================================
@@ -166,12 +184,13 @@ Path                             From, to                    Contents
                                                              ``fe_cp_tw_grant``
 ``resolver_cp_tw_done``          resolver to command         A table-write slot has left, with seq
                                  processor
-``fifo_fe_credit_return``        result FIFO to front end    One pulse per result popped
+``fifo_fe_credit_return``        result FIFO to front end    One pulse per result transferred,
+                                                             one cycle after the transfer
 ``init_done``                    every memory owner to top   Clear finished. The top ANDs them into
                                                              ``all_init_done``.
 ``ecc_event``                    every memory owner to regs  Corrected and uncorrectable pulses
 ``level_mem_*``, ``mem_level_*`` spare level to spare mem    Node and action read requests and
-                                                             responses
+                                                             responses, with the table-write marker
 ================================ =========================== =====================================
 
 Table-write path
@@ -186,15 +205,38 @@ processor then asks the front end for a table-write slot with that seq.
 When the table-write slot reaches a memory's access point, meaning the cycle in which a lookup in
 the same position would read that memory, a memory whose buffer head has the slot's seq writes
 the head entry, ECC-encoded, and pops it. The read port is free in that cycle because the slot is
-not a lookup. A level's action table is written one stage after its node, like the read. The
-spare memory is shared by three levels that see the slot at three different times, so it applies
-spare node, spare action and page owner writes when the slot passes spare level 1. A lookup a few
-slots ahead of the table-write slot can therefore see the new word at spare levels 2 and 3, which
-the interface specification states as an exception to the ordering rule.
+not a lookup. The access points are:
 
-The resolver reports ``resolver_cp_tw_done`` as the slot leaves its last stage. The command
-processor keeps at most TW_BUDGET (1 to 4) table-write slots granted and not done, so no buffer
-can overflow.
+========================= ==================================================================
+Memory                    Access point of the table-write slot
+========================= ==================================================================
+root and default          Front end, issued from the request register
+fixed node                The slot's first cycle at the level (``prev_slot``)
+fixed length and pointer  Two cycles after the node
+fixed action              The slot's first cycle on the level's ``next_slot``
+spare page owner          Spare level 1's node request
+spare node                Node request of the spare level that owns the node's page
+spare action              Action request of the spare level that owns the page, in the
+                          cycle the slot is on that level's ``next_slot``
+ECMP count, thresholds    Resolver, third cycle
+ECMP member               Resolver, sixth cycle
+next hop                  Resolver, eighth cycle
+========================= ==================================================================
+
+The spare memory is shared by three levels that see the slot at three different times. It takes
+every spare write off its buffers when the slot passes spare level 1. The owner table is written
+there, and a node or action write is routed by the owner of its page, as the table reads after
+that slot's own owner write. A write for a page without an owner (valid clear, or level 0) is
+applied at once by level 1. A write for a page of level 2 or 3 waits in that level's four-entry
+queue until the same slot reaches the level's access point. Each page is read by its owner level
+only, so lookups see spare node and action writes in slot order like any other write. The one
+exception is the owner entry itself, which every level sees from spare level 1's point on, and
+which the interface specification states.
+
+The resolver reports ``resolver_cp_tw_done`` when the slot is loaded into its output register,
+the cycle in which a lookup in its place would be. The command processor keeps at most TW_BUDGET
+(1 to 4) table-write slots granted and not done, so neither the buffers nor the spare queues can
+overflow.
 
 Update path
 -----------
@@ -211,30 +253,30 @@ Memories
 
 Every RAM sits behind ``arl_sram_sp`` (one port) or ``arl_sram_1r1w``. For synthesis, with
 ``ARL_ASAP7_MACROS`` defined, an array of more than 4,096 bits is built from ASAP7 fakeram7
-one-port macros. A tile is TileDepth rows deep (2,048 by default, the ``fakeram7_2048x39`` macro), and a
-word takes as many macros side by side as its coded width needs. Smaller arrays are flops. The
-table below gives the shipped build's depths (FixedNodeDepth and FixedActionDepth in the package)
-with 2,048-row tiles, except the spare pages, which use 256-row tiles of ``fakeram7_256x256``.
-The coded widths are in `ECC granules`_, and a node word is 12 macros wide at levels 0 to 4 (14 at
-level 5), a length word 7, a pointer word 5 and an action 1. The level columns count macros.
+one-port macros. A tile is TileDepth rows deep (2,048 by default, the ``fakeram7_2048x39``
+macro), and a word takes as many macros side by side as its coded width needs. Smaller arrays are
+flops. The table below gives the shipped build's depths (FixedNodeDepth and FixedActionDepth in
+the package, from the builder's sizing run) with 2,048-row tiles. The coded widths are in
+`ECC granules`_, and a node word is 12 macros wide at levels 0 to 4 (14 at level 5), a length
+word 7, a pointer word 5 and an action 1. The level columns count macros, and Mbit counts coded
+bits.
 
-===== ======= ========= ===== ==== ====== ======= ====== =====
-Level Nodes   Actions   Tiles Node Length Pointer Action Mbit
-===== ======= ========= ===== ==== ====== ======= ====== =====
-0     1,024   8,192     1     12   7      5       4      1.1
-1     4,096   65,536    2     24   14     10      32     5.4
-2     16,384  262,144   8     96   56     40      128    21.7
-3     65,536  1,048,576 32    384  224    160     512    86.8
-4     131,072 2,097,152 64    768  448    320     1024   173.7
-5     262,144 4,194,304 128   1792 896    640     2048   371.5
-===== ======= ========= ===== ==== ====== ======= ====== =====
+===== ======= ========= ===== ============ ===== ====== ======= ====== ======
+Level Nodes   Actions   Tiles Action tiles Node  Length Pointer Action Mbit
+===== ======= ========= ===== ============ ===== ====== ======= ====== ======
+0     2,048   2,048     1     1            12    7      5       1      1.85
+1     2,048   2,048     1     1            12    7      5       1      1.85
+2     2,048   2,048     1     1            12    7      5       1      1.85
+3     10,240  38,912    5     19           60    35     25      19     10.07
+4     38,912  571,392   19    279          228   133    95      279    50.12
+5     571,392 3,796,992 279   1,854        3,906 1,953  1,395   1,854  659.99
+===== ======= ========= ===== ============ ===== ====== ======= ====== ======
 
-The Tiles column is for the node, length and pointer RAMs. An action RAM has 2,048 actions per
-tile.
+The Tiles column is for the node, length and pointer RAMs, which share the node depth.
 
-====================== ======= ======= ===== ==== ====== ====
+====================== ======= ======= ===== ==== ====== =====
 RAM                    Depth   Macro   Tiles Wide Macros Mbit
-====================== ======= ======= ===== ==== ====== ====
+====================== ======= ======= ===== ==== ====== =====
 root and default       8,192   2048x39 4     2    8      0.44
 spare node, one page   1,024   256x256 4     2    8      0.51
 spare action, one page 8,192   2048x39 4     1    4      0.23
@@ -243,13 +285,13 @@ ECMP thresholds 0-31   4,096   2048x39 2     15   30     2.36
 ECMP thresholds 32-63  4,096   2048x39 2     15   30     2.36
 ECMP member            262,144 2048x39 128   1    128    6.29
 next hop               65,536  2048x39 32    2    64     2.62
-====================== ======= ======= ===== ==== ====== ====
+====================== ======= ======= ===== ==== ====== =====
 
-The page owner table (64 entries of 11 bits) is held in flops.
+The page owner table (64 entries of 3 bits) is held in flops with reset and has no SECDED.
 
-Summed over every level and all 64 pages, this build has about 10,700 macros and 721 Mbit of
-coded SRAM, most of it in levels 4 and 5. The level depths will follow the builder's sizing run,
-and the README gives the sizes it reports. The fakeram7 macros have no write mask, which suits
+Summed over every level and all 64 pages, this build has 11,087 macros and 787 Mbit of coded
+SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool and 14 Mbit in
+the resolver. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
 us, because every write replaces a whole word.
 
 The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its
@@ -277,7 +319,6 @@ length word             232    264    4
 pointer word            145    169    3
 action                  20     28     1
 spare node              438    494    7
-page owner              3      11     1
 ECMP member count       7      15     1
 ECMP thresholds, each   512    576    8
 ECMP member             16     24     1
@@ -288,9 +329,10 @@ Init
 ----
 
 After reset every memory owner starts its wrappers' clear. A wrapper clears all its tiles at once,
-one row per cycle, so every RAM is zero after TileDepth cycles (2,048) whatever its depth. Each
-owner then raises ``init_done``, and the top combines them into ``all_init_done``, which gates
-``req_ready`` and every slot launch, and lets the command processor start fetching.
+one row per cycle, so a RAM is zero after one tile depth (256 cycles for a spare node page, 2,048
+for everything else) whatever its total depth. Each owner then raises ``init_done``, and the top
+combines them into ``all_init_done``, which is STATUS.init_done, gates every slot launch, and lets
+the command processor start fetching.
 
 
 Timing

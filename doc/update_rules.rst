@@ -161,6 +161,17 @@ another token's write is pending. A route of length 0 is one write slot to the
 front end's default entry. An add to a VRF and family with no root completes
 with rebuild needed.
 
+Scrubber
+--------
+
+The scrubber walks every RAM word. It reads a word in a slot in which that
+memory is idle, and writes the corrected word back in a later idle slot. An
+uncorrectable scrub read is logged and not written back. The scrubber reads
+memory only, never a pending entry of a level controller, so it cannot publish
+a word of an update before write slot A. A write-back is dropped when a write
+slot, a table-write slot or a new pending entry touched the word after the
+scrub read, so it never puts an older word over a newer one.
+
 Skipping after a failed update
 ------------------------------
 
@@ -175,8 +186,8 @@ bound.
 Software must write ``CTRL.resume`` only when ``STATUS.idle`` is set, that is
 when every command it wrote has completed. A resume written as soon as the
 failed completion is seen lets a delete or a release that is still in the
-ring run, although the command before it never took effect. After the resume, software writes again the
-commands that it still wants.
+ring run, although the command before it never took effect. After the
+resume, software writes again the commands that it still wants.
 
 Spare block allocation
 ----------------------
@@ -239,11 +250,14 @@ still match, so no check in the allocator can catch such a release.
 Level sizing
 ------------
 
-Each fixed level's node and action depths are sized twice by the trie
-builder, once with the routes in one VRF and once with the same routes spread
-over all 4,096 VRFs. The larger figure is used, because many small tries fill
-their nodes less well and start deeper. The builder's sizing run does both
-placements for both families.
+Each fixed level's node and action depths are sized by the trie builder
+(``make sizing``) on synthetic tables of 1M IPv4 and 256K IPv6 routes, each
+drawn once skewed like a BGP table and once uniform. Every table is built
+twice, once in one VRF and once spread over all 4,096 VRFs, because many small
+tries fill their nodes less well and start deeper. A level's depth is the
+largest IPv4 figure plus the largest IPv6 figure, with 25 % more for the
+shadow copies of subtree replacement, rounded up to 2,048. The results are
+FixedNodeDepth and FixedActionDepth in the package.
 
 Per-VRF statistics
 ------------------
@@ -313,17 +327,16 @@ check can fail.
      - the scrubber reads pending entries, and its write-back publishes one word of an update before the write slots
      - fails
 
-The models found three cases that the architecture did not handle at first,
+The models found three cases that the first plan did not handle,
 and the rules above include their fixes:
 
-* The architecture had the scrubber read pending entries instead of memory. A
+* The scrubber was first planned to read pending entries instead of memory. A
   scrub read that meets a pending entry and writes back in an idle slot before
   write slot A publishes one word of the update early, so a lookup can see the new
   leaf word with the old action word. If the update then fails, the word is
   never undone, and lookups follow its pointer into a block that went back to
-  the allocator. The scrubber therefore reads memory only. A write-back is
-  dropped when a write slot, a table write or a new pending entry touched the
-  word after the scrub read.
+  the allocator. The scrubber therefore reads memory only, as `Scrubber`_
+  states.
 * Resuming as soon as the failed completion is seen lets a queued delete run,
   so resume is written only when the block is idle.
 * A release list that names a block below a skipped commit frees a block in
