@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Runs each mutant of mutants.tsv, or those of the named unit tests, against its unit test.
+#
+# Every mutant gets its own copy of rtl/ and dv/ under $BUILD/mutants/<id>/. A mutant is killed
+# when its test fails, a cycle watchdog included. A build error or a wall-clock time-out is no
+# kill, and so is a mutant whose unit test fails without the mutant. Survivors listed in
+# waivers.tsv (id, reason; two at most) are reported but do not fail the run.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+build=${BUILD:-build}
+jobs=${JOBS:-4}
+seed=${SEED:-1}
+limit=${TIMEOUT:-900}
+out=$build/mutants
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+mkdir -p "$out"
+
+if [ -f "$waivers" ] && [ "$(grep -cv '^\(#\|$\)' "$waivers")" -gt 2 ]; then
+  echo "more than two waivers in $waivers"
+  exit 1
+fi
+
+# Rows of the selected unit tests
+selected=$(awk -F'\t' -v units=" $* " \
+  'NR > 1 && (units == "  " || index(units, " " $4 " ")) { print $1 "\t" $4 }' "$table")
+if [ -z "$selected" ]; then
+  echo "no mutants for: $*"
+  exit 1
+fi
+rm -f "$out"/*.status
+
+# One unit test in one tree; prints killed, survived or no-kill
+run_test() {
+  local tree=$1 test=$2 log=$3
+  timeout --kill-after=30 "$limit" make -C "$tree" -s unit U="$test" BUILD=build SEED="$seed" \
+    >"$log" 2>&1
+  local rc=$?
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    echo "no-kill (time-out)"
+  elif [ ! -x "$tree/build/unit_$test/sim" ]; then
+    echo "no-kill (build error)"
+  elif [ "$rc" -eq 0 ] && grep -q "^TEST PASSED" "$tree/build/unit_$test.log"; then
+    echo survived
+  else
+    echo killed
+  fi
+  rm -rf "$tree/build/unit_$test"
+}
+
+# A passing unmutated run reads as survived
+run_baseline() {
+  local test=$1 tree=$out/base_$1
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r rtl dv Makefile "$tree"/
+  run_test "$tree" "$test" "$out/base_$test.log" >"$out/base_$test.status"
+}
+
+run_mutant() {
+  local id=$1 test=$2 tree=$out/$1
+  if ! grep -qx survived "$out/base_$test.status"; then
+    echo "no-kill (unit test fails without the mutant)" >"$out/$id.status"
+    return
+  fi
+  if ! python3 dv/mutants/mutants.py apply --id "$id" --tree "$tree" >"$out/$id.apply" 2>&1; then
+    echo "no-kill (line gone)" >"$out/$id.status"
+    return
+  fi
+  run_test "$tree" "$test" "$out/$id.log" >"$out/$id.status"
+}
+
+export -f run_test run_baseline run_mutant
+export out limit seed
+
+# Unmutated runs first: each unit test must pass before its mutants mean anything
+cut -f2 <<<"$selected" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline {}'
+xargs -P "$jobs" -L1 bash -c 'run_mutant "$0" "$1"' <<<"$selected"
+
+passed=0
+failed=0
+while IFS=$'\t' read -r id test; do
+  status=$(cat "$out/$id.status")
+  where=$(awk -F'\t' -v id="$id" '$1 == id { print $2 ":" $3 " " $6 }' "$table")
+  reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2>/dev/null)
+  if [ "$status" = killed ]; then
+    passed=$((passed + 1))
+  elif [ "$status" = survived ] && [ -n "$reason" ]; then
+    status="waived ($reason)"
+  else
+    failed=$((failed + 1))
+  fi
+  echo "$id $test $where: $status"
+done <<<"$selected"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
