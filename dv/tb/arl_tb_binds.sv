@@ -1,0 +1,60 @@
+// Unit checkers attached inside the top-level build
+
+bind arl_fifo arl_fifo_checker #(.Depth(Depth)) u_fifo_checker (.*);
+bind arl_tw_buffer arl_tw_buffer_checker u_tw_buffer_checker (.*);
+bind arl_sram_sp arl_sram_sp_checker #(
+    .Depth(Depth),
+    .RowsPerTile(RowsPerTile)
+) u_sram_sp_checker (.*);
+bind arl_sram_1r1w arl_sram_1r1w_checker #(
+    .Depth(Depth),
+    .RowsPerTile(RowsPerTile)
+) u_sram_1r1w_checker (.*);
+bind arl_slot_scheduler arl_slot_scheduler_checker #(.Credits(Credits)) u_scheduler_checker (.*);
+bind arl_key_front_end arl_key_front_end_checker u_front_end_checker (.*);
+bind arl_result_fifo arl_result_fifo_checker u_result_fifo_checker (.*);
+
+bind arl_nh_resolver arl_nh_resolver_checker u_resolver_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .prev_slot                (prev_slot),
+    .resolver_fifo_valid      (resolver_fifo_valid),
+    .resolver_fifo_result     (resolver_fifo_result),
+    .resolver_cp_tw_done_valid(resolver_cp_tw_done_valid),
+    .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq)
+);
+
+bind arl_spare_level arl_spare_level_checker #(
+    .SpareLevel(SpareLevel)
+) u_spare_level_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prev_slot           (prev_slot),
+    .next_slot           (next_slot),
+    .next_action         (next_action),
+    .level_mem_node_req  (level_mem_node_req),
+    .level_mem_action_req(level_mem_action_req)
+);
+
+bind arl_spare_mem arl_spare_mem_checker u_spare_mem_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .level_mem_node_req (level_mem_node_req),
+    .mem_level_node_resp(mem_level_node_resp),
+    .owner_q            (owner_q),
+    .node_write_valid   (node_write_valid),
+    .node_write_node    ({node_write[2].node, node_write[1].node, node_write[0].node}),
+    .page_node_read     (page_node_read),
+    .page_node_write    (page_node_write)
+);
+
+bind arl_cmd_proc arl_cmd_proc_checker #(
+    .RingDepth(RingDepth),
+    .ListDepth(ListDepth)
+) u_cmd_proc_checker (.*);
+
+bind arl_axi_manager arl_axi_manager_checker #(
+    .ReadClients   (ReadClients),
+    .MaxBurstBeats (MaxBurstBeats),
+    .MaxOutstanding(MaxOutstanding)
+) u_axi_manager_checker (.*);
