@@ -3,8 +3,11 @@
 #
 # Every mutant gets its own copy of rtl/ and dv/ under $BUILD/mutants/<id>/. A mutant is killed
 # when its test fails, a cycle watchdog included. A build error or a wall-clock time-out is no
-# kill, and so is a mutant whose unit test fails without the mutant. Survivors listed in
-# waivers.tsv (id, reason; two at most) are reported but do not fail the run.
+# kill, and so is a mutant whose unit test fails without the mutant. A survivor with a proof
+# script proofs/<id>.sby is settled when the proof passes: the script is run with sby from the
+# mutant's copy, where mutant.sv holds the mutated file with its module renamed <module>_mutant
+# and rtl/ holds the original. A failed, undecided or broken proof fails the run. Survivors
+# listed in waivers.tsv (id, reason; two at most) are reported but do not fail the run.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -12,6 +15,7 @@ build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
 limit=${TIMEOUT:-900}
+proof_limit=${PROOF_TIMEOUT:-1200}
 out=$build/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
@@ -58,6 +62,33 @@ run_baseline() {
   run_test "$tree" "$test" "$out/base_$test.log" >"$out/base_$test.status"
 }
 
+# Equivalence proof of one survivor; prints proved, or why the row is not settled
+run_proof() {
+  local id=$1 tree=$2 log=$3
+  local file module depth rc
+  file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/mutants.tsv)
+  module=$(basename "$file" .sv)
+  depth=$(awk '$1 == "depth" { print $2 }' "dv/mutants/proofs/$id.sby")
+  sed "s/^module $module\b/module ${module}_mutant/" "$tree/$file" >"$tree/mutant.sv"
+  if ! grep -q "^module ${module}_mutant\b" "$tree/mutant.sv"; then
+    echo "survived, proof not run (no module $module in $file)"
+    return
+  fi
+  cp "$file" "$tree/$file"
+  mkdir -p "$tree/dv/mutants/proofs"
+  cp "dv/mutants/proofs/$id.sby" "$tree/dv/mutants/proofs/"
+  (cd "$tree" && timeout --kill-after=30 "$proof_limit" sby -f -d proof \
+    "dv/mutants/proofs/$id.sby") >"$log" 2>&1
+  rc=$?
+  case $rc in
+    0) echo "proved equivalent (k-induction, depth $depth)" ;;
+    2) echo "survived, proof fails (counterexample in $tree/proof)" ;;
+    4) echo "survived, proof undecided (induction fails at depth $depth)" ;;
+    124 | 137) echo "survived, proof undecided (time-out)" ;;
+    *) echo "survived, proof error (sby exit $rc)" ;;
+  esac
+}
+
 run_mutant() {
   local id=$1 test=$2 tree=$out/$1
   if ! grep -qx survived "$out/base_$test.status"; then
@@ -69,29 +100,37 @@ run_mutant() {
     return
   fi
   run_test "$tree" "$test" "$out/$id.log" >"$out/$id.status"
+  if grep -qx survived "$out/$id.status" && [ -f "dv/mutants/proofs/$id.sby" ]; then
+    run_proof "$id" "$tree" "$out/$id.proof.log" >"$out/$id.status"
+  fi
 }
 
-export -f run_test run_baseline run_mutant
-export out limit seed
+export -f run_test run_baseline run_proof run_mutant
+export out limit proof_limit seed
 
 # Unmutated runs first: each unit test must pass before its mutants mean anything
 cut -f2 <<<"$selected" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline {}'
 xargs -P "$jobs" -L1 bash -c 'run_mutant "$0" "$1"' <<<"$selected"
 
-passed=0
+killed=0
+proved=0
+waived=0
 failed=0
 while IFS=$'\t' read -r id test; do
   status=$(cat "$out/$id.status")
   where=$(awk -F'\t' -v id="$id" '$1 == id { print $2 ":" $3 " " $6 }' "$table")
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers" 2>/dev/null)
   if [ "$status" = killed ]; then
-    passed=$((passed + 1))
+    killed=$((killed + 1))
+  elif [[ $status == "proved equivalent"* ]]; then
+    proved=$((proved + 1))
   elif [ "$status" = survived ] && [ -n "$reason" ]; then
+    waived=$((waived + 1))
     status="waived ($reason)"
   else
     failed=$((failed + 1))
   fi
   echo "$id $test $where: $status"
 done <<<"$selected"
-echo "$passed passed, $failed failed"
+echo "$killed killed, $proved proved equivalent, $waived waived, $failed failed"
 [ "$failed" -eq 0 ]
