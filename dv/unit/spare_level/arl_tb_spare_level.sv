@@ -20,6 +20,9 @@ module arl_tb_spare_level;
   localparam int unsigned PageForeign = 4;
   localparam int unsigned PageUnowned = 5;
   localparam int unsigned PageMoved = 6;
+  localparam int unsigned PageSwap = 7;
+  localparam int unsigned PageFillerFirst = 8;
+  localparam int unsigned FillerPages = 8;
 
   logic clk;
   logic rst_n;
@@ -95,6 +98,8 @@ module arl_tb_spare_level;
   int unsigned descents_at_level[SpareLevels+1];
   int unsigned stale_sibling_stops;
   int unsigned owner_errors;
+  int unsigned owner_window_lookups;
+  int unsigned action_owner_errors;
   int unsigned ecc_errors_seen;
   int unsigned bound_count_seen[2][8];
   int unsigned expected_corrected;
@@ -116,6 +121,24 @@ module arl_tb_spare_level;
 
   function automatic int unsigned action_fault_of(input int unsigned addr);
     return action_fault.exists(addr) ? action_fault[addr] : 0;
+  endfunction
+
+  // Owner entry as a read in the given cycle sees it. The last owner change takes effect in the
+  // cycle after its table-write slot is at spare level 1, for every level and for node and
+  // action reads alike.
+  logic owner_change_pending;
+  int unsigned owner_change_page;
+  int unsigned owner_change_cycle;
+  spare_owner_t owner_change_old;
+
+  function automatic logic owner_is(input int unsigned page, input int unsigned level,
+                                    input int unsigned when);
+    spare_owner_t owner;
+    owner = model_owner[page];
+    if (owner_change_pending && page == owner_change_page && when <= owner_change_cycle) begin
+      owner = owner_change_old;
+    end
+    return owner.valid && owner.level == 2'(level);
   endfunction
 
   // Lookup rules of the three spare levels, one level after the other
@@ -140,7 +163,7 @@ module arl_tb_spare_level;
         node = int'(slot.next_addr[15:0]);
         page = node >> 10;
         reads_at_level[level]++;
-        if (!(model_owner[page].valid && model_owner[page].level == 2'(level))) begin
+        if (!owner_is(page, level, cycle + (level - 1) * SpareLevelLatency)) begin
           slot.error = 1'b1;
           slot.next_level = LevelNone;
           owner_errors++;
@@ -187,8 +210,12 @@ module arl_tb_spare_level;
               slot.default_hit = 1'b0;
               produced.valid = 1'b1;
               produced.action = action_of(addr);
-              if (action_fault_of(addr) == 1) expected_corrected++;
-              if (action_fault_of(addr) == 2) begin
+              if (!owner_is(page, level, cycle + level * SpareLevelLatency)) begin
+                produced.error = 1'b1;
+                action_owner_errors++;
+              end else if (action_fault_of(addr) == 1) begin
+                expected_corrected++;
+              end else if (action_fault_of(addr) == 2) begin
                 expected_uncorrectable++;
                 produced.error = 1'b1;
               end
@@ -699,6 +726,59 @@ module arl_tb_spare_level;
     return -1;
   endfunction
 
+  // Page whose owner changes while it is in use: one IPv4 and one IPv6 node without children
+  logic [127:0] swap_keys[2][$];
+  int unsigned swap_nodes[2];
+
+  task automatic swap_lookup(input int unsigned level);
+    int unsigned family;
+    logic [127:0] key;
+    family = $urandom_range(0, 1);
+    key = swap_keys[family][$urandom_range(0, swap_keys[family].size()-1)];
+    step(lookup_slot(family[0], key, swap_nodes[family], level), random_prev_action());
+  endtask
+
+  // An owner write posted on cp_table_write, then window lookups between its capture and its
+  // table-write slot. The model knows the cycle in which the slot will be at spare level 1, so
+  // lookups ahead of it may read any level.
+  task automatic owner_change(input int unsigned page, input int unsigned level,
+                              input int unsigned window);
+    table_write_t write;
+    slot_t slot;
+    while (tw_launch.size() == TwInFlight && cycle < tw_launch[0] + ChainLatency + 1) begin
+      idle(1);
+    end
+    if (tw_launch.size() == TwInFlight) void'(tw_launch.pop_front());
+    write = make_write(MemSpareOwner, page, TableWriteDataWidth'({1'b1, 2'(level)}));
+    write.valid = 1'b1;
+    write.seq = next_seq;
+    pending_write.push_back(write);
+    owner_change_pending = 1'b1;
+    owner_change_page = page;
+    owner_change_old = model_owner[page];
+    owner_change_cycle = cycle + window + 2;
+    apply_model_write(write);
+
+    // The first lookup rides with the write on the bus, the rest follow its capture
+    swap_lookup(1);
+    for (int unsigned index = 0; index < window; index++) begin
+      swap_lookup((index + 1 < window) ? 1 : $urandom_range(1, 3));
+    end
+    owner_window_lookups += window;
+
+    slot = '0;
+    slot.kind = SlotTableWrite;
+    slot.seq = next_seq;
+    slot.tag = 16'hfeed;
+    step(slot, '0);
+    if (cycle != owner_change_cycle) fail("owner change slot not in its planned cycle");
+    tw_launch.push_back(cycle);
+    next_seq++;
+
+    repeat (4) swap_lookup(1);
+    repeat (8) swap_lookup($urandom_range(1, 3));
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && ecc_event.corrected) seen_corrected <= seen_corrected + 1;
     if (rst_n && ecc_event.uncorrectable) seen_uncorrectable <= seen_uncorrectable + 1;
@@ -715,6 +795,12 @@ module arl_tb_spare_level;
     checked_actions = 0;
     stale_sibling_stops = 0;
     owner_errors = 0;
+    owner_window_lookups = 0;
+    action_owner_errors = 0;
+    owner_change_pending = 1'b0;
+    owner_change_page = 0;
+    owner_change_cycle = 0;
+    owner_change_old = '0;
     ecc_errors_seen = 0;
     expected_corrected = 0;
     expected_uncorrectable = 0;
@@ -839,6 +925,58 @@ module arl_tb_spare_level;
       idle(ChainLatency + ActionLag + 2);
     end
 
+    // Owner changes of a page in use, every one to or from level 1. Other owner writes come in
+    // between, from none to more than a buffer depth, so a stale buffer entry written again
+    // would move the page back.
+    begin
+      int unsigned owners [$];
+      int unsigned fillers[$];
+      int unsigned filler;
+      owners  = '{2, 1, 3, 1, 2, 1, 2, 1};
+      fillers = '{5, 0, 1, 2, 3, 6, 0, 4};
+      filler  = 0;
+      write_owner(PageSwap, 1);
+      for (int unsigned family = 0; family < 2; family++) begin
+        spare_node_t word;
+        logic [128:0] edges[$];
+        swap_nodes[family] = PageSwap * SparePageNodes + 40 + family * 300;
+        word = random_node(
+            family[0],
+            0,
+            family[0] ? (129'(1) << 128) : (129'(1) << 32),
+            family[0] ? SpareMaxBounds6 : SpareMaxBounds4,
+            PageLevel2,
+            edges
+        );
+        word.child_occupancy = '0;
+        for (int unsigned child = 0; child < 8; child++) begin
+          word.length[child] = LenWidth'($urandom_range(1, family[0] ? 128 : 32));
+        end
+        write_node(swap_nodes[family], word);
+        for (int unsigned index = 0; index < 8; index++) begin
+          write_action(swap_nodes[family] * 8 + index, ActionWidth'($urandom()));
+        end
+        swap_keys[family].delete();
+        add_keys(swap_keys[family], family[0], edges);
+      end
+      idle(ChainLatency + ActionLag + 2);
+      repeat (16) swap_lookup($urandom_range(1, 3));
+
+      foreach (owners[change]) begin
+        // The model learns of the change when it is posted, so no lookup may come just before
+        idle(ChainLatency);
+        owner_change(PageSwap, owners[change], 3 + change % 3);
+        repeat (fillers[change]) begin
+          write_owner(PageFillerFirst + filler % FillerPages, $urandom_range(1, 3));
+          filler++;
+          repeat (4) swap_lookup($urandom_range(1, 3));
+        end
+        idle(ChainLatency + ActionLag + 2);
+        repeat (16) swap_lookup($urandom_range(1, 3));
+      end
+      idle(ChainLatency + ActionLag + 2);
+    end
+
     // ECC: single and double flips, one lookup at a time so every read has its own event
     for (int unsigned index = 0; index < 60; index++) begin
       tree_t tree;
@@ -899,6 +1037,8 @@ module arl_tb_spare_level;
     if (descents_at_level[1] < 50 || descents_at_level[2] < 50) fail("too few descents");
     if (stale_sibling_stops < 20) fail("too few stops at a clear occupancy bit");
     if (owner_errors < 20) fail("too few owner errors");
+    if (owner_window_lookups < 30) fail("too few lookups between an owner write and its slot");
+    if (action_owner_errors < 3) fail("too few action reads that lost their page");
     if (expected_corrected < 5 || expected_uncorrectable < 5) fail("too few ECC cases");
     for (int unsigned count = 0; count <= SpareMaxBounds4; count++) begin
       if (bound_count_seen[0][count] == 0) fail($sformatf("no IPv4 node with %0d bounds", count));
@@ -911,6 +1051,9 @@ module arl_tb_spare_level;
              reads_at_level[3], wins_at_level[1], wins_at_level[2], wins_at_level[3]);
     $display("spare_level: stale stops %0d, owner errors %0d, ECC corrected %0d uncorrectable %0d",
              stale_sibling_stops, owner_errors, expected_corrected, expected_uncorrectable);
+    $display(
+        "spare_level: %0d lookups between an owner write and its slot, %0d action owner errors",
+        owner_window_lookups, action_owner_errors);
     if (errors == 0) begin
       $display("TEST PASSED spare_level");
       $finish;

@@ -76,6 +76,7 @@ module arl_tb_sram_1r1w;
   );
 
   logic [Width-1:0] model[Depth];
+  logic [Width-1:0] wide_model[int unsigned];
 
   int unsigned errors;
   string first_error;
@@ -93,6 +94,32 @@ module arl_tb_sram_1r1w;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Reference clear sequencer: clear_done rises TileDepth edges after clear_start, and only then
+  int unsigned clear_remaining;
+  logic clear_done_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_remaining <= 0;
+      clear_done_expected <= 1'b0;
+    end else if (clear_start) begin
+      clear_remaining <= TileDepth;
+      clear_done_expected <= 1'b0;
+    end else if (clear_remaining != 0) begin
+      clear_remaining <= clear_remaining - 1;
+      if (clear_remaining == 1) clear_done_expected <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && clear_done !== clear_done_expected) begin
+      fail($sformatf("clear_done %b, expected %b", clear_done, clear_done_expected));
+    end
+    if (rst_n && wide_clear_done !== clear_done_expected) begin
+      fail($sformatf("wide clear_done %b, expected %b", wide_clear_done, clear_done_expected));
+    end
   end
 
   task automatic clear_and_time();
@@ -134,12 +161,23 @@ module arl_tb_sram_1r1w;
     wide_rd_req = 1'b0;
   endtask
 
-  // Random reads and writes, a third of them to the address being read
-  task automatic random_traffic(int unsigned cycles);
+  // Random reads and writes, a third of them to the address being read, with an optional
+  // one-cycle reset at reset_cycle
+  task automatic random_traffic(int unsigned cycles, int reset_cycle = -1);
     logic [Width-1:0] expected;
     logic expected_valid;
     expected_valid = 1'b0;
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      // Both ports idle while in reset, and rdata is not defined after it
+      if (int'(cycle) == reset_cycle) begin
+        rd_req = 1'b0;
+        wr_req = 1'b0;
+        rst_n  = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        expected_valid = 1'b0;
+        continue;
+      end
       rd_req  = $urandom_range(3) != 0;
       rd_addr = AddrWidth'($urandom_range(Depth - 1));
       wr_req  = $urandom_range(1);
@@ -151,14 +189,68 @@ module arl_tb_sram_1r1w;
       end
       if (wr_req) model[wr_addr] = wdata;
       @(negedge clk);
-      // A read in a reset cycle has no defined result
-      if (!rst_n) expected_valid = 1'b0;
       if (expected_valid && rdata !== expected) begin
         fail($sformatf("rdata %h, expected %h", rdata, expected));
       end
     end
     rd_req = 1'b0;
     wr_req = 1'b0;
+  endtask
+
+  // Without clear_start for more than one tile depth, clear_done stays low and every word keeps
+  // its value. A snapshot read first takes the current contents as the reference.
+  task automatic hold_without_clear(input logic take_snapshot);
+    if (take_snapshot) begin
+      for (int unsigned address = 0; address < Depth; address++) begin
+        rd_req  = 1'b1;
+        rd_addr = AddrWidth'(address);
+        @(negedge clk);
+        model[address] = rdata;
+      end
+      rd_req = 1'b0;
+      wide_model.delete();
+      for (int unsigned sample = 0; sample < 64; sample ++) begin
+        wide_rd_req  = 1'b1;
+        wide_rd_addr = WideAddrWidth'($urandom());
+        @(negedge clk);
+        wide_model[int'(wide_rd_addr)] = wide_rdata;
+      end
+      wide_rd_req = 1'b0;
+    end else begin
+      // The wide array is only ever cleared
+      wide_model.delete();
+      for (int unsigned sample = 0; sample < 64; sample ++) begin
+        wide_model[$urandom_range(WideDepth-1)] = '0;
+      end
+    end
+
+    for (int unsigned cycle = 0; cycle < TileDepth + 8; cycle++) begin
+      @(negedge clk);
+      if (clear_done || wide_clear_done) begin
+        fail($sformatf("clear_done rose without clear_start, %0d cycles into the hold", cycle));
+        break;
+      end
+    end
+
+    for (int unsigned address = 0; address < Depth; address++) begin
+      rd_req  = 1'b1;
+      rd_addr = AddrWidth'(address);
+      @(negedge clk);
+      if (rdata !== model[address]) begin
+        fail($sformatf(
+             "word %0d changed to %h from %h without a clear", address, rdata, model[address]));
+      end
+    end
+    rd_req = 1'b0;
+    foreach (wide_model[address]) begin
+      wide_rd_req  = 1'b1;
+      wide_rd_addr = WideAddrWidth'(address);
+      @(negedge clk);
+      if (wide_rdata !== wide_model[address]) begin
+        fail($sformatf("wide word %0d changed without a clear", address));
+      end
+    end
+    wide_rd_req = 1'b0;
   endtask
 
   initial begin
@@ -176,22 +268,18 @@ module arl_tb_sram_1r1w;
     rst_n = 1'b1;
     if (clear_done) fail("clear_done high out of reset");
 
+    // Out of reset with no clear requested
+    hold_without_clear(1'b1);
+
     clear_and_time();
     sweep();
     random_traffic(5000);
     sweep();
 
-    // Reset in mid-traffic, then clear again
-    fork
-      random_traffic(100);
-      begin
-        repeat (37) @(negedge clk);
-        rst_n = 1'b0;
-        @(negedge clk);
-        rst_n = 1'b1;
-      end
-    join
+    // Reset in mid-traffic, then no clear for a while, then clear again
+    random_traffic(100, 37);
     if (clear_done) fail("clear_done high after reset");
+    hold_without_clear(1'b0);
     clear_and_time();
     sweep();
     random_traffic(2000);

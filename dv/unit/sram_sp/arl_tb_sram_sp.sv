@@ -95,6 +95,47 @@ module arl_tb_sram_sp;
     forever #5 clk = ~clk;
   end
 
+  // Reference clear sequencers: clear_done rises TileDepth edges after clear_start, and only then
+  int unsigned small_clear_remaining;
+  int unsigned big_clear_remaining;
+  logic small_done_expected;
+  logic big_done_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      small_clear_remaining <= 0;
+      small_done_expected   <= 1'b0;
+    end else if (small_clear_start) begin
+      small_clear_remaining <= SmallTileDepth;
+      small_done_expected   <= 1'b0;
+    end else if (small_clear_remaining != 0) begin
+      small_clear_remaining <= small_clear_remaining - 1;
+      if (small_clear_remaining == 1) small_done_expected <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      big_clear_remaining <= 0;
+      big_done_expected   <= 1'b0;
+    end else if (big_clear_start) begin
+      big_clear_remaining <= BigTileDepth;
+      big_done_expected   <= 1'b0;
+    end else if (big_clear_remaining != 0) begin
+      big_clear_remaining <= big_clear_remaining - 1;
+      if (big_clear_remaining == 1) big_done_expected <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && small_clear_done !== small_done_expected) begin
+      fail($sformatf("small clear_done %b, expected %b", small_clear_done, small_done_expected));
+    end
+    if (rst_n && big_clear_done !== big_done_expected) begin
+      fail($sformatf("big clear_done %b, expected %b", big_clear_done, big_done_expected));
+    end
+  end
+
   task automatic idle_inputs();
     small_req = 1'b0;
     small_write = 1'b0;
@@ -165,8 +206,9 @@ module arl_tb_sram_sp;
     end
   endtask
 
-  // Random traffic on both arrays against the models
-  task automatic random_traffic(int unsigned cycles);
+  // Random traffic on both arrays against the models, with an optional one-cycle reset at
+  // reset_cycle
+  task automatic random_traffic(int unsigned cycles, int reset_cycle = -1);
     logic [SmallWidth-1:0] small_expected;
     logic [BigWidth-1:0] big_expected;
     logic small_expected_valid;
@@ -175,6 +217,17 @@ module arl_tb_sram_sp;
     small_expected_valid = 1'b0;
     big_expected_valid   = 1'b0;
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      // No access while in reset, and rdata is not defined after it
+      if (int'(cycle) == reset_cycle) begin
+        small_req = 1'b0;
+        big_req = 1'b0;
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        small_expected_valid = 1'b0;
+        big_expected_valid = 1'b0;
+        continue;
+      end
       small_req = $urandom_range(3) != 0;
       small_write = $urandom_range(1);
       small_addr = SmallAddrWidth'($urandom_range(SmallDepth - 1));
@@ -208,6 +261,74 @@ module arl_tb_sram_sp;
     idle_inputs();
   endtask
 
+  // Without clear_start for more than one big tile depth, clear_done stays low and every word
+  // keeps its value. A snapshot read first takes the current contents as the reference.
+  task automatic hold_without_clear(input logic take_snapshot);
+    int unsigned big_addresses[$];
+    for (int unsigned sample = 0; sample < 200; sample ++) begin
+      int unsigned address;
+      // Half of the samples in the first rows of a tile
+      address = (sample % 2 == 0) ? $urandom_range(BigDepth - 1) :
+          $urandom_range(63) * BigTileDepth + $urandom_range(3);
+      big_addresses.push_back(address % BigDepth);
+    end
+
+    if (take_snapshot) begin
+      for (int unsigned address = 0; address < SmallDepth; address++) begin
+        small_req   = 1'b1;
+        small_write = 1'b0;
+        small_addr  = SmallAddrWidth'(address);
+        @(negedge clk);
+        small_model[address] = small_rdata;
+      end
+      small_req = 1'b0;
+      big_model.delete();
+      foreach (big_addresses[index]) begin
+        big_req   = 1'b1;
+        big_write = 1'b0;
+        big_addr  = BigAddrWidth'(big_addresses[index]);
+        @(negedge clk);
+        big_model[big_addresses[index]] = big_rdata;
+      end
+      big_req = 1'b0;
+    end
+
+    for (int unsigned cycle = 0; cycle < BigTileDepth + 8; cycle++) begin
+      @(negedge clk);
+      if (small_clear_done || big_clear_done) begin
+        fail($sformatf("clear_done rose without clear_start, %0d cycles into the hold", cycle));
+        break;
+      end
+    end
+
+    for (int unsigned address = 0; address < SmallDepth; address++) begin
+      small_req   = 1'b1;
+      small_write = 1'b0;
+      small_addr  = SmallAddrWidth'(address);
+      @(negedge clk);
+      if (small_rdata !== small_model[address]) begin
+        fail($sformatf(
+             "small word %0d changed to %h from %h without a clear",
+             address,
+             small_rdata,
+             small_model[address]
+             ));
+      end
+    end
+    small_req = 1'b0;
+    foreach (big_addresses[index]) begin
+      int unsigned address = big_addresses[index];
+      big_req   = 1'b1;
+      big_write = 1'b0;
+      big_addr  = BigAddrWidth'(address);
+      @(negedge clk);
+      if (big_rdata !== (big_model.exists(address) ? big_model[address] : '0)) begin
+        fail($sformatf("big word %0d changed to %h without a clear", address, big_rdata));
+      end
+    end
+    big_req = 1'b0;
+  endtask
+
   initial begin
     errors = 0;
     idle_inputs();
@@ -216,6 +337,9 @@ module arl_tb_sram_sp;
     rst_n = 1'b1;
     if (small_clear_done || big_clear_done) fail("clear_done high out of reset");
 
+    // Out of reset with no clear requested
+    hold_without_clear(1'b1);
+
     // Clear from random contents, then check
     clear_both();
     sweep(500);
@@ -223,6 +347,11 @@ module arl_tb_sram_sp;
     // Traffic, then a full check
     random_traffic(5000);
     sweep(200);
+
+    // Reset in mid-traffic, then no clear for a while
+    random_traffic(300, 150);
+    if (small_clear_done || big_clear_done) fail("clear_done high after reset");
+    hold_without_clear(1'b0);
 
     // Reset in the middle of a clear aborts it
     @(negedge clk);
@@ -234,6 +363,9 @@ module arl_tb_sram_sp;
     @(negedge clk);
     rst_n = 1'b1;
     if (small_clear_done) fail("clear_done high after reset in mid-clear");
+
+    // The aborted clear does not go on by itself
+    hold_without_clear(1'b1);
 
     // Clear again and check the traffic is gone
     clear_both();
