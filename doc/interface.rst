@@ -891,9 +891,12 @@ Because each page is read only by its owner level, node and action writes are se
 The exception is the owner entry itself. An owner-table write changes which level may read a
 page, and every level sees the change from the cycle after the slot passes spare level 1. A lookup
 1 to 4 slots ahead of the table-write slot then reads spare levels 2 and 3 with the new owner
-entry, and one 5 to 9 slots ahead reads spare level 3 with it. Such a lookup can fail the owner
-check and end with error, or read a page that was not yet its level's. Software therefore changes
-a page's owner only while no route uses the page.
+entry, and one 5 to 9 slots ahead reads spare level 3 with it. The owner check also guards the
+action read of a win, which follows the node read of its level, so a lookup up to 5 x S - 1 slots
+ahead can see the new owner entry in the action read of spare level S (for example a lookup 1 to 4
+slots ahead that wins at spare level 1). Such a lookup can fail the owner check and end with
+error, or read a page that was not yet its level's. Software therefore changes a page's owner
+only while no route uses the page.
 
 The table below gives the outcome wherever two requests can meet on one address or resource.
 
