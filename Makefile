@@ -9,7 +9,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: lint elab test unit model sizing cases synth-unit
+.PHONY: lint elab test mutants unit model sizing cases synth-unit
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -25,6 +25,11 @@ elab:
 test:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) SEED=$(SEED) dv/run_tests.sh
+
+# The 30 deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
+mutants:
+	@mkdir -p $(BUILD)
+	BUILD=$(BUILD) dv/mutants/run.sh
 
 # One unit testbench: dv/unit/<U>/files.f with top module arl_tb_<U>
 unit:

@@ -1,0 +1,134 @@
+# Annecy-LPM
+
+Annecy-LPM is a longest-prefix-match route lookup engine for a router forwarding ASIC, written in
+SystemVerilog. It holds IPv4 and IPv6 routes of 4,096 VRFs in on-chip SRAM as range tries
+(*Longest Prefix Match and Incremental Updates for Range Tries*, chapters 2 to 4), takes one
+lookup per clock at 533 MHz and returns every result after the same 61 cycles. Software loads the
+tables through a command ring in host memory and swaps in replacement subtrees with one committed
+word while lookups run at full rate.
+
+```
+ req ─► key front end ─► fixed level 0 ─ … ─ fixed level 5 ─► spare 1 ─ spare 2 ─ spare 3 ─► NH/ECMP ─► result ─► res
+        root/default       compressed 256-bit nodes,            full-width nodes,            resolver     FIFO
+        table, slot        lengths and action pointers          64 pages of 1K nodes                     (credits back
+        scheduler,         at the parent, per-level             shared by the three                       to the
+        credits            action tables                        levels                                    front end)
+              ▲                     ▲                                   ▲                       ▲
+              └──── table-write slots from the command processor (bulk load, commit) ──────────┘
+ AXI4 manager ◄─► command processor (ring fetch, bulk load, commit, fence, completions, irq)
+ AXI4-Lite    ◄─► registers (control, status, rings, interrupts, errors, ECC counters)
+```
+
+## Features
+
+- One lookup slot per cycle, no stall anywhere in the pipeline, 61-cycle constant latency for
+  every key and family.
+- Fixed levels with all five node compression rules: up to 28 IPv4 bounds in a 256-bit compare
+  block, IPv6 nodes with floor(28 / g) bounds of g-byte parts.
+- Prefix lengths and action pointers held at the parent, one action table per level, a /0 route
+  in the per-VRF root and default table.
+- Three full-width spare levels on a pool of 64 pages of 1K nodes, descended only through set
+  occupancy bits.
+- Next hop, drop, trap and ECMP actions: 4,096 groups of up to 64 weighted members chosen by the
+  flow hash, 65,536 next-hop records.
+- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected and
+  counted, uncorrectable ones flag the lookup result.
+- Command ring over a 128-bit AXI4 manager: bulk load, commit (hitless, with a table-write slot
+  ordered against lookups), fence, completion ring and interrupt; AXI4-Lite registers.
+- A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
+  brute-force reference model, and Murphi models of the update protocol.
+
+The interface is specified in `doc/interface.rst` (with `doc/update_rules.rst`), the pipeline in
+`doc/microarchitecture.rst`, and the design review in `doc/design_review.rst`. Software sees the
+block through `sw/arl_lpm.h`.
+
+## SRAM sizes
+
+Level depths come from the builder's sizing run (`make sizing`, about 2.5 minutes) on synthetic
+tables of 1M IPv4 and 256K IPv6 routes, each drawn once skewed like a BGP table and once uniform
+(length uniform over the address width, address uniform), and each built both in one VRF and
+spread over all 4,096 VRFs. A level's depth is the largest IPv4 figure plus the largest IPv6
+figure, plus a 25 % shadow margin for subtree replacement, rounded up to 2,048. All four tables
+fit the six fixed levels.
+
+| level | nodes | action slots | node, length and pointer bits | action bits |
+|---|---|---|---|---|
+| 0 | 2,048 | 2,048 | 1.8 M | 0.06 M |
+| 1 | 2,048 | 2,048 | 1.8 M | 0.06 M |
+| 2 | 2,048 | 2,048 | 1.8 M | 0.06 M |
+| 3 | 10,240 | 38,912 | 9.0 M | 1.1 M |
+| 4 | 38,912 | 571,392 | 34.1 M | 16.0 M |
+| 5 | 571,392 | 3,796,992 | 553.7 M | 106.3 M |
+
+With the root table the fixed levels take 726 Mbit including SECDED. The spare pool and the
+resolver tables come on top (see the known issues).
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint elab test mutants
+```
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
+| `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
+| `make unit U=<unit>` | one unit testbench |
+| `make model` | the Murphi models of the update protocol (needs the `rumur` package), outside CI |
+| `make sizing` | the SRAM sizing run, outside CI |
+| `make cases` | regenerates the committed case sets in `dv/tests/cases/` |
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 (standard library only).
+
+## Measured results
+
+Figures from `make test` (top-level test `measure`, seed 1) unless another target is named.
+
+| target | requirement | measured | measured by |
+|---|---|---|---|
+| latency | constant, at most 64 cycles | 61 cycles for every result (minimum = maximum = 61, consumer always ready) | `make test` (`measure`) |
+| throughput, no updates | 533 M lookups/s at 533 MHz | 1.0000 results per cycle over the measured window, so 533 M/s at 533 MHz | `make test` (`measure`) |
+| throughput, one update per 533 cycles | at least 528 M/s | not measured: adds and deletes are not executed yet | |
+| command rate | one add or delete per 133 cycles | not measured: adds and deletes are not executed yet | |
+| clock | 533 MHz at the ASAP7 slow corner | compare engines alone meet 1876 ps with 384 ps worst slack (fixed engine) and 343 ps (spare engine), synthesis only | `make synth-unit UNIT=arl_fixed_pe`, `UNIT=arl_spare_pe` |
+| protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must | `make model` |
+
+The top-level tests compare every result with a brute-force reference model in the testbench:
+skewed and uniform tables over 64 VRFs in both families, corner routes, commits of a new VRF root
+and of a replaced subtree under full traffic (with the window rule), result backpressure, reset in
+mid-traffic, AXI error responses on fetch, malformed commands, and the skipping rule after an
+unexecuted add or delete.
+
+## Known issues
+
+No test fails at present. Each line below is a missing feature, an unmet or unmeasured target,
+or a weakness found by a probe or by reasoning.
+
+- Update walker not built. Add and delete are checked and complete with status not supported, so
+  the 528 M/s with updates and the command-rate targets are not measured, and rebuild needed and
+  ECC abort are never reported.
+- Spare memory allocator not built. A commit range-checks its release list but does not fetch it,
+  and completions carry no block reports. The owner-tag, grace and page-return rules stand in
+  `doc/update_rules.rst` and the Murphi models only.
+- Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
+- Per-VRF lookup and default-hit counters, the spare occupancy high-water mark and the error log
+  of corrected addresses are not built.
+- Coverage and formal proofs of the block's properties (ordering, allocator conservation, fixed
+  latency) are not set up yet. The concurrent assertions in `dv/checkers/` run in simulation only.
+- Timing is known for the two compare engines synthesized alone. The read path of levels 0 to 3
+  (macro, tile mux, SECDED and the window shift in one cycle) and the unregistered action read of
+  the deep levels are not timed, and `make synth` and `make pnr` do not exist yet.
+- SRAM is 787 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
+  estimate. The leaves' spare pointers are the first candidate to shrink.
+- The token-high slot carries its top-of-space flag in hash bit 0, because the slot has no field
+  for it yet.
+- A page-owner change is seen early by lookups up to 14 slots ahead of its table-write slot at
+  spare levels 2 and 3, so software changes a page's owner only while no route uses it.
+- The top-level testbench is compiled at -O0. An optimized build inlines every control-CPU task
+  into one coroutine and did not finish compiling within 27 minutes.
+- The top-level tests inject no ECC error and no AXI error on a commit target list. ECC errors are
+  injected in the unit tests of the fixed and spare levels only.
