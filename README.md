@@ -82,7 +82,9 @@ make lint elab test mutants
 | `make sizing` | the SRAM sizing run, outside CI |
 | `make cases` | regenerates the committed case sets in `dv/tests/cases/` |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 (standard library only).
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
+(standard library only). On an 8-core machine the CI command took 33 minutes: 15 for lint, elab
+and test, 18 for the mutants and their proofs.
 
 ## Measured results
 
@@ -95,6 +97,7 @@ Figures from `make test` (top-level test `measure`, seed 1) unless another targe
 | throughput, one update per 533 cycles | at least 528 M/s | not measured: adds and deletes are not executed yet | |
 | command rate | one add or delete per 133 cycles | not measured: adds and deletes are not executed yet | |
 | clock | 533 MHz at the ASAP7 slow corner | compare engines alone meet 1876 ps with 384 ps worst slack (fixed engine) and 343 ps (spare engine), synthesis only | `make synth-unit UNIT=arl_fixed_pe`, `UNIT=arl_spare_pe` |
+| mutants | every one of the 30 killed, or proved equivalent, with at most two waived | 26 killed by their tests, 4 proved equivalent by k-induction miters (depth 3 to 4), none waived | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench:
