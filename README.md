@@ -131,6 +131,9 @@ or a weakness found by a probe or by reasoning.
   for it yet.
 - A page-owner change is seen early by lookups up to 14 slots ahead of its table-write slot at
   spare levels 2 and 3, so software changes a page's owner only while no route uses it.
+- lint, elab and test take 15 minutes on an 8-core machine, above the ten-minute aim. The
+  top-level tests dominate: each bulk-loads its case through the command ring at simulation speed
+  in the -O0 build.
 - The top-level testbench is compiled at -O0. An optimized build inlines every control-CPU task
   into one coroutine and did not finish compiling within 27 minutes.
 - The top-level tests inject no ECC error and no AXI error on a commit target list. ECC errors are
