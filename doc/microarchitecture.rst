@@ -241,12 +241,76 @@ overflow.
 Update path
 -----------
 
-The update walker (``arl_update_walker`` with an ``arl_walk_stage`` per level) and the spare
-allocator (``arl_spare_alloc``) are not built yet. Their ports at the front end already exist:
-``walker_fe_token_valid`` with ``walker_fe_token`` (``token_request_t``) launches a token low and
-a token high slot, and ``walker_fe_write_valid`` launches write A and write B. The fixed and spare
-PEs export their branch and equality flags on ``pe_walk_info`` for token slots.
+An add or delete is carried out by the walker head (``arl_update_walker``), one walk stage per
+level (``arl_walk_stage`` inside each ``arl_fixed_level``, ``arl_spare_walk`` inside each
+``arl_spare_level``) and the allocator (``arl_spare_alloc``). The formats are in
+``arl_walk_pkg``. Only one token is in the pipeline at a time, because the walker starts the next
+token only after write slot B of the previous one. We use that to keep the walk state in plain
+registers in each stage instead of carrying it in the slot: a stage reads the registers of the
+stage above when its own pair arrives, several cycles after that stage settled.
 
+The head broadcasts the running token (``walk_token_t``) to every stage and pulses
+``walk_control_t.start`` in the cycle before it requests the token slots. Every stage then clears
+its walk state, status and pending entries. The token high slot carries the top-of-space flag in
+the slot field ``top``, and the head gives it a key of all ones in the family's width, so it
+follows the rightmost path like any other key.
+
+Each stage judges the pair in the cycle after the token high slot's walk info arrives, so the
+high bound sees the low bound's tentative image of a shared node without a memory round trip.
+This is the one bypass. A bound is present at a level when its slot read a node there
+(``PathRead`` from the level above) or when the level above decided that the bound lands in a
+node created at this level (``PathCreate``). The stage hands each bound's state to the next stage
+as a ``walk_bound_t``:
+
+================ ================================================================================
+Field            Meaning
+================ ================================================================================
+present          The bound reached this level (read or create)
+path             How it reaches the next level: ends, reads an existing node, or lands in a node
+                 that this token creates there
+node             Spare node number at the next level for read or create out of level 5 and the
+                 spare levels (block * 8 + position)
+remembered_len   The longest length on the bound's path after this level, with this token's own
+                 writes applied (max of the incoming value and the new length of the branch child)
+found            The bound equals a bound at or above this level (fixed bound, separator, spare
+                 bound, or a bound this token placed), or it is the top of space. Level 0 gets
+                 found set for a low bound of 0 and for a top high bound.
+placed           The bound was inserted into a spare node at or above this level
+================ ================================================================================
+
+At a node that both bounds reach, the update set is the children from ``bl + (exact ? 0 : 1)`` to
+``bh - 1``, where ``bl`` and ``bh`` are the branches and ``exact`` says the low bound's child starts
+at ``lb`` (found above, equal to the bound left of ``bl``, or just inserted). A top high bound has
+``bh`` = count + 1. At a node that only the low bound reaches the set runs to the last child, and
+at one that only the high bound reaches it starts at child 0. The storing rule of the update
+semantics then gives each child of the set its new length and slot, and the first-zero encoder
+picks the one new action slot of the node.
+
+Spare insertion follows the update semantics with one rule for pairs: when both bounds are new at
+one node without a child block and the node has room for only one of them, neither is inserted,
+the node gets a child block, and both go down. A bound therefore never needs a node image that
+exists only in the pipeline. A node created by ``PathCreate`` is written whole, holds the one or
+two bounds that created it, and starts with every length 0.
+
+Pending writes stay in the level controller (``arl_level_mem``, ``arl_spare_mem`` per level) as at
+most two entries per memory: entry A for the low bound's node and entry B for the high bound's
+node, merged into A when both bounds share the node. Write slot A applies entry A and write slot
+B entry B as each slot passes that memory's access point. When the pass does not end in done the
+head pulses ``drop`` and every entry is cleared unwritten.
+
+A spare stage that empties a node amends the pending node entry of the stage above through
+``walk_amend``: it clears the node's occupancy bit there, and when the mask becomes zero the
+stage above clears its pointer and sends the block to the allocator as a tentative free. Block
+requests go from level 5 and spare levels 1 and 2 to the allocator and are answered two cycles
+later. The stages are six or more cycles apart, so no two requests meet.
+
+The head takes the verdict VerdictDelay cycles after the token high slot leaves spare level 3.
+ECC abort wins over bad command, which wins over retry, which wins over rebuild needed. On done it
+pulses the allocator's settle and then requests the write slots; otherwise it pulses ``drop`` and
+the allocator's cancel. On retry it runs the same command again once the allocator reports no
+block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
+end's root and default table. Frees of a settled pass leave grace when write slot B has left the
+resolver, LookupLatency cycles after it was launched.
 
 Memories
 ========

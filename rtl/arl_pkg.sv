@@ -242,6 +242,7 @@ package arl_pkg;
     logic matched;
     logic default_hit;
     logic error;
+    logic top;
   } slot_t;
 
   // Action read of a winning level, ActionLag cycles behind its slot

@@ -1,6 +1,7 @@
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_spare_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_reset_sync.sv
 rtl/arl_sram_sp.sv
 rtl/arl_sram_1r1w.sv
