@@ -68,6 +68,12 @@ package arl_walk_pkg;
     logic no_root;
   } walk_status_t;
 
+  // From a spare stage to the stage above: the node that this bound reached here became empty
+  typedef struct packed {
+    logic low;
+    logic high;
+  } walk_amend_t;
+
   // Control from the walker head to every walk stage
   typedef struct packed {
     logic start;
