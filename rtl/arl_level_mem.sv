@@ -14,33 +14,44 @@ module arl_level_mem #(
     localparam int unsigned NodeRamWidth   = (NodeDepth > 1) ? $clog2(NodeDepth) : 1,
     localparam int unsigned ActionRamWidth = (ActionDepth > 1) ? $clog2(ActionDepth) : 1
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  arl_pkg::table_write_t                                     cp_table_write,
+    input logic clk,
+    input logic rst_n,
+    input arl_pkg::table_write_t cp_table_write,
     // Node access point
-    input  logic                                                      level_mem_node_read,
-    input  logic                    [     arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
-    input  logic                                                      level_mem_node_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    input logic level_mem_node_read,
+    input logic [arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
+    input logic level_mem_node_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
     // Node word, one cycle after the access (two when DeepRead)
-    output arl_pkg::fixed_node_t                                      mem_pe_node,
-    output arl_pkg::leaf_ext_t                                        mem_pe_leaf_ext,
-    output logic                                                      mem_pe_node_error,
+    output arl_pkg::fixed_node_t mem_pe_node,
+    output arl_pkg::leaf_ext_t mem_pe_leaf_ext,
+    output logic mem_pe_node_error,
     // Child words, registered four cycles after the node access (five when DeepRead)
-    output arl_pkg::length_word_t                                     mem_pe_length,
-    output arl_pkg::pointer_word_t                                    mem_pe_pointer,
-    output logic                                                      mem_pe_child_error,
+    output arl_pkg::length_word_t mem_pe_length,
+    output arl_pkg::pointer_word_t mem_pe_pointer,
+    output logic mem_pe_child_error,
     // Action access point
-    input  logic                                                      pe_mem_action_read,
+    input logic pe_mem_action_read,
     // Action bases and slots of a well-formed table stay inside the depth
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    [   arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
+    input logic [arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                      level_mem_action_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
-    output arl_pkg::action_result_t                                   next_action,
-    output arl_pkg::ecc_event_t                                       ecc_event,
-    output logic                                                      init_done
+    input logic level_mem_action_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
+    output arl_pkg::action_result_t next_action,
+    output arl_pkg::ecc_event_t ecc_event,
+    output logic init_done,
+    // Pending token writes: parked by the walk stage, applied by write slots A and B
+    input logic walk_mem_clear,
+    input logic [1:0] walk_mem_child_park,
+    input arl_walk_pkg::fixed_child_entry_t [1:0] walk_mem_child_entry,
+    // Leaf entries exist at the last level only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] walk_mem_leaf_park,
+    input arl_walk_pkg::fixed_leaf_entry_t [1:0] walk_mem_leaf_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0] level_mem_node_pending_slot,
+    input logic [1:0] level_mem_action_pending_slot
 );
 
   import arl_pkg::*;
@@ -78,6 +89,104 @@ module arl_level_mem #(
       && pointer_clear_done && action_clear_done;
 
   // ---------------------------------------------------------------------------------------------
+  // Pending token writes
+  // ---------------------------------------------------------------------------------------------
+
+  arl_walk_pkg::fixed_child_entry_t [1:0] child_entry_q;
+  logic [1:0] child_pending_q;
+  logic [1:0] action_pending_q;
+  logic [1:0] leaf_pending_q;
+  logic [1:0] child_apply;
+  logic [1:0] action_apply;
+  logic [1:0] leaf_apply;
+  logic child_pending_write;
+  logic child_pending_entry;
+  logic action_pending_write;
+  logic action_pending_entry;
+  logic node_pending_write;
+  logic [NodeWordWidth-1:0] node_pending_data;
+  logic [NodeRamWidth-1:0] node_pending_addr;
+  logic [ChildAccessDelay-1:0][1:0] child_pending_slot_q;
+
+  // Entries are parked during the read pass and applied long after it, so the order below only
+  // settles a clear against a park in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_pending_q  <= '0;
+      action_pending_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_clear) begin
+          child_pending_q[entry]  <= 1'b0;
+          action_pending_q[entry] <= 1'b0;
+        end else if (walk_mem_child_park[entry]) begin
+          child_pending_q[entry]  <= 1'b1;
+          action_pending_q[entry] <= walk_mem_child_entry[entry].action_valid;
+        end else begin
+          if (child_apply[entry]) begin
+            child_pending_q[entry] <= 1'b0;
+          end
+          if (action_apply[entry]) begin
+            action_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (walk_mem_child_park[entry]) begin
+        child_entry_q[entry] <= walk_mem_child_entry[entry];
+      end
+    end
+  end
+
+  assign child_apply = child_pending_slot_q[ChildAccessDelay-1] & child_pending_q;
+  assign child_pending_write = |child_apply;
+  assign child_pending_entry = child_apply[1];
+  assign action_apply = level_mem_action_pending_slot & action_pending_q;
+  assign action_pending_write = |action_apply;
+  assign action_pending_entry = action_apply[1];
+  assign leaf_apply = level_mem_node_pending_slot & leaf_pending_q;
+  assign node_pending_write = |leaf_apply;
+
+  if (LeafLevel) begin : gen_leaf_pending
+    arl_walk_pkg::fixed_leaf_entry_t [1:0] leaf_entry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        leaf_pending_q <= '0;
+      end else begin
+        for (int unsigned entry = 0; entry < 2; entry++) begin
+          if (walk_mem_clear) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end else if (walk_mem_leaf_park[entry]) begin
+            leaf_pending_q[entry] <= 1'b1;
+          end else if (leaf_apply[entry]) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_leaf_park[entry]) begin
+          leaf_entry_q[entry] <= walk_mem_leaf_entry[entry];
+        end
+      end
+    end
+
+    assign node_pending_data = {leaf_entry_q[leaf_apply[1]].ext, leaf_entry_q[leaf_apply[1]].node};
+    assign node_pending_addr = NodeRamWidth'(leaf_entry_q[leaf_apply[1]].node_addr);
+  end else begin : gen_no_leaf_pending
+    assign leaf_pending_q = '0;
+    assign node_pending_data = '0;
+    assign node_pending_addr = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Node table
   // ---------------------------------------------------------------------------------------------
 
@@ -112,7 +221,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(NodeWordWidth)
   ) u_node_enc (
-      .data(node_head_data),
+      .data(node_pending_write ? node_pending_data : node_head_data),
       .code(node_write_code)
   );
 
@@ -120,15 +229,16 @@ module arl_level_mem #(
       .Width(NodeCodeWidth),
       .Depth(NodeDepth)
   ) u_node_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write),
-      .write      (node_write),
-      .addr       (node_write ? NodeRamWidth'(node_head_addr) : NodeRamWidth'(level_mem_node_addr)),
-      .wdata      (node_write_code),
-      .rdata      (node_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(level_mem_node_read || node_write || node_pending_write),
+      .write(node_write || node_pending_write),
+      .addr       (node_pending_write ? node_pending_addr : node_write ? NodeRamWidth'(node_head_addr)
+          : NodeRamWidth'(level_mem_node_addr)),
+      .wdata(node_write_code),
+      .rdata(node_rdata),
       .clear_start(clear_start_q),
-      .clear_done (node_clear_done)
+      .clear_done(node_clear_done)
   );
 
   // Read data, registered once more on the deep levels
@@ -205,7 +315,9 @@ module arl_level_mem #(
       child_read_q <= '0;
       child_write_slot_q <= '0;
       child_write_seq_q <= '0;
+      child_pending_slot_q <= '0;
     end else begin
+      child_pending_slot_q[0] <= level_mem_node_pending_slot;
       child_read_q[0] <= level_mem_node_read;
       child_write_slot_q[0] <= level_mem_node_write_slot;
       child_write_seq_q[0] <= level_mem_node_write_seq;
@@ -213,6 +325,7 @@ module arl_level_mem #(
         child_read_q[stage] <= child_read_q[stage-1];
         child_write_slot_q[stage] <= child_write_slot_q[stage-1];
         child_write_seq_q[stage] <= child_write_seq_q[stage-1];
+        child_pending_slot_q[stage] <= child_pending_slot_q[stage-1];
       end
     end
   end
@@ -270,7 +383,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(LengthWordWidth)
   ) u_length_enc (
-      .data(length_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].length : length_head_data),
       .code(length_write_code)
   );
 
@@ -278,15 +391,16 @@ module arl_level_mem #(
       .Width(LengthCodeWidth),
       .Depth(NodeDepth)
   ) u_length_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (child_read || length_write),
-      .write      (length_write),
-      .addr       (length_write ? NodeRamWidth'(length_head_addr) : child_read_addr),
-      .wdata      (length_write_code),
-      .rdata      (length_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(child_read || length_write || child_pending_write),
+      .write(length_write || child_pending_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : length_write ? NodeRamWidth'(length_head_addr) : child_read_addr),
+      .wdata(length_write_code),
+      .rdata(length_rdata),
       .clear_start(clear_start_q),
-      .clear_done (length_clear_done)
+      .clear_done(length_clear_done)
   );
 
   // Pointer RAM
@@ -321,7 +435,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(PointerWordWidth)
   ) u_pointer_enc (
-      .data(pointer_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].pointer : pointer_head_data),
       .code(pointer_write_code)
   );
 
@@ -329,15 +443,16 @@ module arl_level_mem #(
       .Width(PointerCodeWidth),
       .Depth(NodeDepth)
   ) u_pointer_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (child_read || pointer_write),
-      .write      (pointer_write),
-      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr) : child_read_addr),
-      .wdata      (pointer_write_code),
-      .rdata      (pointer_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(child_read || pointer_write || child_pending_write),
+      .write(pointer_write || child_pending_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : pointer_write ? NodeRamWidth'(pointer_head_addr) : child_read_addr),
+      .wdata(pointer_write_code),
+      .rdata(pointer_rdata),
       .clear_start(clear_start_q),
-      .clear_done (pointer_clear_done)
+      .clear_done(pointer_clear_done)
   );
 
   // Child read data, registered once more on the deep levels
@@ -459,7 +574,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(ActionWidth)
   ) u_action_enc (
-      .data(action_head_data),
+      .data(action_pending_write ? child_entry_q[action_pending_entry].action : action_head_data),
       .code(action_write_code)
   );
 
@@ -469,9 +584,10 @@ module arl_level_mem #(
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write),
-      .write(action_write),
-      .addr(action_write ? ActionRamWidth'(action_head_addr) : ActionRamWidth'(pe_mem_action_addr)),
+      .req(pe_mem_action_read || action_write || action_pending_write),
+      .write(action_write || action_pending_write),
+      .addr(action_pending_write ? ActionRamWidth'(child_entry_q[action_pending_entry].action_addr)
+          : action_write ? ActionRamWidth'(action_head_addr) : ActionRamWidth'(pe_mem_action_addr)),
       .wdata(action_write_code),
       .rdata(action_rdata),
       .clear_start(clear_start_q),

@@ -13,6 +13,8 @@ rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
 rtl/arl_fixed_pe.sv
 rtl/arl_level_mem.sv
+rtl/arl_walk_stage_leaf.sv
+rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 rtl/arl_spare_pe.sv
 rtl/arl_spare_mem.sv

@@ -156,6 +156,29 @@ module arl_top
   assign fixed_slot[0]   = fe_level_slot;
   assign fixed_action[0] = fe_level_action;
 
+  // Update walk through the fixed levels
+  // The walker head is not part of this build, so its token, control and first bound state are
+  // tied off, and the statuses, block requests and frees of the fixed levels are not read yet.
+  arl_walk_pkg::walk_token_t walker_walk_token;
+  arl_walk_pkg::walk_control_t walker_walk_control;
+  arl_walk_pkg::walk_bound_t [1:0] walker_walk_bound;
+  /* verilator lint_off UNUSEDSIGNAL */
+  arl_walk_pkg::walk_bound_t [FixedLevels:0][1:0] fixed_walk_bound;
+  arl_walk_pkg::walk_status_t [FixedLevels-1:0] fixed_walk_status;
+  arl_walk_pkg::alloc_request_t [FixedLevels-1:0] fixed_walk_alloc_request;
+  arl_walk_pkg::alloc_free_t [FixedLevels-1:0] fixed_walk_alloc_free;
+  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_prev_walk_amend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  arl_walk_pkg::alloc_response_t [FixedLevels-1:0] fixed_alloc_walk_response;
+  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_next_walk_amend;
+
+  assign walker_walk_token = '0;
+  assign walker_walk_control = '0;
+  assign walker_walk_bound = '0;
+  assign fixed_walk_bound[0] = walker_walk_bound;
+  assign fixed_alloc_walk_response = '0;
+  assign fixed_next_walk_amend = '0;
+
   // Fixed trie levels
   for (genvar level = 0; level < FixedLevels; level++) begin : g_fixed
     arl_fixed_level #(
@@ -164,16 +187,26 @@ module arl_top
         .ActionDepth(FixedActionDepth[level]),
         .Latency    (level >= FixedLevels - 2 ? DeepLevelLatency : FixedLevelLatency)
     ) u_fixed_level (
-        .clk           (clk),
-        .rst_n         (rst_n_sync),
-        .prev_slot     (fixed_slot[level]),
-        .prev_action   (fixed_action[level]),
-        .next_slot     (fixed_slot[level+1]),
-        .next_action   (fixed_action[level+1]),
-        .cp_table_write(cp_table_write),
-        .init_done     (unit_init_done[1+level]),
-        .ecc_event     (unit_ecc_event[1+level]),
-        .pe_walk_info  ()
+        .clk                (clk),
+        .rst_n              (rst_n_sync),
+        .prev_slot          (fixed_slot[level]),
+        .prev_action        (fixed_action[level]),
+        .next_slot          (fixed_slot[level+1]),
+        .next_action        (fixed_action[level+1]),
+        .cp_table_write     (cp_table_write),
+        .init_done          (unit_init_done[1+level]),
+        .ecc_event          (unit_ecc_event[1+level]),
+        .pe_walk_info       (),
+        .walker_walk_token  (walker_walk_token),
+        .walker_walk_control(walker_walk_control),
+        .prev_walk_bound    (fixed_walk_bound[level]),
+        .next_walk_bound    (fixed_walk_bound[level+1]),
+        .walk_status        (fixed_walk_status[level]),
+        .walk_alloc_request (fixed_walk_alloc_request[level]),
+        .alloc_walk_response(fixed_alloc_walk_response[level]),
+        .walk_alloc_free    (fixed_walk_alloc_free[level]),
+        .next_walk_amend    (fixed_next_walk_amend[level]),
+        .prev_walk_amend    (fixed_prev_walk_amend[level])
     );
   end
 

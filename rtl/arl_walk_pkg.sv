@@ -158,4 +158,21 @@ package arl_walk_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Pending words of one fixed node, parked by its walk stage until a write slot applies them
+  typedef struct packed {
+    logic [NodeAddrWidth-1:0] node_addr;
+    length_word_t length;
+    pointer_word_t pointer;
+    logic action_valid;
+    logic [ActionAddrWidth-1:0] action_addr;
+    logic [ActionWidth-1:0] action;
+  } fixed_child_entry_t;
+
+  // Pending leaf word of the last fixed level: node fields as read, spare pointers as updated
+  typedef struct packed {
+    logic [NodeAddrWidth-1:0] node_addr;
+    fixed_node_t node;
+    leaf_ext_t ext;
+  } fixed_leaf_entry_t;
+
 endpackage

@@ -88,7 +88,17 @@ module arl_tb_fixed_level_run #(
       .cp_table_write(cp_table_write),
       .init_done     (init_done),
       .ecc_event     (ecc_event),
-      .pe_walk_info  (pe_walk_info)
+      .pe_walk_info  (pe_walk_info),
+      .walker_walk_token  ('0),
+      .walker_walk_control('0),
+      .prev_walk_bound    ('0),
+      .next_walk_bound    (),
+      .walk_status        (),
+      .walk_alloc_request (),
+      .alloc_walk_response('0),
+      .walk_alloc_free    (),
+      .next_walk_amend    ('0),
+      .prev_walk_amend    ()
   );
 
   task automatic load_cases();

@@ -1,4 +1,5 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
@@ -6,6 +7,8 @@ rtl/arl_secded_dec.sv
 rtl/arl_sram_sp.sv
 rtl/arl_fixed_pe.sv
 rtl/arl_level_mem.sv
+rtl/arl_walk_stage_leaf.sv
+rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
