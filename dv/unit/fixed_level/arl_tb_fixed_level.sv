@@ -1,4 +1,5 @@
-// Fixed level testbench: an inner level and the leaf level, each on its own generated stream
+// Fixed level testbench: an inner level and the leaf level, each on its own generated lookup
+// stream and on its own stream of update passes
 // The stream drivers wait on the reset edge that the design also uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
 module arl_tb_fixed_level;
@@ -13,6 +14,10 @@ module arl_tb_fixed_level;
   logic leaf_done;
   int unsigned inner_failures;
   int unsigned leaf_failures;
+  logic inner_walk_done;
+  logic leaf_walk_done;
+  int unsigned inner_walk_failures;
+  int unsigned leaf_walk_failures;
 
   arl_tb_fixed_level_run #(
       .Level      (1),
@@ -42,6 +47,34 @@ module arl_tb_fixed_level;
       .failures(leaf_failures)
   );
 
+  arl_tb_fixed_level_walk #(
+      .Level      (1),
+      .Latency    (FixedLevelLatency),
+      .NodeDepth  (32),
+      .ActionDepth(128),
+      .CycleFile  ("dv/tests/cases/fixed_level_level1_walk_cycles.hex"),
+      .PostFile   ("dv/tests/cases/fixed_level_level1_walk_posts.hex")
+  ) u_inner_walk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (inner_walk_done),
+      .failures(inner_walk_failures)
+  );
+
+  arl_tb_fixed_level_walk #(
+      .Level      (FixedLevels - 1),
+      .Latency    (DeepLevelLatency),
+      .NodeDepth  (32),
+      .ActionDepth(128),
+      .CycleFile  ("dv/tests/cases/fixed_level_level5_walk_cycles.hex"),
+      .PostFile   ("dv/tests/cases/fixed_level_level5_walk_posts.hex")
+  ) u_leaf_walk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (leaf_walk_done),
+      .failures(leaf_walk_failures)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -51,9 +84,10 @@ module arl_tb_fixed_level;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    wait (inner_done && leaf_done);
-    if (inner_failures + leaf_failures != 0) begin
-      $fatal(1, "TEST FAILED fixed_level: %0d mismatches", inner_failures + leaf_failures);
+    wait (inner_done && leaf_done && inner_walk_done && leaf_walk_done);
+    if (inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures != 0) begin
+      $fatal(1, "TEST FAILED fixed_level: %0d mismatches",
+             inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures);
     end
     $display("TEST PASSED fixed_level");
     $finish;

@@ -12,4 +12,5 @@ rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
+dv/unit/fixed_level/arl_tb_fixed_level_walk.sv
 dv/unit/fixed_level/arl_tb_fixed_level.sv
