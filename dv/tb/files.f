@@ -4,6 +4,7 @@ dv/checkers/arl_axi_manager_checker.sv
 dv/checkers/arl_cmd_proc_checker.sv
 dv/checkers/arl_fifo_checker.sv
 dv/checkers/arl_fixed_level_checker.sv
+dv/checkers/arl_walk_stage_checker.sv
 dv/checkers/arl_key_front_end_checker.sv
 dv/checkers/arl_nh_resolver_checker.sv
 dv/checkers/arl_regs_checker.sv
