@@ -312,6 +312,59 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Fixed walk stage
+----------------
+
+Each ``arl_fixed_level`` holds one ``arl_walk_stage`` next to its compare engine, and the leaf
+level adds ``arl_walk_stage_leaf`` for the spare pointers. The stage takes the node word of a
+token read at the engine's first stage (count, action base, and at level 5 the whole leaf word),
+the length and pointer words three cycles later, and the engine's walk info with the slot. All
+of it is kept per bound in registers that hold until the next start. We count cycles from T, the
+cycle in which the low bound's walk info leaves the engine. The high bound's follows in T + 1.
+
+========== ===================================================================================
+Cycle      Work
+========== ===================================================================================
+T, T + 1   Bound registers loaded, found flag formed. At level 5 the spare path is decided at
+           once and a block request, if needed, is registered for T + 1 (low) or T + 2 (high)
+T + 2      Judge, first cycle: shape, update set per node, storing rule per child, and the
+           action slots still in use after the write. Level 5 loads its tentative leaf words
+T + 3      Judge, second cycle: first-zero slot, new length and pointer words, action address.
+           Entries A and B are parked in ``arl_level_mem`` at the end of the cycle. The low
+           bound's block answer arrives
+T + 4      Remembered lengths on ``next_walk_bound``. The high bound's block answer arrives
+T + 5      Level 5's spare node numbers complete, three cycles after the judge
+========== ===================================================================================
+
+A bound that did not read at a fixed level is handed on from ``prev_walk_bound`` through one
+register. A bound that read leaves with ``path`` PathRead at levels 0 to 4 (PathEnd after a read
+error) and ``node`` 0, since the fixed levels below address their nodes through the slot.
+
+When either token read at a level has an uncorrectable error, the stage parks nothing at that
+level and asks for no block, because the node's words are unknown. It also sets ``ecc_abort``
+when a token slot leaves the level with its ``error`` flag set, so an action read error merged
+from the level above is caught too.
+
+A node that changes gets its length and pointer words rewritten together, even when only one of
+them differs (a replace keeps every length, a delete without replacement keeps every slot). Both
+are whole-word writes anyway, and it saves a valid bit per word.
+
+At level 5 the low and the high bound can ask for blocks in consecutive cycles, when they land
+under empty pointers of two leaves or of two pointers of one leaf. A high bound under the same
+pointer of the same leaf as a low bound that asked takes the low bound's grant. A bound whose
+request is answered with anything but a grant keeps its occupancy bit in the tentative leaf word.
+The pass fails in that case, and the drop clears the entry.
+
+The tentative leaf word (pointers and occupancy) is kept per entry and parked whole again after
+every change: the new spare nodes at the judge, each grant, and each amendment. Amendments from
+spare level 1 are applied one bound per cycle, so at most one tentative free leaves per cycle.
+
+Pending entries live in ``arl_level_mem``. Each entry holds the node address, the length and
+pointer words, the action address and value, and at level 5 the leaf word. Write slot A or B
+applies its entry at each memory's access point, the same cycle in which a table-write slot would
+write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
+clear both entries.
+
 Memories
 ========
 

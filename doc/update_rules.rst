@@ -81,7 +81,9 @@ rule puts it, so a later delete finds every copy. An add of a route that is
 already stored must carry the replace flag, or its spare bounds are counted
 twice. A delete must name a stored route. When either of its bounds is not
 found as an existing bound, the delete writes nothing and completes with bad
-command.
+command. An add with the replace flag inserts no bound either, so it is
+treated the same way: a bound of it that reaches the end of its path without
+being found gives bad command.
 
 Free action slot
 ----------------
