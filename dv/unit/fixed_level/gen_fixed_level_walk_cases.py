@@ -553,16 +553,21 @@ class WalkModel(LevelModel):
         for _ in range(4):
             self.emit(self.idle())
 
-        for b in amends:
-            self.fields["amend_low" if b == 0 else "amend_high"] = 1
-            free = self.amend(b, tok)
+        # An amendment names one bound, or both in the same cycle
+        for amend in amends:
+            bounds = amend if isinstance(amend, tuple) else (amend,)
+            frees = []
+            for b in bounds:
+                self.fields["amend_low" if b == 0 else "amend_high"] = 1
+                frees.append(self.amend(b, tok))
             self.emit(self.idle())
-            if free is not None:
-                self.counts["frees"] += 1
-                self.fields["free_push"] = 1
-                self.fields["exp_free_block"] = free[0]
-                self.fields["exp_free_tag"] = pack_struct(TAG, free[1])
-            self.emit(self.idle())
+            for free in frees:
+                if free is not None:
+                    self.counts["frees"] += 1
+                    self.fields["free_push"] = 1
+                    self.fields["exp_free_block"] = free[0]
+                    self.fields["exp_free_tag"] = pack_struct(TAG, free[1])
+                self.emit(self.idle())
             for _ in range(3):
                 self.emit(self.idle())
 
@@ -710,6 +715,18 @@ def leaf_passes(model):
                          replacement=(8, 0x88)),
                    [P(remembered_len=0), P(remembered_len=0)],
                    [(8, v4("10.2.2.128")), (8, v4("10.2.3.64"))], amends=[0, 1])
+    # Replace inserts nothing, so an unfound bound at a clear bit is a bad command
+    model.run_pass(token(WALK_REPLACE, v4("10.2.6.128"), v4("10.2.7.0"), 25, 0x14025),
+                   [P(remembered_len=16), P(remembered_len=16)],
+                   [(8, v4("10.2.6.128")), (8, v4("10.2.7.0"))], finish="drop")
+    # New spare nodes under two leaves, then both emptied in the same cycle: two frees
+    model.run_pass(token(WALK_ADD, v4("10.3.5.0"), v4("10.4.2.0"), 24, 0x15024),
+                   [P(remembered_len=8), P(remembered_len=8)],
+                   [(9, v4("10.3.5.0")), (10, v4("10.4.2.0"))],
+                   answers=[(ALLOC_GRANTED, 600), (ALLOC_GRANTED, 601)])
+    model.run_pass(token(WALK_DELETE, v4("10.3.5.0"), v4("10.4.2.0"), 24),
+                   [P(remembered_len=8), P(remembered_len=8)],
+                   [(9, v4("10.3.5.0")), (10, v4("10.4.2.0"))], amends=[(0, 1)])
     # No root: the token slots pass without reading the leaf level
     slots = (model.plain_slot(SLOT_TOKEN_LOW, key=v4("10.9.0.0"), level=LEVEL_NONE),
              model.plain_slot(SLOT_TOKEN_HIGH, key=v4("10.9.1.0"), level=LEVEL_NONE))
