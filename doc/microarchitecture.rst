@@ -365,6 +365,12 @@ applies its entry at each memory's access point, the same cycle in which a table
 write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
 clear both entries.
 
+The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
+meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
+slack is 341 ps, from a token input through the storing rule into the first judge cycle's
+registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
+only.
+
 Memories
 ========
 
