@@ -21,8 +21,8 @@ module arl_tb_fixed_level_walk #(
   import arl_pkg::*;
   import arl_walk_pkg::*;
 
-  localparam int unsigned MaxCycles = 4096;
-  localparam int unsigned MaxPosts = 256;
+  localparam int unsigned MaxCycles = 8192;
+  localparam int unsigned MaxPosts = 2048;
   localparam int unsigned WalkInfoWidth = 2 + 1 + 5 + MaxBounds + NodeAddrWidth;
   localparam int unsigned InitLimit = 5000;
   localparam int unsigned ResponseDelay = 2;
@@ -266,6 +266,9 @@ module arl_tb_fixed_level_walk #(
     status_checks = 0;
     for (int unsigned stage = 0; stage < ResponseDelay; stage++) response_pipe[stage] = '0;
     load_cases();
+    if (cycle_count == MaxCycles || post_count == MaxPosts) begin
+      $fatal(1, "TEST FAILED fixed_level: walk stream of level %0d longer than the arrays", Level);
+    end
     if (cycle_count == 0 || post_count == 0) begin
       $fatal(1, "TEST FAILED fixed_level: no walk stream for level %0d", Level);
     end

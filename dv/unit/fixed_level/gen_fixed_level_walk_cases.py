@@ -13,14 +13,17 @@ update rules, on top of the table model of gen_fixed_level_cases.py.
 import argparse
 import bisect
 import os
+import random
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(ROOT, "dv", "builder"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "fixed_pe"))
 
 import node_codec as codec  # noqa: E402
+from gen_fixed_pe_cases import draw_node  # noqa: E402
 from gen_fixed_level_cases import (  # noqa: E402
     ACTION,
     LEVEL_NONE,
@@ -156,8 +159,6 @@ class WalkModel(LevelModel):
     """Table model of one level plus the update walk of one token at a time."""
 
     def __init__(self, config):
-        import random
-
         super().__init__(config, random.Random(1))
         self.pending = {0: {}, 1: {}}
         self.token = token(WALK_ADD, 0, 0, 0)
@@ -165,7 +166,8 @@ class WalkModel(LevelModel):
         self.prev = [bound_state(), bound_state()]
         self.idle_token = dict(self.token)
         self.reset_walk_fields()
-        self.counts.update({"passes": 0, "requests": 0, "frees": 0, "bound checks": 0})
+        self.counts.update({"passes": 0, "changed nodes": 0, "requests": 0, "frees": 0,
+                            "bound checks": 0})
 
     def reset_walk_fields(self):
         self.fields = {
@@ -229,6 +231,8 @@ class WalkModel(LevelModel):
             post_valid = 1
             post_index = len(self.posts)
             self.buffers[mem].append((seq, addr, value))
+            if len(self.buffers[mem]) > 4:
+                raise SystemExit("generator overfilled a table-write buffer")
             self.posts.append(
                 {
                     "seq": seq,
@@ -266,20 +270,23 @@ class WalkModel(LevelModel):
 
     # Tables --------------------------------------------------------------------------------------
 
-    def load(self, addr, bounds, lo, hi, lengths, slots, action_base, actions, ext=None):
-        fields = codec.fit_node(bounds, lo, hi)
+    def load(self, addr, bounds, lo, hi, lengths, slots, action_base, actions, ext=None,
+             fields=None, scale=IPV4_SCALE):
+        if fields is None:
+            fields = codec.fit_node(bounds, lo, hi)
         assert fields is not None
         fields = dict(fields)
         fields["child_base"] = 16 + addr
         fields["action_base"] = action_base
         blocks, occupancy = ext if ext else ([0] * 4, [0] * 4)
-        node = Node(fields, list(bounds), lo, hi, IPV4_SCALE, (list(blocks), list(occupancy)))
+        node = Node(fields, list(bounds), lo, hi, scale, (list(blocks), list(occupancy)))
         lengths = list(lengths) + [0] * (codec.MAX_CHILDREN - len(lengths))
         slots = list(slots) + [0] * (codec.MAX_CHILDREN - len(slots))
         entries = [(action_base + index, value) for index, value in enumerate(actions)]
-        for start in range(0, max(1, len(entries)), 2):
+        # A table-write slot pops one entry per table, so each action gets its own slot
+        for start in range(max(1, len(entries))):
             seq = self.commit(addr, node if start == 0 else None,
-                              (lengths, slots) if start == 0 else None, entries[start:start + 2])
+                              (lengths, slots) if start == 0 else None, entries[start:start + 1])
             self.drain_bus(self.idle)
             self.emit(self.plain_slot(6, level=LEVEL_NONE) | {"seq": seq})
         for _ in range(4):
@@ -399,6 +406,7 @@ class WalkModel(LevelModel):
             result = self.store(tok, addr, members, remembered) if change else None
             results[entry] = result
             if result is not None:
+                self.counts["changed nodes"] += 1
                 self.pending[entry]["child"] = (addr, result[0], result[1])
                 if result[2] is not None:
                     self.pending[entry]["action"] = result[2]
@@ -515,10 +523,9 @@ class WalkModel(LevelModel):
         self.emit(self.idle())
 
         out, check_node, status, requests = self.walk(tok, prev, reads, answers)
-        for request in requests:
-            self.counts["requests"] += 1
+        self.counts["requests"] += len(requests)
         # Answers are played back in request order
-        for answer, block in answers:
+        for answer, block in list(answers)[:len(requests)]:
             self.fields["answer_push"] = 1
             self.fields["answer"] = answer
             self.fields["answer_block"] = block
@@ -734,6 +741,59 @@ def leaf_passes(model):
                    [P(found=1, remembered_len=3), P()], [None, None], slots=slots)
 
 
+def random_passes(model, rng, passes):
+    """Random nodes and tokens: both bounds in one node or in two, every operation."""
+    P = bound_state
+    depth = model.cfg["node_depth"]
+    for index in range(passes):
+        addrs = rng.sample(range(16, depth), 2)
+        for addr in addrs:
+            scale, lo, hi, bounds, fields = draw_node(rng)
+            children = len(bounds) + 1
+            lengths = [rng.choice([0, rng.randrange(1, 33), rng.randrange(1, 129)])
+                       for _ in range(children)]
+            slots = [rng.randrange(children) for _ in range(children)]
+            actions = [rng.randrange(1 << 20) for _ in range(children)]
+            ext = ([rng.randrange(1 << 13) for _ in range(4)],
+                   [rng.choice([0, 0, rng.randrange(256)]) for _ in range(4)])
+            model.load(addr, bounds, lo, hi, lengths, slots, (addr - 16) * 32 % 96, actions,
+                       ext=ext, fields=fields, scale=scale)
+        nodes = [model.node[a] for a in addrs]
+
+        def key_in(node):
+            return model.draw_key(node)
+
+        same = rng.randrange(2) == 0
+        top = rng.randrange(6) == 0
+        if same:
+            keys = sorted({key_in(nodes[0]) for _ in range(2)})
+            if len(keys) < 2:
+                keys = [nodes[0].lo, nodes[0].hi - (1 << nodes[0].scale)]
+            reads = [(addrs[0], keys[0]), (addrs[0], keys[1])]
+        else:
+            reads = [(addrs[0], key_in(nodes[0])), (addrs[1], key_in(nodes[1]))]
+        if top:
+            high_node = model.node[reads[1][0]]
+            reads[1] = (reads[1][0], high_node.hi - (1 << high_node.scale))
+        stored = [model.length[reads[0][0]][c] for c in range(len(nodes[0].bounds) + 1)]
+        length = rng.choice([rng.randrange(1, 129), rng.choice(stored) or 1])
+        op = rng.choice([WALK_ADD, WALK_ADD, WALK_ADD, WALK_REPLACE, WALK_DELETE, WALK_DELETE])
+        replacement = None
+        if op == WALK_DELETE and rng.randrange(3):
+            replacement = (rng.randrange(0, 129), rng.randrange(1 << 20))
+        tok = token(op, reads[0][1], reads[1][1], length, rng.randrange(1 << 20), top=int(top),
+                    replacement=replacement, seq=0x2000 + index)
+        prev = [P(remembered_len=rng.choice([0, 0, rng.randrange(0, 64)]),
+                  found=int(rng.randrange(4) == 0)),
+                P(remembered_len=rng.choice([0, 0, rng.randrange(0, 64)]),
+                  found=int(top or rng.randrange(4) == 0))]
+        answers = [(rng.choice([ALLOC_GRANTED, ALLOC_GRANTED, ALLOC_GRANTED, ALLOC_EMPTY,
+                                ALLOC_WAIT, ALLOC_STALE]), rng.randrange(1 << 13))
+                   for _ in range(2)]
+        model.run_pass(tok, prev, reads, answers=answers,
+                       finish="drop" if rng.randrange(5) == 0 else "write")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases"))
@@ -747,6 +807,7 @@ def main():
         common_passes(model)
         if model.leaf:
             leaf_passes(model)
+        random_passes(model, random.Random(7 + config["level"]), 40)
         for _ in range(16):
             model.emit(model.idle())
         name = config["name"]
