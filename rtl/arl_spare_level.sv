@@ -8,6 +8,7 @@
 module arl_spare_level
   import arl_pkg::*;
   import arl_spare_pkg::*;
+  import arl_walk_pkg::*;
 #(
     parameter int unsigned SpareLevel = 1
 ) (
@@ -21,7 +22,18 @@ module arl_spare_level
     input  spare_node_resp_t   mem_level_node_resp,
     output spare_action_req_t  level_mem_action_req,
     input  spare_action_resp_t mem_level_action_resp,
-    output spare_walk_info_t   pe_walk_info
+    output spare_walk_info_t   pe_walk_info,
+    input  walk_token_t        walker_walk_token,
+    input  walk_control_t      walker_walk_control,
+    input  walk_bound_t  [1:0] prev_walk_bound,
+    output walk_bound_t  [1:0] next_walk_bound,
+    output walk_status_t       walk_status,
+    output alloc_request_t     walk_alloc_request,
+    input  alloc_response_t    alloc_walk_response,
+    output alloc_free_t        walk_alloc_free,
+    input  walk_amend_t        next_walk_amend,
+    output walk_amend_t        prev_walk_amend,
+    output spare_pending_load_t level_mem_pending
 );
 
   localparam logic [LevelIdWidth-1:0] LevelId = LevelIdWidth'(5 + SpareLevel);
@@ -39,6 +51,8 @@ module arl_spare_level
     level_mem_node_req.node = prev_slot.next_addr[SpareNodeWidth-1:0];
     level_mem_node_req.table_write = prev_slot.kind == SlotTableWrite;
     level_mem_node_req.seq = prev_slot.seq;
+    level_mem_node_req.write_a = prev_slot.kind == SlotWriteA;
+    level_mem_node_req.write_b = prev_slot.kind == SlotWriteB;
   end
 
   // Read wait, with the action merge in the third cycle
@@ -123,5 +137,28 @@ module arl_spare_level
       next_action.error  <= action_read_s6 && mem_level_action_resp.uncorrectable;
     end
   end
+
+  // Update walk
+  arl_spare_walk #(
+      .SpareLevel(SpareLevel)
+  ) u_walk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .walker_walk_token  (walker_walk_token),
+      .walker_walk_control(walker_walk_control),
+      .prev_walk_bound    (prev_walk_bound),
+      .next_walk_bound    (next_walk_bound),
+      .walk_status        (walk_status),
+      .walk_alloc_request (walk_alloc_request),
+      .alloc_walk_response(alloc_walk_response),
+      .walk_alloc_free    (walk_alloc_free),
+      .next_walk_amend    (next_walk_amend),
+      .prev_walk_amend    (prev_walk_amend),
+      .level_walk_kind_s3 (slot_s3.kind),
+      .level_walk_read_s3 (read_s3),
+      .mem_walk_node_s3   (mem_level_node_resp),
+      .pe_walk_info       (pe_walk_info),
+      .walk_mem_pending   (level_mem_pending)
+  );
 
 endmodule

@@ -8,6 +8,7 @@
 module arl_spare_mem
   import arl_pkg::*;
   import arl_spare_pkg::*;
+  import arl_walk_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -16,6 +17,8 @@ module arl_spare_mem
     input  spare_action_req_t  [SpareLevels-1:0] level_mem_action_req,
     output spare_action_resp_t [SpareLevels-1:0] mem_level_action_resp,
     input  table_write_t                         cp_table_write,
+    input  spare_pending_load_t [SpareLevels-1:0] level_mem_pending,
+    input  owner_write_t                         alloc_mem_owner_write,
     output logic                                 init_done,
     output ecc_event_t                           ecc_event
 );
@@ -127,6 +130,11 @@ module arl_spare_mem
       owner_q <= '0;
     end else if (owner_apply) begin
       owner_q[owner_write_page] <= spare_owner_t'(owner_head_data);
+      if (alloc_mem_owner_write.valid) begin
+        owner_q[alloc_mem_owner_write.page] <= alloc_mem_owner_write.owner;
+      end
+    end else if (alloc_mem_owner_write.valid) begin
+      owner_q[alloc_mem_owner_write.page] <= alloc_mem_owner_write.owner;
     end
   end
 
@@ -193,9 +201,27 @@ module arl_spare_mem
   node_write_t [SpareLevels-1:0] node_write;
   logic [SpareLevels-1:0] action_write_valid;
   action_write_t [SpareLevels-1:0] action_write;
+  logic [SpareLevels-1:0] node_table_valid;
+  node_write_t [SpareLevels-1:0] node_table_write;
+  logic [SpareLevels-1:0] action_table_valid;
+  action_write_t [SpareLevels-1:0] action_table_write;
+  logic [SpareLevels-1:0] node_walk_valid;
+  node_write_t [SpareLevels-1:0] node_walk_write;
+  logic [SpareLevels-1:0] action_walk_valid;
+  action_write_t [SpareLevels-1:0] action_walk_write;
 
-  assign node_write_valid[0] = node_take && (node_target == '0);
-  assign node_write[0] = node_head_write;
+  // A write slot and a table-write slot never sit at one level in the same cycle
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_write_select
+    assign node_write_valid[level] = node_table_valid[level] || node_walk_valid[level];
+    assign node_write[level] = node_walk_valid[level] ? node_walk_write[level]
+        : node_table_write[level];
+    assign action_write_valid[level] = action_table_valid[level] || action_walk_valid[level];
+    assign action_write[level] = action_walk_valid[level] ? action_walk_write[level]
+        : action_table_write[level];
+  end
+
+  assign node_table_valid[0] = node_take && (node_target == '0);
+  assign node_table_write[0] = node_head_write;
 
   for (genvar level = 1; level < SpareLevels; level++) begin : gen_node_pending
     logic push;
@@ -208,9 +234,9 @@ module arl_spare_mem
     node_write_t head;
 
     assign push = node_take && (node_target == LevelIndexWidth'(level));
-    assign node_write_valid[level] = level_mem_node_req[level].table_write && !empty
+    assign node_table_valid[level] = level_mem_node_req[level].table_write && !empty
         && (head.seq == level_mem_node_req[level].seq);
-    assign node_write[level] = head;
+    assign node_table_write[level] = head;
 
     arl_fifo #(
         .Width(NodeWriteWidth),
@@ -221,7 +247,7 @@ module arl_spare_mem
         .push     (push),
         .push_data(node_head_write),
         .full     (full),
-        .pop      (node_write_valid[level]),
+        .pop      (node_table_valid[level]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
@@ -239,9 +265,9 @@ module arl_spare_mem
     action_write_t head;
 
     assign push = action_take && (action_target == LevelIndexWidth'(level));
-    assign action_write_valid[level] = level_mem_action_req[level].table_write && !empty
+    assign action_table_valid[level] = level_mem_action_req[level].table_write && !empty
         && (head.seq == level_mem_action_req[level].seq);
-    assign action_write[level] = head;
+    assign action_table_write[level] = head;
 
     arl_fifo #(
         .Width(ActionWriteWidth),
@@ -252,11 +278,100 @@ module arl_spare_mem
         .push     (push),
         .push_data(action_head_write),
         .full     (full),
-        .pop      (action_write_valid[level]),
+        .pop      (action_table_valid[level]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
     );
+  end
+
+  // Pending writes of the update token, entry A and entry B per level. Write slot A applies entry
+  // A as it passes the level's node and action access points, and write slot B entry B.
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_walk_pending
+    logic node_a_valid_q;
+    logic node_b_valid_q;
+    logic action_a_valid_q;
+    logic action_b_valid_q;
+    // The entry valid bits are kept in their own reset flops above
+    /* verilator lint_off UNUSEDSIGNAL */
+    spare_pending_t entry_a_q;
+    spare_pending_t entry_b_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic node_apply_a;
+    logic node_apply_b;
+    logic action_apply_a;
+    logic action_apply_b;
+    logic [SpareNodeWordWidth-1:0] node_data;
+    logic [SpareNodeCodeWidth-1:0] node_code;
+    logic [SpareActionCodeWidth-1:0] action_code;
+
+    assign node_apply_a = level_mem_node_req[level].write_a && node_a_valid_q;
+    assign node_apply_b = level_mem_node_req[level].write_b && node_b_valid_q;
+    assign action_apply_a = level_mem_action_req[level].write_a && action_a_valid_q;
+    assign action_apply_b = level_mem_action_req[level].write_b && action_b_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_a_valid_q <= 1'b0;
+        node_b_valid_q <= 1'b0;
+        action_a_valid_q <= 1'b0;
+        action_b_valid_q <= 1'b0;
+      end else if (level_mem_pending[level].clear) begin
+        node_a_valid_q <= 1'b0;
+        node_b_valid_q <= 1'b0;
+        action_a_valid_q <= 1'b0;
+        action_b_valid_q <= 1'b0;
+      end else begin
+        if (level_mem_pending[level].load_a) begin
+          node_a_valid_q <= level_mem_pending[level].entry_a.node_valid;
+          action_a_valid_q <= level_mem_pending[level].entry_a.action_valid;
+        end else begin
+          if (node_apply_a) node_a_valid_q <= 1'b0;
+          if (action_apply_a) action_a_valid_q <= 1'b0;
+        end
+        if (level_mem_pending[level].load_b) begin
+          node_b_valid_q <= level_mem_pending[level].entry_b.node_valid;
+          action_b_valid_q <= level_mem_pending[level].entry_b.action_valid;
+        end else begin
+          if (node_apply_b) node_b_valid_q <= 1'b0;
+          if (action_apply_b) action_b_valid_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_mem_pending[level].load_a) entry_a_q <= level_mem_pending[level].entry_a;
+      if (level_mem_pending[level].load_b) entry_b_q <= level_mem_pending[level].entry_b;
+    end
+
+    assign node_data = node_apply_b ? entry_b_q.data : entry_a_q.data;
+
+    arl_secded_enc #(
+        .DataWidth(SpareNodeWordWidth)
+    ) u_node_enc (
+        .data(node_data),
+        .code(node_code)
+    );
+
+    arl_secded_enc #(
+        .DataWidth(ActionWidth)
+    ) u_action_enc (
+        .data(action_apply_b ? entry_b_q.action : entry_a_q.action),
+        .code(action_code)
+    );
+
+    assign node_walk_valid[level] = node_apply_a || node_apply_b;
+    assign node_walk_write[level] = '{
+            seq: '0,
+            node: node_apply_b ? entry_b_q.node : entry_a_q.node,
+            code: node_code
+        };
+    assign action_walk_valid[level] = action_apply_a || action_apply_b;
+    assign action_walk_write[level] = '{
+            seq: '0,
+            addr: action_apply_b ? entry_b_q.action_addr : entry_a_q.action_addr,
+            code: action_code
+        };
   end
 
   // Init clear of every page at once

@@ -151,6 +151,8 @@ module arl_spare_pe
     pe_level_action_req_s4.addr = {slot_s4.next_addr[SpareNodeWidth-1:0], child_slot_s4[branch_s4]};
     pe_level_action_req_s4.table_write = slot_s4.kind == SlotTableWrite;
     pe_level_action_req_s4.seq = slot_s4.seq;
+    pe_level_action_req_s4.write_a = slot_s4.kind == SlotWriteA;
+    pe_level_action_req_s4.write_b = slot_s4.kind == SlotWriteB;
   end
 
   // Walk stage view

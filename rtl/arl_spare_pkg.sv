@@ -21,6 +21,8 @@ package arl_spare_pkg;
     logic [SpareNodeWidth-1:0] node;
     logic table_write;
     logic [TableWriteSeqWidth-1:0] seq;
+    logic write_a;
+    logic write_b;
   } spare_node_req_t;
 
   // Node read response, three cycles after the request
@@ -36,6 +38,8 @@ package arl_spare_pkg;
     logic [SpareActionAddrWidth-1:0] addr;
     logic table_write;
     logic [TableWriteSeqWidth-1:0] seq;
+    logic write_a;
+    logic write_b;
   } spare_action_req_t;
 
   // Action read response, in the cycle after the request
@@ -52,5 +56,46 @@ package arl_spare_pkg;
     logic [SpareBranchWidth-1:0] branch;
     logic [SpareMaxBounds4-1:0] equal;
   } spare_walk_info_t;
+
+  // Pending writes of the running update token at one spare level: entry A for the low bound's
+  // node, entry B for the high bound's node
+  typedef struct packed {
+    logic node_valid;
+    logic [SpareNodeWidth-1:0] node;
+    spare_node_t data;
+    logic action_valid;
+    logic [SpareActionAddrWidth-1:0] action_addr;
+    logic [ActionWidth-1:0] action;
+  } spare_pending_t;
+
+  // Entry loads from a walk stage to the spare memory. Clear empties both entries unwritten.
+  typedef struct packed {
+    logic clear;
+    logic load_a;
+    logic load_b;
+    spare_pending_t entry_a;
+    spare_pending_t entry_b;
+  } spare_pending_load_t;
+
+  // One bound as the node edit sees it
+  typedef struct packed {
+    logic active;
+    logic [KeyWidth-1:0] key;
+    logic found;
+    logic top;
+    logic [SpareMaxBounds4-1:0] equal;
+    logic [SpareBranchWidth-1:0] branch;
+    logic [LenWidth-1:0] remembered_len;
+  } spare_edit_bound_t;
+
+  // Where a bound goes after the node edit
+  typedef struct packed {
+    logic read;
+    logic create;
+    logic [SpareBranchWidth-1:0] child;
+    logic [LenWidth-1:0] remembered_len;
+    logic found;
+    logic inserted;
+  } spare_edit_result_t;
 
 endpackage

@@ -16,6 +16,8 @@ rtl/arl_level_mem.sv
 rtl/arl_fixed_level.sv
 rtl/arl_spare_pe.sv
 rtl/arl_spare_mem.sv
+rtl/arl_spare_node_edit.sv
+rtl/arl_spare_walk.sv
 rtl/arl_spare_level.sv
 rtl/arl_nh_resolver.sv
 rtl/arl_result_fifo.sv

@@ -180,6 +180,29 @@ module arl_top
   assign spare_slot[0]   = fixed_slot[FixedLevels];
   assign spare_action[0] = fixed_action[FixedLevels];
 
+  // Spare walk stages, chained from fixed level 5 down to spare level 3. The walker head, the
+  // fixed level 5 walk stage and the allocator are tied off here until they join the build.
+  arl_walk_pkg::walk_token_t walker_walk_token;
+  arl_walk_pkg::walk_control_t walker_walk_control;
+  arl_walk_pkg::alloc_response_t [SpareLevels-1:0] spare_alloc_response;
+  // Read by the walker head, fixed level 5 and the allocator once they are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  arl_walk_pkg::walk_bound_t [SpareLevels:0][1:0] spare_walk_bound;
+  arl_walk_pkg::walk_amend_t [SpareLevels:0] spare_walk_amend;
+  arl_walk_pkg::walk_status_t [SpareLevels-1:0] spare_walk_status;
+  arl_walk_pkg::alloc_request_t [SpareLevels-1:0] spare_alloc_request;
+  arl_walk_pkg::alloc_free_t [SpareLevels-1:0] spare_alloc_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  arl_walk_pkg::owner_write_t alloc_mem_owner_write;
+  arl_spare_pkg::spare_pending_load_t [SpareLevels-1:0] level_mem_pending;
+
+  assign walker_walk_token = '0;
+  assign walker_walk_control = '0;
+  assign spare_walk_bound[0] = '0;
+  assign spare_walk_amend[SpareLevels] = '0;
+  assign spare_alloc_response = '0;
+  assign alloc_mem_owner_write = '0;
+
   // Spare levels and their shared pool
   arl_spare_pkg::spare_node_req_t [SpareLevels-1:0] level_mem_node_req;
   arl_spare_pkg::spare_node_resp_t [SpareLevels-1:0] mem_level_node_resp;
@@ -200,7 +223,18 @@ module arl_top
         .mem_level_node_resp  (mem_level_node_resp[spare]),
         .level_mem_action_req (level_mem_action_req[spare]),
         .mem_level_action_resp(mem_level_action_resp[spare]),
-        .pe_walk_info         ()
+        .pe_walk_info         (),
+        .walker_walk_token    (walker_walk_token),
+        .walker_walk_control  (walker_walk_control),
+        .prev_walk_bound      (spare_walk_bound[spare]),
+        .next_walk_bound      (spare_walk_bound[spare+1]),
+        .walk_status          (spare_walk_status[spare]),
+        .walk_alloc_request   (spare_alloc_request[spare]),
+        .alloc_walk_response  (spare_alloc_response[spare]),
+        .walk_alloc_free      (spare_alloc_free[spare]),
+        .next_walk_amend      (spare_walk_amend[spare+1]),
+        .prev_walk_amend      (spare_walk_amend[spare]),
+        .level_mem_pending    (level_mem_pending[spare])
     );
   end
 
@@ -212,6 +246,8 @@ module arl_top
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
+      .level_mem_pending    (level_mem_pending),
+      .alloc_mem_owner_write(alloc_mem_owner_write),
       .init_done            (unit_init_done[FixedLevels+1]),
       .ecc_event            (unit_ecc_event[FixedLevels+1])
   );

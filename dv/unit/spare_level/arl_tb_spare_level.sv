@@ -7,6 +7,7 @@ module arl_tb_spare_level;
 
   import arl_pkg::*;
   import arl_spare_pkg::*;
+  import arl_walk_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned ChainLatency = SpareLevels * SpareLevelLatency;
@@ -42,6 +43,18 @@ module arl_tb_spare_level;
   logic init_done;
   ecc_event_t ecc_event;
 
+  // Update walk: the testbench plays the walker head, fixed level 5 and the allocator
+  walk_token_t walk_token;
+  walk_control_t walk_control;
+  walk_bound_t [SpareLevels:0][1:0] walk_bound;
+  walk_amend_t [SpareLevels:0] walk_amend;
+  walk_status_t [SpareLevels-1:0] walk_status;
+  alloc_request_t [SpareLevels-1:0] alloc_request;
+  alloc_response_t [SpareLevels-1:0] alloc_response;
+  alloc_free_t [SpareLevels-1:0] alloc_free;
+  spare_pending_load_t [SpareLevels-1:0] level_mem_pending;
+  owner_write_t owner_write;
+
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level
     arl_spare_level #(
         .SpareLevel(level + 1)
@@ -56,7 +69,18 @@ module arl_tb_spare_level;
         .mem_level_node_resp  (mem_level_node_resp[level]),
         .level_mem_action_req (level_mem_action_req[level]),
         .mem_level_action_resp(mem_level_action_resp[level]),
-        .pe_walk_info         (walk_info[level])
+        .pe_walk_info         (walk_info[level]),
+        .walker_walk_token    (walk_token),
+        .walker_walk_control  (walk_control),
+        .prev_walk_bound      (walk_bound[level]),
+        .next_walk_bound      (walk_bound[level+1]),
+        .walk_status          (walk_status[level]),
+        .walk_alloc_request   (alloc_request[level]),
+        .alloc_walk_response  (alloc_response[level]),
+        .walk_alloc_free      (alloc_free[level]),
+        .next_walk_amend      (walk_amend[level+1]),
+        .prev_walk_amend      (walk_amend[level]),
+        .level_mem_pending    (level_mem_pending[level])
     );
   end
 
@@ -68,6 +92,8 @@ module arl_tb_spare_level;
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
+      .level_mem_pending    (level_mem_pending),
+      .alloc_mem_owner_write(owner_write),
       .init_done            (init_done),
       .ecc_event            (ecc_event)
   );
@@ -784,6 +810,8 @@ module arl_tb_spare_level;
     if (rst_n && ecc_event.uncorrectable) seen_uncorrectable <= seen_uncorrectable + 1;
   end
 
+  `include "arl_tb_spare_walk.svh"
+
   // Test sequence
   initial begin
     slot_t slot;
@@ -816,6 +844,12 @@ module arl_tb_spare_level;
     chain_slot[0] = '0;
     chain_action[0] = '0;
     cp_table_write = '0;
+    walk_token = '0;
+    walk_control = '0;
+    walk_bound[0] = '0;
+    walk_amend[SpareLevels] = '0;
+    owner_write = '0;
+    foreach (alloc_mode[level]) alloc_mode[level] = AllocGranted;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

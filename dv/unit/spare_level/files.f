@@ -1,5 +1,6 @@
 rtl/arl_pkg.sv
 rtl/arl_spare_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
@@ -8,9 +9,12 @@ rtl/arl_sram_sp.sv
 rtl/arl_spare_pe.sv
 rtl/arl_spare_level.sv
 rtl/arl_spare_mem.sv
+rtl/arl_spare_node_edit.sv
+rtl/arl_spare_walk.sv
 dv/checkers/arl_fifo_checker.sv
 dv/checkers/arl_tw_buffer_checker.sv
 dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
++incdir+dv/unit/spare_level
 dv/unit/spare_level/arl_tb_spare_level_bind.sv
 dv/unit/spare_level/arl_tb_spare_level.sv
