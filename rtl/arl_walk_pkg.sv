@@ -156,6 +156,20 @@ package arl_walk_pkg;
     logic [SparePageWidth:0] free_pages;
   } alloc_stats_t;
 
+  // Add or delete handed from the command executor to the walker head
+  typedef struct packed {
+    walk_op_e op;
+    logic [CommandSeqWidth-1:0] seq;
+    logic [VrfWidth-1:0] vrf;
+    logic family;
+    logic [KeyWidth-1:0] address;
+    logic [LenWidth-1:0] length;
+    logic [ActionWidth-1:0] action;
+    logic replacement_valid;
+    logic [LenWidth-1:0] replacement_length;
+    logic [ActionWidth-1:0] replacement_action;
+  } walk_command_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
