@@ -4,9 +4,11 @@
 // the request register, the root table read, ECC correction, and the launch register that drives
 // next_slot. Lookup and token slots read the root entry of their VRF and family and leave with the
 // root node and the default route. Table-write slots write the root table at the read access
-// point, so lookups ahead of them see the old entry and lookups behind them the new one.
+// point, so lookups ahead of them see the old entry and lookups behind them the new one. Write slot
+// A of a /0 update rewrites the default route at the same point.
 module arl_key_front_end
   import arl_pkg::*;
+  import arl_walk_pkg::*;
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -25,6 +27,9 @@ module arl_key_front_end
     output logic                                    fe_walker_token_grant,
     input  logic                                    walker_fe_write_valid,
     output logic                                    fe_walker_write_grant,
+    input  walk_token_t                             walker_walk_token,
+    input  walk_control_t                           walker_walk_control,
+    output walk_status_t                            walk_status,
     input  logic           [                   7:0] regs_fe_scrub_interval,
     input  logic                                    fifo_fe_credit_return,
     input  logic                                    all_init_done,
@@ -46,6 +51,7 @@ module arl_key_front_end
     logic [KeyWidth-1:0]           key;
     logic [HashWidth-1:0]          hash;
     logic [TagWidth-1:0]           tag;
+    logic                          top;
   } request_t;
 
   function automatic logic kind_reads_root(slot_kind_e kind);
@@ -90,6 +96,14 @@ module arl_key_front_end
   logic        [     RootEntryWidth-1:0] tw_head_data;
   logic                                  tw_pop_s1;
 
+  // Default route of a /0 update, applied by write slot A
+  root_entry_t                           token_root_q;
+  logic                                  token_root_valid_q;
+  walk_status_t                          walk_status_q;
+  logic                                  default_write_s1;
+  root_entry_t                           default_entry;
+  logic        [     RootEntryWidth-1:0] root_write_data_s1;
+
   // Init: clear the root table once after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,16 +134,16 @@ module arl_key_front_end
       .scheduler_fe_kind     (scheduler_fe_kind)
   );
 
-  // High-bound slot of a granted token, launched in the next cycle.
-  // The top-of-space flag rides in hash bit 0, which a token slot does not otherwise use.
+  // High-bound slot of a granted token, launched in the next cycle
   always_ff @(posedge clk) begin
     if (fe_walker_token_grant) begin
       token_high_q.seq    <= '0;
       token_high_q.vrf    <= walker_fe_token.vrf;
       token_high_q.family <= walker_fe_token.family;
       token_high_q.key    <= walker_fe_token.high_bound;
-      token_high_q.hash   <= HashWidth'(walker_fe_token.high_is_top);
+      token_high_q.hash   <= '0;
       token_high_q.tag    <= '0;
+      token_high_q.top    <= walker_fe_token.high_is_top;
     end
   end
 
@@ -197,14 +211,36 @@ module arl_key_front_end
       && (tw_head_seq == request_s1_q.seq);
   assign root_write_in_range_s1 = (tw_head_addr >> RootAddrWidth) == '0;
   assign root_write_s1 = tw_pop_s1 && root_write_in_range_s1;
-  assign root_req_s1 = root_read_s1 || root_write_s1;
+  assign root_req_s1 = root_read_s1 || root_write_s1 || default_write_s1;
   assign root_addr_s1 = root_write_s1 ? tw_head_addr[RootAddrWidth-1:0]
-      : {request_s1_q.family, request_s1_q.vrf};
+      : (default_write_s1 ? {walker_walk_token.family, walker_walk_token.vrf}
+      : {request_s1_q.family, request_s1_q.vrf});
+
+  // A /0 route rewrites only the default fields of the entry that its token low slot read. No
+  // table write can reach the entry in between, because a token and its write pair belong to one
+  // command.
+  always_comb begin
+    default_entry = token_root_q;
+    if (walker_walk_token.op == WalkDelete) begin
+      default_entry.default_valid = walker_walk_token.replacement_valid
+          && (walker_walk_token.replacement_length == '0);
+      if (default_entry.default_valid) begin
+        default_entry.default_action = walker_walk_token.replacement_action;
+      end
+    end else begin
+      default_entry.default_valid  = 1'b1;
+      default_entry.default_action = walker_walk_token.action;
+    end
+  end
+
+  assign default_write_s1 = (kind_s1_q == SlotWriteA) && walker_walk_token.valid
+      && (walker_walk_token.length == '0) && token_root_valid_q;
+  assign root_write_data_s1 = default_write_s1 ? RootEntryWidth'(default_entry) : tw_head_data;
 
   arl_secded_enc #(
       .DataWidth(RootEntryWidth)
   ) u_root_enc (
-      .data(tw_head_data),
+      .data(root_write_data_s1),
       .code(root_wdata_s1)
   );
 
@@ -215,7 +251,7 @@ module arl_key_front_end
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (root_req_s1),
-      .write      (root_write_s1),
+      .write      (root_write_s1 || default_write_s1),
       .addr       (root_addr_s1),
       .wdata      (root_wdata_s1),
       .rdata      (root_rdata_s2),
@@ -276,6 +312,40 @@ module arl_key_front_end
 
   assign ecc_event = ecc_event_s3_q;
 
+  // Root entry and read status of the running token
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_root_valid_q <= 1'b0;
+      walk_status_q      <= '0;
+    end else if (walker_walk_control.start) begin
+      token_root_valid_q <= 1'b0;
+      walk_status_q      <= '0;
+    end else begin
+      if ((kind_s2_q == SlotTokenLow) && !root_uncorrectable_s2) token_root_valid_q <= 1'b1;
+      if (((kind_s2_q == SlotTokenLow) || (kind_s2_q == SlotTokenHigh)) && root_uncorrectable_s2) begin
+        walk_status_q.ecc_abort <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kind_s2_q == SlotTokenLow) begin
+      token_root_q <= root_entry_t'(root_data_s2);
+    end
+  end
+
+  assign walk_status = walk_status_q;
+
+  // Token fields that only the walk stages use
+  logic unused_ok;
+  assign unused_ok = ^{
+    walker_walk_token.seq,
+    walker_walk_token.low_bound,
+    walker_walk_token.high_bound,
+    walker_walk_token.high_is_top,
+    walker_walk_control.drop
+  };
+
   // Stage 4: launch
   always_comb begin
     slot_s4_next            = '0;
@@ -288,6 +358,7 @@ module arl_key_front_end
       slot_s4_next.key    = request_s3_q.key;
       slot_s4_next.hash   = request_s3_q.hash;
       slot_s4_next.tag    = request_s3_q.tag;
+      slot_s4_next.top    = request_s3_q.top;
     end
     if (kind_reads_root(kind_s3_q)) begin
       slot_s4_next.next_level   = (root_error_s3_q || !root_s3_q.root_valid) ? LevelNone

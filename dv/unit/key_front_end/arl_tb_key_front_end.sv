@@ -2,7 +2,8 @@
 //
 // The testbench plays requester, walker, command processor and result consumer. Expected slots
 // are built from the accepted requests and grants seen at the ports and from the testbench's own
-// copy of the root table, which follows table-write slots in slot order.
+// copy of the root table, which follows table-write slots and the default rewrites of /0 updates
+// in slot order.
 bind arl_fifo arl_fifo_checker #(.Depth(Depth)) u_fifo_checker (.*);
 bind arl_tw_buffer arl_tw_buffer_checker u_tw_buffer_checker (.*);
 bind arl_sram_sp arl_sram_sp_checker #(
@@ -15,6 +16,7 @@ bind arl_key_front_end arl_key_front_end_checker u_front_end_checker (.*);
 module arl_tb_key_front_end;
 
   import arl_pkg::*;
+  import arl_walk_pkg::*;
 
   localparam int unsigned Latency = FrontEndLatency - 1;
   localparam int unsigned CreditDelay = 62;
@@ -30,6 +32,7 @@ module arl_tb_key_front_end;
     logic [KeyWidth-1:0] key;
     logic [HashWidth-1:0] hash;
     logic [TagWidth-1:0] tag;
+    logic top;
   } launch_t;
 
   typedef struct {
@@ -56,6 +59,9 @@ module arl_tb_key_front_end;
   logic fe_walker_token_grant;
   logic walker_fe_write_valid;
   logic fe_walker_write_grant;
+  walk_token_t walker_walk_token;
+  walk_control_t walker_walk_control;
+  walk_status_t walk_status;
   logic [7:0] regs_fe_scrub_interval;
   logic fifo_fe_credit_return;
   logic all_init_done;
@@ -83,6 +89,9 @@ module arl_tb_key_front_end;
       .fe_walker_token_grant (fe_walker_token_grant),
       .walker_fe_write_valid (walker_fe_write_valid),
       .fe_walker_write_grant (fe_walker_write_grant),
+      .walker_walk_token     (walker_walk_token),
+      .walker_walk_control   (walker_walk_control),
+      .walk_status           (walk_status),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .all_init_done         (all_init_done),
@@ -194,7 +203,8 @@ module arl_tb_key_front_end;
       return;
     end
     if (slot.seq !== launch.seq || slot.vrf !== launch.vrf || slot.family !== launch.family
-        || slot.key !== launch.key || slot.hash !== launch.hash || slot.tag !== launch.tag) begin
+        || slot.key !== launch.key || slot.hash !== launch.hash || slot.tag !== launch.tag
+        || slot.top !== launch.top) begin
       fail($sformatf(
            "%s slot carries wrong request fields (tag %h, expected %h)",
            launch.kind.name(),
@@ -241,6 +251,56 @@ module arl_tb_key_front_end;
            ));
     end
   endtask
+
+  // Token slots at the output: the low slot's root entry is the one a /0 update rewrites, and an
+  // uncorrectable read of either slot is reported as ECC abort until the next start
+  root_entry_t pass_root;
+  logic pass_root_ok;
+  logic pass_ecc;
+  int unsigned default_writes_applied;
+  int unsigned walk_ecc_seen;
+
+  function automatic void token_read(launch_t launch, logic low);
+    int unsigned address;
+    int unsigned damage;
+    address = {launch.family, launch.vrf};
+    damage  = corruption.exists(address) ? corruption[address] : 0;
+    if (low) begin
+      pass_root = root_model[address];
+      pass_root_ok = (damage != 2);
+      pass_ecc = (damage == 2);
+    end else begin
+      pass_ecc = pass_ecc || (damage == 2);
+      // The high slot's read was registered one cycle before the slot left
+      if (walk_status !== '{ecc_abort: pass_ecc, default: 1'b0}) begin
+        fail($sformatf("walk status %p, expected ECC abort %b", walk_status, pass_ecc));
+      end
+      walk_ecc_seen += int'(pass_ecc);
+    end
+  endfunction
+
+  // Write slot A of a /0 update: default fields from the token, the rest as the low slot read it
+  function automatic void apply_default_write();
+    root_entry_t entry;
+    int unsigned address;
+    if (!walker_walk_token.valid || walker_walk_token.length != 0 || !pass_root_ok) return;
+    address = {walker_walk_token.family, walker_walk_token.vrf};
+    entry = pass_root;
+    if (walker_walk_token.op == WalkDelete) begin
+      if (walker_walk_token.replacement_valid && walker_walk_token.replacement_length == 0) begin
+        entry.default_valid  = 1'b1;
+        entry.default_action = walker_walk_token.replacement_action;
+      end else begin
+        entry.default_valid = 1'b0;
+      end
+    end else begin
+      entry.default_valid  = 1'b1;
+      entry.default_action = walker_walk_token.action;
+    end
+    root_model[address] = entry;
+    corruption.delete(address);
+    default_writes_applied++;
+  endfunction
 
   // Table-write slot at the output: the root table takes the buffer head of the same seq
   function automatic void apply_table_write(logic [TableWriteSeqWidth-1:0] seq);
@@ -349,7 +409,7 @@ module arl_tb_key_front_end;
       if (credits_model == 0) no_credit_cycles++;
       if (req_ready && credits_model <= 0) fail("req_ready with no credit");
       if (req_valid && req_ready) begin
-        launch = '{SlotLookup, '0, req_vrf, req_family, req_addr, req_hash, req_tag};
+        launch = '{SlotLookup, '0, req_vrf, req_family, req_addr, req_hash, req_tag, 1'b0};
         launch_at[edge_count] = launch;
         credits_model--;
         credit_due.push_back(edge_count + CreditDelay);
@@ -363,7 +423,8 @@ module arl_tb_key_front_end;
             walker_fe_token.family,
             walker_fe_token.low_bound,
             '0,
-            '0
+            '0,
+            1'b0
         };
         launch_at[edge_count] = launch;
         launch = '{
@@ -372,19 +433,20 @@ module arl_tb_key_front_end;
             walker_fe_token.vrf,
             walker_fe_token.family,
             walker_fe_token.high_bound,
-            HashWidth'(walker_fe_token.high_is_top),
-            '0
+            '0,
+            '0,
+            walker_fe_token.high_is_top
         };
         launch_at[edge_count+1] = launch;
         token_granted = 1'b1;
       end
       if (walker_fe_write_valid && fe_walker_write_grant) begin
-        launch_at[edge_count] = '{SlotWriteA, '0, '0, '0, '0, '0, '0};
-        launch_at[edge_count+1] = '{SlotWriteB, '0, '0, '0, '0, '0, '0};
+        launch_at[edge_count] = '{SlotWriteA, '0, '0, '0, '0, '0, '0, 1'b0};
+        launch_at[edge_count+1] = '{SlotWriteB, '0, '0, '0, '0, '0, '0, 1'b0};
         write_granted = 1'b1;
       end
       if (cp_fe_tw_valid && fe_cp_tw_grant) begin
-        launch_at[edge_count] = '{SlotTableWrite, cp_fe_tw_seq, '0, '0, '0, '0, '0};
+        launch_at[edge_count] = '{SlotTableWrite, cp_fe_tw_seq, '0, '0, '0, '0, '0, 1'b0};
         table_write_granted   = 1'b1;
       end
 
@@ -396,8 +458,15 @@ module arl_tb_key_front_end;
           check_slot(launch_at[launch_edge], next_slot, ecc_history[(edge_count-1)%History]);
           unique case (next_slot.kind)
             SlotLookup: lookups_seen++;
-            SlotTokenLow: tokens_seen++;
-            SlotWriteA: writes_seen++;
+            SlotTokenLow: begin
+              tokens_seen++;
+              token_read(launch_at[launch_edge], 1'b1);
+            end
+            SlotTokenHigh: token_read(launch_at[launch_edge], 1'b0);
+            SlotWriteA: begin
+              writes_seen++;
+              apply_default_write();
+            end
             SlotTableWrite: begin
               table_writes_seen++;
               apply_table_write(next_slot.seq);
@@ -440,25 +509,99 @@ module arl_tb_key_front_end;
     end
   end
 
-  // Walker: token and write requests, held until granted
+  // Walker: passes of start, token pair, a read pass of random length and, when the pass is done,
+  // a write pair. The token is held from start until a few cycles after the write grant.
+  typedef enum int {
+    PassIdle,
+    PassStart,
+    PassToken,
+    PassRead,
+    PassWrite,
+    PassHold
+  } pass_e;
+
+  pass_e pass_state;
+  int unsigned pass_wait;
+
+  function automatic walk_token_t random_token();
+    walk_token_t token;
+    token = '0;
+    token.valid = 1'b1;
+    token.op = walk_op_e'($urandom_range(2));
+    token.seq = $urandom();
+    token.vrf = pick_vrf();
+    token.family = $urandom_range(1);
+    token.low_bound = random_key();
+    token.high_bound = random_key();
+    token.high_is_top = $urandom_range(1);
+    token.length = ($urandom_range(1) == 0) ? '0 : LenWidth'($urandom_range(1, 128));
+    token.action = ActionWidth'($urandom());
+    token.replacement_valid = $urandom_range(1);
+    token.replacement_length = ($urandom_range(1) == 0) ? '0 : LenWidth'($urandom_range(1, 128));
+    token.replacement_action = ActionWidth'($urandom());
+    return token;
+  endfunction
+
   always @(negedge clk) begin
+    walker_walk_control <= '0;
     if (!rst_n) begin
       walker_fe_token_valid <= 1'b0;
       walker_fe_write_valid <= 1'b0;
+      walker_walk_token <= '0;
+      pass_state = PassIdle;
     end else begin
-      if (token_granted) walker_fe_token_valid <= 1'b0;
-      if (write_granted) walker_fe_write_valid <= 1'b0;
-      if ((!walker_fe_token_valid || token_granted) && $urandom_range(999) < token_percent) begin
-        walker_fe_token_valid <= 1'b1;
-        walker_fe_token.vrf <= pick_vrf();
-        walker_fe_token.family <= $urandom_range(1);
-        walker_fe_token.low_bound <= random_key();
-        walker_fe_token.high_bound <= random_key();
-        walker_fe_token.high_is_top <= $urandom_range(1);
-      end
-      if ((!walker_fe_write_valid || write_granted) && $urandom_range(999) < write_percent) begin
-        walker_fe_write_valid <= 1'b1;
-      end
+      unique case (pass_state)
+        PassIdle: begin
+          if ($urandom_range(999) < token_percent) begin
+            walker_walk_token <= random_token();
+            walker_walk_control.start <= 1'b1;
+            pass_state = PassStart;
+          end
+        end
+        PassStart: begin
+          walker_fe_token_valid <= 1'b1;
+          walker_fe_token.vrf <= walker_walk_token.vrf;
+          walker_fe_token.family <= walker_walk_token.family;
+          walker_fe_token.low_bound <= walker_walk_token.low_bound;
+          walker_fe_token.high_bound <= walker_walk_token.high_bound;
+          walker_fe_token.high_is_top <= walker_walk_token.high_is_top;
+          pass_state = PassToken;
+        end
+        PassToken: begin
+          if (token_granted) begin
+            walker_fe_token_valid <= 1'b0;
+            pass_wait = $urandom_range(6, 80);
+            pass_state = PassRead;
+          end
+        end
+        PassRead: begin
+          if (pass_wait != 0) begin
+            pass_wait--;
+          end else if ($urandom_range(999) < write_percent * 25) begin
+            walker_fe_write_valid <= 1'b1;
+            pass_state = PassWrite;
+          end else begin
+            walker_walk_token.valid <= 1'b0;
+            pass_state = PassIdle;
+          end
+        end
+        PassWrite: begin
+          if (write_granted) begin
+            walker_fe_write_valid <= 1'b0;
+            pass_wait = 3;
+            pass_state = PassHold;
+          end
+        end
+        PassHold: begin
+          if (pass_wait != 0) begin
+            pass_wait--;
+          end else begin
+            walker_walk_token.valid <= 1'b0;
+            pass_state = PassIdle;
+          end
+        end
+        default: pass_state = PassIdle;
+      endcase
     end
   end
 
@@ -557,6 +700,10 @@ module arl_tb_key_front_end;
     corrected_seen = 0;
     uncorrectable_seen = 0;
     hits_seen = 0;
+    default_writes_applied = 0;
+    walk_ecc_seen = 0;
+    pass_root_ok = 1'b0;
+    pass_ecc = 1'b0;
     high_since_scrub = 0;
     consumer_stall = 1'b0;
     exact_scrub = 1'b0;
@@ -612,7 +759,9 @@ module arl_tb_key_front_end;
     quiet(10);
     corrupt_entries(8);
     request_percent = 100;
+    token_percent = 60;
     repeat (400) @(negedge clk);
+    token_percent = 0;
     table_write_percent = 150;
     repeat (600) @(negedge clk);
 
@@ -638,8 +787,11 @@ module arl_tb_key_front_end;
              scrubs_seen);
     $display("root hits %0d, corrected %0d, uncorrectable %0d, cycles without credit %0d",
              hits_seen, corrected_seen, uncorrectable_seen, no_credit_cycles);
+    $display("default rewrites %0d, token pairs with ECC abort %0d", default_writes_applied,
+             walk_ecc_seen);
     if (tokens_seen < 20 || writes_seen < 20 || root_writes_applied < 50 || scrubs_seen < 100
-        || corrected_seen == 0 || uncorrectable_seen == 0 || hits_seen < 1000) begin
+        || corrected_seen == 0 || uncorrectable_seen == 0 || hits_seen < 1000
+        || default_writes_applied < 10 || walk_ecc_seen == 0) begin
       fail("traffic mix too thin to mean anything");
     end
     if (errors == 0) begin

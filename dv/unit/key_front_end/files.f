@@ -1,4 +1,5 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
