@@ -1,14 +1,18 @@
 // Completion queue and completion ring writer.
-// Completions enter in ring order with the slot count they wait for, and become ready once that
-// many table-write slots are done. We write every ready entry that fits the ring in one burst and
-// advance CPL_PROD only after the write response. A failed write keeps the entries for a retry
-// after resume.
+// The queue holds ring entries: each command's completion followed by its block reports. Reports
+// of the running command are stored behind a place kept for its completion, which is filled in
+// when the command finishes. A completion becomes ready once the table-write slots it waits for
+// are done, and its reports follow it. We write every ready entry that fits the ring in one burst
+// and advance CPL_PROD only after the write response. A failed write keeps the entries for a
+// retry after resume.
 
 module arl_cmd_complete
   import arl_ctrl_pkg::*;
+  import arl_walk_pkg::*;
 #(
-    parameter int unsigned Depth    = 8,
-    parameter int unsigned MaxBatch = 8
+    parameter int unsigned Depth      = 32,
+    parameter int unsigned MaxBatch   = 8,
+    parameter int unsigned ReportRoom = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +27,9 @@ module arl_cmd_complete
     output logic                             complete_exec_space,
     input  logic        [SlotCountWidth-1:0] exec_complete_done_count,
     output logic                             complete_exec_failed,
+
+    // Block reports of the running command
+    input alloc_report_t alloc_cp_report,
 
     // AXI manager write client
     output logic                                 complete_axi_wr_req_valid,
@@ -53,10 +60,13 @@ module arl_cmd_complete
     WriterFailed
   } writer_e;
 
-  // Queue storage
-  completion_t                        entry_q       [Depth];
+  // Queue storage, one ring entry per element
+  logic          [ HostDataWidth-1:0] entry_q       [Depth];
   logic          [SlotCountWidth-1:0] target_q      [Depth];
+  logic          [         Depth-1:0] report_q;
   logic          [      PtrWidth-1:0] write_ptr_q;
+  logic          [    CountWidth-1:0] open_q;
+  logic                               lost_q;
   logic          [      PtrWidth-1:0] ready_ptr_q;
   logic          [      PtrWidth-1:0] read_ptr_q;
   logic          [    CountWidth-1:0] count_q;
@@ -79,7 +89,7 @@ module arl_cmd_complete
 
   assign pending = (count_q != ready_count_q);
   assign done_margin = exec_complete_done_count - target_q[ready_ptr_q];
-  assign make_ready = pending && !done_margin[SlotCountWidth-1];
+  assign make_ready = pending && (report_q[ready_ptr_q] || !done_margin[SlotCountWidth-1]);
 
   // Batch size: ready entries that fit the ring before the full mark and the wrap
   logic [RingIndexWidth-1:0] ring_mask;
@@ -115,9 +125,47 @@ module arl_cmd_complete
     return sum[PtrWidth-1:0];
   endfunction
 
+  // A report is kept while the group still leaves room for its completion. Updates cannot lose one,
+  // because a command starts only with ReportRoom entries free, so only refusals can be lost.
+  logic                      report_take;
+  logic                      report_lost;
+  logic [    CountWidth-1:0] group_reports;
+  logic [    CountWidth-1:0] group_size;
+  logic [      PtrWidth-1:0] report_ptr;
+  logic [ HostDataWidth-1:0] completion_entry;
+  logic [ HostDataWidth-1:0] report_entry;
+
+  assign report_take = alloc_cp_report.valid
+      && ((CountWidth + 1)'(count_q) + (CountWidth + 1)'(open_q) + 2 <= (CountWidth + 1)'(Depth));
+  assign report_lost = alloc_cp_report.valid && !report_take;
+  assign group_reports = open_q + (report_take ? CountWidth'(1) : '0);
+  assign group_size = group_reports + CountWidth'(1);
+  assign report_ptr = advance(write_ptr_q, open_q + CountWidth'(1));
+
+  always_comb begin
+    completion_entry = '0;
+    completion_entry[31:0] = exec_complete_entry.seq;
+    completion_entry[39:32] = exec_complete_entry.status;
+    completion_entry[47:40] = exec_complete_entry.opcode;
+    completion_entry[63:48] = 16'(group_reports);
+    completion_entry[64] = lost_q || report_lost;
+  end
+
+  always_comb begin
+    report_entry = '0;
+    report_entry[12:0] = alloc_cp_report.block;
+    report_entry[17:16] = alloc_cp_report.tag.level;
+    report_entry[51:32] = alloc_cp_report.tag.parent;
+    report_entry[57:56] = alloc_cp_report.tag.position;
+    report_entry[95:64] = alloc_cp_report.tag.seq;
+    report_entry[103:96] = 8'(alloc_cp_report.kind);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q   <= '0;
+      open_q        <= '0;
+      lost_q        <= 1'b0;
       ready_ptr_q   <= '0;
       read_ptr_q    <= '0;
       count_q       <= '0;
@@ -131,10 +179,17 @@ module arl_cmd_complete
       written_q     <= 1'b0;
       error_q       <= '0;
     end else begin
-      if (exec_complete_push) write_ptr_q <= advance(write_ptr_q, CountWidth'(1));
+      if (exec_complete_push) write_ptr_q <= advance(write_ptr_q, group_size);
       if (make_ready) ready_ptr_q <= advance(ready_ptr_q, CountWidth'(1));
       if (batch_ok) read_ptr_q <= advance(read_ptr_q, batch_q);
-      count_q <= count_q + (exec_complete_push ? CountWidth'(1) : '0) - (batch_ok ? batch_q : '0);
+      count_q <= count_q + (exec_complete_push ? group_size : '0) - (batch_ok ? batch_q : '0);
+      if (exec_complete_push) begin
+        open_q <= '0;
+        lost_q <= 1'b0;
+      end else begin
+        open_q <= group_reports;
+        lost_q <= lost_q || report_lost;
+      end
       ready_count_q <= ready_count_q + (make_ready ? CountWidth'(1) : '0)
           - (batch_ok ? batch_q : '0);
 
@@ -188,27 +243,31 @@ module arl_cmd_complete
 
   always_ff @(posedge clk) begin
     if (exec_complete_push) begin
-      entry_q[write_ptr_q]  <= exec_complete_entry;
+      entry_q[write_ptr_q]  <= completion_entry;
       target_q[write_ptr_q] <= exec_complete_target;
+    end
+    if (report_take) begin
+      entry_q[report_ptr]  <= report_entry;
+      target_q[report_ptr] <= '0;
     end
   end
 
-  // Completion entry: seq, status and opcode, the rest reserved zero
-  completion_t beat_entry;
-
-  assign beat_entry = entry_q[advance(read_ptr_q, beat_q)];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_q <= '0;
+    end else begin
+      if (exec_complete_push) report_q[write_ptr_q] <= 1'b0;
+      if (report_take) report_q[report_ptr] <= 1'b1;
+    end
+  end
 
   assign complete_axi_wr_req_valid = req_valid_q;
   assign complete_axi_wr_req = req_q;
   assign complete_axi_wr_data_valid = (writer_q == WriterData);
-  assign complete_axi_wr_data = {
-    {(HostDataWidth - $bits(completion_t)) {1'b0}},
-    beat_entry.opcode,
-    beat_entry.status,
-    beat_entry.seq
-  };
+  assign complete_axi_wr_data = entry_q[advance(read_ptr_q, beat_q)];
 
-  assign complete_exec_space = (count_q != DepthCount);
+  // Room for the next command's completion and its reports
+  assign complete_exec_space = (DepthCount - count_q - open_q) >= CountWidth'(ReportRoom);
   assign complete_exec_failed = error_q.valid;
   assign complete_cpl_prod = prod_q;
   assign complete_written = written_q;

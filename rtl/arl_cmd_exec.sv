@@ -1,12 +1,15 @@
 // Command executor: takes ring entries in order, checks them and turns them into table writes.
 // A bulk load posts one list entry per table-write slot and a commit posts its 1..3 checked target
-// words under one seq. Every other command only queues its completion. We post a write only while
-// fewer than TW_BUDGET slots are granted and not done, and hold the slot request until the grant,
-// so a command's first slot always follows the previous command's last. The ring entry stays at
-// the head of the prefetch queue until its command has finished issuing.
+// words under one seq. An add or delete goes to the update walker, and we wait for its verdict.
+// A commit with a release list reads the list twice: once to check every entry before anything is
+// written, and again after its slot has left the pipeline to hand each entry to the allocator. We
+// post a write only while fewer than TW_BUDGET slots are granted and not done, and hold the slot
+// request until the grant, so a command's first slot always follows the previous command's last.
+// The ring entry stays at the head of the prefetch queue until its command has finished.
 
 module arl_cmd_exec
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 #(
     parameter int unsigned ListDepth = 6
@@ -48,6 +51,25 @@ module arl_cmd_exec
     input  logic [   MaxCommitTargets-1:0][              1:0] list_peek_resp,
     input  logic [   MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr,
 
+    // Release list prefetch
+    output logic                      release_restart,
+    output logic [ HostAddrWidth-1:0] release_base,
+    output logic [RingIndexWidth-1:0] release_limit,
+    input  logic                      release_entry_valid,
+    input  logic [ HostDataWidth-1:0] release_entry_data,
+    input  logic                      release_entry_error,
+    input  logic [               1:0] release_entry_resp,
+    input  logic [ HostAddrWidth-1:0] release_entry_error_addr,
+    output logic                      release_entry_pop,
+
+    // Update walker and allocator
+    output logic                  cp_walker_valid,
+    output walk_command_t         cp_walker_command,
+    input  logic                  walker_cp_done,
+    input  logic           [ 7:0] walker_cp_status,
+    output alloc_release_t        cp_alloc_release,
+    input  alloc_release_result_t alloc_cp_release_result,
+
     // Table writes and slots
     output table_write_t                          cp_table_write,
     output logic                                  cp_fe_tw_valid,
@@ -72,13 +94,22 @@ module arl_cmd_exec
     output ctrl_error_t                      exec_error
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StateIdle,
     StateBulk,
     StateCommitFetch,
     StateCommitPost,
-    StateRequest
+    StateRequest,
+    StateUpdate,
+    StateReleaseCheck,
+    StateReleaseWait,
+    StateRelease,
+    StateReleaseDrain
   } state_e;
+
+  // Cycles after the last release answer in which the allocator may still report a refusal
+  localparam int unsigned ReportLag = 2;
+  localparam int unsigned ReleaseCountWidth = $clog2(MaxReleaseEntries + 1);
 
   // Table depth check shared by bulk-load entries and commit targets
   function automatic logic table_address_ok(input table_id_t id,
@@ -165,6 +196,25 @@ module arl_cmd_exec
     endcase
   end
 
+  // Release entry: block and owner tag, malformed when the level is 0 or the parent lies beyond the
+  // level 5 depth (level 1 blocks) or the spare pool (levels 2 and 3)
+  alloc_release_t                       release_entry;
+  logic                                 release_malformed;
+
+  always_comb begin
+    release_entry.valid        = 1'b1;
+    release_entry.block        = release_entry_data[12:0];
+    release_entry.tag.level    = release_entry_data[17:16];
+    release_entry.tag.parent   = release_entry_data[51:32];
+    release_entry.tag.position = release_entry_data[57:56];
+    release_entry.tag.seq      = release_entry_data[95:64];
+  end
+
+  assign release_malformed = (release_entry.tag.level == '0)
+      || ((release_entry.tag.level == 2'd1)
+          && (32'(release_entry.tag.parent) >= FixedNodeDepth[FixedLevels-1]))
+      || ((release_entry.tag.level != 2'd1) && (32'(release_entry.tag.parent) >= SpareNodes));
+
   // List entry fields
   table_id_t                           list_table_id;
   logic      [TableWriteAddrWidth-1:0] list_addr;
@@ -193,6 +243,27 @@ module arl_cmd_exec
   logic        [TableWriteAddrWidth-1:0] table_write_addr_q;
   logic        [TableWriteDataWidth-1:0] table_write_data_q;
   ctrl_error_t                           error_q;
+  logic        [  ReleaseCountWidth-1:0] release_done_q;
+  logic        [  ReleaseCountWidth-1:0] release_open_q;
+  logic        [    $clog2(ReportLag+1)-1:0] release_lag_q;
+  logic                                  release_failed_q;
+  logic        [     RingIndexWidth-1:0] release_limit_q;
+  alloc_release_t                        release_q;
+
+  // Add and delete for the walker
+  always_comb begin
+    cp_walker_command.op = (cmd_opcode == OpDelete) ? WalkDelete
+        : (cmd_flags[0] ? WalkReplace : WalkAdd);
+    cp_walker_command.seq = cons_q;
+    cp_walker_command.vrf = ring_entry_data[27:16];
+    cp_walker_command.family = cmd_family;
+    cp_walker_command.address = ring_entry_data[191:64];
+    cp_walker_command.length = cmd_prefix_len;
+    cp_walker_command.action = ring_entry_data[211:192];
+    cp_walker_command.replacement_valid = cmd_flags[1];
+    cp_walker_command.replacement_length = ring_entry_data[47:40];
+    cp_walker_command.replacement_action = ring_entry_data[243:224];
+  end
 
   // Slot budget
   logic        [        BudgetWidth-1:0] budget;
@@ -266,6 +337,10 @@ module arl_cmd_exec
   logic         list_start;
   logic         grant;
   logic         set_skipping;
+  logic         release_start;
+  logic         release_stop;
+  logic         release_send;
+  logic         halt_release;
   state_e       state_d;
 
   assign grant = tw_valid_q && fe_cp_tw_grant;
@@ -282,6 +357,12 @@ module arl_cmd_exec
     list_start     = 1'b0;
     set_skipping   = 1'b0;
     list_entry_pop = 1'b0;
+    release_start  = 1'b0;
+    release_stop   = 1'b0;
+    release_send   = 1'b0;
+    halt_release   = 1'b0;
+    release_entry_pop = 1'b0;
+    cp_walker_valid = 1'b0;
 
     case (state_q)
       StateIdle: begin
@@ -297,16 +378,19 @@ module arl_cmd_exec
             finish_status = CplBadCommand;
             set_skipping = cmd_update;
           end else if (cmd_update) begin
-            finish = 1'b1;
-            finish_status = CplNotSupported;
-            set_skipping = 1'b1;
-          end else if ((cmd_opcode == OpFence) || cmd_release_only) begin
+            cp_walker_valid = 1'b1;
+            state_d = StateUpdate;
+          end else if ((cmd_opcode == OpFence) || (cmd_release_only && (cmd_release_count == '0))) begin
             finish = 1'b1;
           end else if (cmd_opcode == OpBulkLoad) begin
             list_start = 1'b1;
             state_d = StateBulk;
+          end else if (cmd_release_only) begin
+            release_start = 1'b1;
+            state_d = StateReleaseCheck;
           end else begin
             list_start = 1'b1;
+            release_start = cmd_release_count != '0;
             state_d = StateCommitFetch;
           end
         end
@@ -335,16 +419,77 @@ module arl_cmd_exec
         if (targets_error) begin
           halt_list = 1'b1;
           list_stop = 1'b1;
+          release_stop = 1'b1;
           state_d   = StateIdle;
         end else if (targets_arrived) begin
           if (targets_ok) begin
-            state_d = StateCommitPost;
+            state_d = (cmd_release_count != '0) ? StateReleaseCheck : StateCommitPost;
           end else begin
             list_stop = 1'b1;
+            release_stop = 1'b1;
             finish = 1'b1;
             finish_status = CplBadCommand;
             state_d = StateIdle;
           end
+        end
+      end
+
+      // First read of the release list: every entry is checked before the target is written
+      StateReleaseCheck: begin
+        if (release_entry_valid) begin
+          if (release_entry_error) begin
+            halt_release = 1'b1;
+            list_stop = 1'b1;
+            release_stop = 1'b1;
+            state_d = StateIdle;
+          end else if (release_malformed) begin
+            list_stop = 1'b1;
+            release_stop = 1'b1;
+            finish = 1'b1;
+            finish_status = CplBadCommand;
+            state_d = StateIdle;
+          end else begin
+            release_entry_pop = 1'b1;
+            if (32'(release_done_q) + 1 == 32'(cmd_release_count)) begin
+              release_start = 1'b1;
+              state_d = (cmd_count != '0) ? StateCommitPost : StateReleaseWait;
+            end
+          end
+        end
+      end
+
+      // Released blocks go straight to the recycle FIFOs, so no slot may still be in flight
+      StateReleaseWait: begin
+        if (grant_count_q == done_count_q) state_d = StateRelease;
+      end
+
+      StateRelease: begin
+        if (release_entry_valid) begin
+          if (release_entry_error) begin
+            halt_release = 1'b1;
+            state_d = StateReleaseDrain;
+          end else begin
+            release_send = 1'b1;
+            release_entry_pop = 1'b1;
+            if (32'(release_done_q) + 1 == 32'(cmd_release_count)) state_d = StateReleaseDrain;
+          end
+        end
+      end
+
+      StateReleaseDrain: begin
+        if ((release_open_q == '0) && (release_lag_q == '0) && !alloc_cp_release_result.valid) begin
+          release_stop = 1'b1;
+          finish = !release_failed_q;
+          state_d = StateIdle;
+        end
+      end
+
+      StateUpdate: begin
+        if (walker_cp_done) begin
+          finish = 1'b1;
+          finish_status = walker_cp_status;
+          set_skipping = walker_cp_status != CplDone;
+          state_d = StateIdle;
         end
       end
 
@@ -358,7 +503,10 @@ module arl_cmd_exec
       end
 
       StateRequest: begin
-        if (grant && request_last_q) begin
+        if (grant && request_last_q && (cmd_opcode == OpCommit) && (cmd_release_count != '0)) begin
+          list_stop = 1'b1;
+          state_d = StateReleaseWait;
+        end else if (grant && request_last_q) begin
           list_stop = 1'b1;
           finish = 1'b1;
           state_d = StateIdle;
@@ -392,7 +540,7 @@ module arl_cmd_exec
       state_q <= state_d;
 
       // Halt and resume
-      if (halt_ring || halt_list || complete_exec_failed) begin
+      if (halt_ring || halt_list || halt_release || complete_exec_failed) begin
         halted_q <= 1'b1;
       end else if (regs_cp_resume) begin
         halted_q <= 1'b0;
@@ -418,6 +566,13 @@ module arl_cmd_exec
             source: ErrSources'(1 << ErrListFetch),
             resp: (state_q == StateCommitFetch) ? targets_resp : list_entry_resp,
             addr: (state_q == StateCommitFetch) ? targets_error_addr : list_entry_error_addr
+        };
+      end else if (halt_release) begin
+        error_q <= '{
+            valid: 1'b1,
+            source: ErrSources'(1 << ErrListFetch),
+            resp: release_entry_resp,
+            addr: release_entry_error_addr
         };
       end
 
@@ -453,6 +608,59 @@ module arl_cmd_exec
       if (resolver_cp_tw_done_valid) done_count_q <= done_count_q + 1'b1;
     end
   end
+
+  // Release list: entries taken in this read of the list, answers still due, and the report lag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_done_q   <= '0;
+      release_open_q   <= '0;
+      release_lag_q    <= '0;
+      release_failed_q <= 1'b0;
+      release_limit_q  <= '0;
+      release_q        <= '0;
+    end else begin
+      if (release_start || release_stop) begin
+        release_done_q <= '0;
+      end else if (release_entry_pop) begin
+        release_done_q <= release_done_q + 1'b1;
+      end
+
+      if (release_send != alloc_cp_release_result.valid) begin
+        release_open_q <= release_send ? release_open_q + 1'b1 : release_open_q - 1'b1;
+      end
+
+      if (alloc_cp_release_result.valid) begin
+        release_lag_q <= ($clog2(ReportLag + 1))'(ReportLag);
+      end else if (release_lag_q != '0) begin
+        release_lag_q <= release_lag_q - 1'b1;
+      end
+
+      if (halt_release) begin
+        release_failed_q <= 1'b1;
+      end else if (state_q == StateIdle) begin
+        release_failed_q <= 1'b0;
+      end
+
+      if (release_start) begin
+        release_limit_q <= RingIndexWidth'(cmd_release_count);
+      end else if (release_stop) begin
+        release_limit_q <= '0;
+      end
+
+      release_q.valid <= release_send;
+      if (release_send) begin
+        release_q.block <= release_entry.block;
+        release_q.tag   <= release_entry.tag;
+      end
+    end
+  end
+
+  assign cp_alloc_release = release_q;
+
+  assign release_restart = release_start || release_stop;
+  assign release_base = {cmd_release_addr[HostAddrWidth-1:HostBeatShift], {HostBeatShift{1'b0}}};
+  assign release_limit = release_start ? RingIndexWidth'(cmd_release_count)
+      : (release_stop ? '0 : release_limit_q);
 
   // Table-write bus, valid for one cycle per posted word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -510,6 +718,13 @@ module arl_cmd_exec
   // Entry fields that only later commands or other units use
   logic unused_ok;
   assign unused_ok = ^{
+    release_entry_data[HostDataWidth-1:96],
+    release_entry_data[63:58],
+    release_entry_data[55:52],
+    release_entry_data[31:18],
+    release_entry_data[15:13],
+    release_entry.valid,
+    alloc_cp_release_result.accepted,
     regs_cp_config.cmd_base[5:0],
     regs_cp_config.cmd_prod,
     regs_cp_config.cpl_base,

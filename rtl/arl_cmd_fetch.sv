@@ -45,7 +45,7 @@ module arl_cmd_fetch
   localparam int unsigned EntryBytes = EntryBeats * HostBeatBytes;
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned BeatWidth = $clog2(EntryBeats);
+  localparam int unsigned BeatWidth = (EntryBeats > 1) ? $clog2(EntryBeats) : 1;
   localparam int unsigned InflightWidth = $clog2(Depth * EntryBeats + 1);
   localparam logic [CountWidth-1:0] DepthCount = CountWidth'(Depth);
 

@@ -1,15 +1,19 @@
 // Command processor: command ring prefetch, executor, completion writer and their AXI4 manager.
-// Ring entries and table-write list entries are read ahead by two prefetch queues on their own
-// read IDs, the executor issues table writes and queues completions in ring order, and the
-// completion writer posts them to the host once their slots are done.
+// Ring entries, table-write list entries and release list entries are read ahead by three
+// prefetch queues on their own read IDs. The executor issues table writes, hands adds and deletes
+// to the update walker and releases to the allocator, and queues completions in ring order. The
+// completion writer posts them with their block reports once their slots are done.
 
 module arl_cmd_proc
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 #(
     parameter int unsigned RingDepth       = 4,
     parameter int unsigned ListDepth       = 6,
-    parameter int unsigned CompletionDepth = 8,
+    parameter int unsigned ReleaseDepth    = 8,
+    parameter int unsigned CompletionDepth = 32,
+    parameter int unsigned CompletionBatch = 8,
     parameter int unsigned MaxBurstBeats   = 16,
     parameter int unsigned MaxOutstanding  = 8
 ) (
@@ -29,6 +33,15 @@ module arl_cmd_proc
     input  logic                                  fe_cp_tw_grant,
     input  logic                                  resolver_cp_tw_done_valid,
     input  logic         [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
+
+    // Update walker and allocator
+    output logic                                  cp_walker_valid,
+    output walk_command_t                         cp_walker_command,
+    input  logic                                  walker_cp_done,
+    input  logic                  [          7:0] walker_cp_status,
+    output alloc_release_t                        cp_alloc_release,
+    input  alloc_release_result_t                 alloc_cp_release_result,
+    input  alloc_report_t                         alloc_cp_report,
 
     // AXI4 manager
     output logic [              3:0] m_axi_awid,
@@ -62,9 +75,10 @@ module arl_cmd_proc
     output logic                     m_axi_rready
 );
 
-  localparam int unsigned ReadClients = 2;
+  localparam int unsigned ReadClients = 3;
   localparam int unsigned ClientRing = 0;
   localparam int unsigned ClientList = 1;
+  localparam int unsigned ClientRelease = 2;
   localparam logic [RingIndexWidth-1:0] ListMask = '1;
 
   // Manager clients
@@ -116,6 +130,22 @@ module arl_cmd_proc
   logic             [   MaxCommitTargets-1:0]                    list_peek_error;
   logic             [   MaxCommitTargets-1:0][              1:0] list_peek_resp;
   logic             [   MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr;
+
+  // Release list prefetch
+  logic                                                          release_restart;
+  logic             [      HostAddrWidth-1:0]                    release_base;
+  logic             [     RingIndexWidth-1:0]                    release_limit;
+  logic                                                          release_entry_valid;
+  logic             [      HostDataWidth-1:0]                    release_entry_data;
+  logic                                                          release_entry_error;
+  logic             [                    1:0]                    release_entry_resp;
+  logic             [      HostAddrWidth-1:0]                    release_entry_error_addr;
+  logic                                                          release_entry_pop;
+  logic          [$clog2(ReleaseDepth+1)-1:0]                    release_entry_count;
+  logic             [      HostDataWidth-1:0]                    release_peek_header;
+  logic                                                          release_peek_error;
+  logic             [                    1:0]                    release_peek_resp;
+  logic             [      HostAddrWidth-1:0]                    release_peek_error_addr;
 
   // Completion queue
   logic                                                          exec_complete_push;
@@ -249,6 +279,37 @@ module arl_cmd_proc
       .peek_error_addr     (list_peek_error_addr)
   );
 
+  arl_cmd_fetch #(
+      .EntryBeats (1),
+      .Depth      (ReleaseDepth),
+      .PeekEntries(1)
+  ) u_release_fetch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run                 (1'b1),
+      .restart             (release_restart),
+      .restart_base        (release_base),
+      .restart_index       ('0),
+      .restart_mask        (ListMask),
+      .limit_index         (release_limit),
+      .fetch_axi_req_valid (client_axi_rd_req_valid[ClientRelease]),
+      .axi_fetch_req_ready (axi_client_rd_req_ready[ClientRelease]),
+      .fetch_axi_req       (client_axi_rd_req[ClientRelease]),
+      .axi_fetch_beat_valid(axi_client_rd_beat_valid[ClientRelease]),
+      .axi_fetch_beat      (axi_client_rd_beat),
+      .entry_valid         (release_entry_valid),
+      .entry_data          (release_entry_data),
+      .entry_error         (release_entry_error),
+      .entry_resp          (release_entry_resp),
+      .entry_error_addr    (release_entry_error_addr),
+      .entry_pop           (release_entry_pop),
+      .entry_count         (release_entry_count),
+      .peek_header         (release_peek_header),
+      .peek_error          (release_peek_error),
+      .peek_resp           (release_peek_resp),
+      .peek_error_addr     (release_peek_error_addr)
+  );
+
   arl_cmd_exec #(
       .ListDepth(ListDepth)
   ) u_cmd_exec (
@@ -282,6 +343,21 @@ module arl_cmd_proc
       .list_peek_error          (list_peek_error),
       .list_peek_resp           (list_peek_resp),
       .list_peek_error_addr     (list_peek_error_addr),
+      .release_restart          (release_restart),
+      .release_base             (release_base),
+      .release_limit            (release_limit),
+      .release_entry_valid      (release_entry_valid),
+      .release_entry_data       (release_entry_data),
+      .release_entry_error      (release_entry_error),
+      .release_entry_resp       (release_entry_resp),
+      .release_entry_error_addr (release_entry_error_addr),
+      .release_entry_pop        (release_entry_pop),
+      .cp_walker_valid          (cp_walker_valid),
+      .cp_walker_command        (cp_walker_command),
+      .walker_cp_done           (walker_cp_done),
+      .walker_cp_status         (walker_cp_status),
+      .cp_alloc_release         (cp_alloc_release),
+      .alloc_cp_release_result  (alloc_cp_release_result),
       .cp_table_write           (cp_table_write),
       .cp_fe_tw_valid           (cp_fe_tw_valid),
       .cp_fe_tw_seq             (cp_fe_tw_seq),
@@ -303,7 +379,7 @@ module arl_cmd_proc
 
   arl_cmd_complete #(
       .Depth   (CompletionDepth),
-      .MaxBatch(CompletionDepth)
+      .MaxBatch(CompletionBatch)
   ) u_cmd_complete (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -315,6 +391,7 @@ module arl_cmd_proc
       .complete_exec_space       (complete_exec_space),
       .exec_complete_done_count  (exec_complete_done_count),
       .complete_exec_failed      (complete_exec_failed),
+      .alloc_cp_report           (alloc_cp_report),
       .complete_axi_wr_req_valid (complete_axi_wr_req_valid),
       .axi_complete_wr_req_ready (axi_complete_wr_req_ready),
       .complete_axi_wr_req       (complete_axi_wr_req),
@@ -343,6 +420,7 @@ module arl_cmd_proc
 
   logic unused_ok;
   assign unused_ok = ^{ring_entry_count, ring_peek_header, ring_peek_error, ring_peek_resp,
-                       ring_peek_error_addr};
+                       ring_peek_error_addr, release_entry_count, release_peek_header,
+                       release_peek_error, release_peek_resp, release_peek_error_addr};
 
 endmodule

@@ -24,5 +24,6 @@ rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
+rtl/arl_update_walker.sv
 rtl/arl_regs.sv
 rtl/arl_top.sv

@@ -6,6 +6,7 @@
 
 module arl_top
   import arl_pkg::*;
+  import arl_walk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -121,9 +122,68 @@ module arl_top
 
   assign all_init_done = &unit_init_done;
 
+  // Update path: walker head, token broadcast and walk statuses
+  logic walker_fe_token_valid;
+  token_request_t walker_fe_token;
+  logic fe_walker_token_grant;
+  logic walker_fe_write_valid;
+  logic fe_walker_write_grant;
+  walk_token_t walker_walk_token;
+  walk_control_t walker_walk_control;
+  walk_bound_t [1:0] walker_walk_bound;
+  walk_status_t [WalkStages:0] stage_walker_status;
+  logic cp_walker_valid;
+  walk_command_t cp_walker_command;
+  logic walker_cp_done;
+  logic [7:0] walker_cp_status;
+  logic walker_alloc_settle;
+  logic walker_alloc_cancel;
+  logic walker_alloc_grace_end;
+  logic alloc_walker_retry_ready;
+  alloc_release_t cp_alloc_release;
+  alloc_release_result_t alloc_cp_release_result;
+  alloc_report_t alloc_cp_report;
+
+  // The walk stages and the allocator are not in this build yet. Their statuses and answers are
+  // tied to zero, and the head's outputs to them are collected below.
+  assign stage_walker_status[WalkStages:1] = '0;
+  assign alloc_walker_retry_ready = 1'b0;
+  assign alloc_cp_release_result = '0;
+  assign alloc_cp_report = '0;
+
+  logic unused_update_path;
+  assign unused_update_path = ^{
+    walker_walk_bound,
+    walker_alloc_settle,
+    walker_alloc_cancel,
+    walker_alloc_grace_end,
+    cp_alloc_release
+  };
+
+  arl_update_walker u_update_walker (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .cp_walker_valid         (cp_walker_valid),
+      .cp_walker_command       (cp_walker_command),
+      .walker_cp_done          (walker_cp_done),
+      .walker_cp_status        (walker_cp_status),
+      .walker_fe_token_valid   (walker_fe_token_valid),
+      .walker_fe_token         (walker_fe_token),
+      .fe_walker_token_grant   (fe_walker_token_grant),
+      .walker_fe_write_valid   (walker_fe_write_valid),
+      .fe_walker_write_grant   (fe_walker_write_grant),
+      .spare_walker_slot_kind  (spare_slot[SpareLevels].kind),
+      .stage_walker_status     (stage_walker_status),
+      .walker_walk_token       (walker_walk_token),
+      .walker_walk_control     (walker_walk_control),
+      .walker_walk_bound       (walker_walk_bound),
+      .walker_alloc_settle     (walker_alloc_settle),
+      .walker_alloc_cancel     (walker_alloc_cancel),
+      .walker_alloc_grace_end  (walker_alloc_grace_end),
+      .alloc_walker_retry_ready(alloc_walker_retry_ready)
+  );
+
   // Front end
-  // The update walker is not part of this build, so its request inputs are tied off and the
-  // grant and walk-info outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   arl_key_front_end u_key_front_end (
       .clk                   (clk),
@@ -138,11 +198,14 @@ module arl_top
       .cp_fe_tw_valid        (cp_fe_tw_valid),
       .cp_fe_tw_seq          (cp_fe_tw_seq),
       .fe_cp_tw_grant        (fe_cp_tw_grant),
-      .walker_fe_token_valid (1'b0),
-      .walker_fe_token       ('0),
-      .fe_walker_token_grant (),
-      .walker_fe_write_valid (1'b0),
-      .fe_walker_write_grant (),
+      .walker_fe_token_valid (walker_fe_token_valid),
+      .walker_fe_token       (walker_fe_token),
+      .fe_walker_token_grant (fe_walker_token_grant),
+      .walker_fe_write_valid (walker_fe_write_valid),
+      .fe_walker_write_grant (fe_walker_write_grant),
+      .walker_walk_token     (walker_walk_token),
+      .walker_walk_control   (walker_walk_control),
+      .walk_status           (stage_walker_status[0]),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .all_init_done         (all_init_done),
@@ -303,6 +366,13 @@ module arl_top
       .fe_cp_tw_grant           (fe_cp_tw_grant),
       .resolver_cp_tw_done_valid(resolver_cp_tw_done_valid),
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
+      .cp_walker_valid          (cp_walker_valid),
+      .cp_walker_command        (cp_walker_command),
+      .walker_cp_done           (walker_cp_done),
+      .walker_cp_status         (walker_cp_status),
+      .cp_alloc_release         (cp_alloc_release),
+      .alloc_cp_release_result  (alloc_cp_release_result),
+      .alloc_cp_report          (alloc_cp_report),
       .m_axi_awid               (m_axi_awid),
       .m_axi_awaddr             (m_axi_awaddr),
       .m_axi_awlen              (m_axi_awlen),

@@ -1,13 +1,15 @@
-// Slot handshake, budget and table-write bus checks on the command processor
+// Slot handshake, budget, table-write bus, update and release checks on the command processor
 
 // The checker binds whole structs and looks at a few of their fields
 /* verilator lint_off UNUSEDSIGNAL */
 module arl_cmd_proc_checker
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 #(
-    parameter int unsigned RingDepth = 4,
-    parameter int unsigned ListDepth = 6
+    parameter int unsigned RingDepth    = 4,
+    parameter int unsigned ListDepth    = 6,
+    parameter int unsigned ReleaseDepth = 8
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -28,7 +30,16 @@ module arl_cmd_proc_checker
     input logic                           list_entry_pop,
     input logic [$clog2(ListDepth+1)-1:0] list_entry_count,
     input logic                           exec_complete_push,
-    input logic                           complete_exec_space
+    input logic                           complete_exec_space,
+
+    // Walker, release list and allocator
+    input logic                                 cp_walker_valid,
+    input logic                                 walker_cp_done,
+    input logic                                 release_entry_valid,
+    input logic                                 release_entry_pop,
+    input logic        [$clog2(ReleaseDepth+1)-1:0] release_entry_count,
+    input alloc_release_t                       cp_alloc_release,
+    input alloc_release_result_t                alloc_cp_release_result
 );
 
   default clocking @(posedge clk);
@@ -105,8 +116,41 @@ module arl_cmd_proc_checker
   assert property (ring_entry_pop |-> ring_entry_valid);
   list_pop_valid :
   assert property (list_entry_pop |-> list_entry_valid);
+  release_bound :
+  assert property (int'(release_entry_count) <= ReleaseDepth);
+  release_pop_valid :
+  assert property (release_entry_pop |-> release_entry_valid);
+
+  // An update starts with room for its completion and its reports, and owns the slots until its
+  // verdict
+  logic walker_open_q;
+  int unsigned releases_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_open_q   <= 1'b0;
+      releases_open_q <= 0;
+    end else begin
+      if (cp_walker_valid) walker_open_q <= 1'b1;
+      else if (walker_cp_done) walker_open_q <= 1'b0;
+      releases_open_q <= releases_open_q + int'(cp_alloc_release.valid)
+          - int'(alloc_cp_release_result.valid);
+    end
+  end
+
   completion_room :
-  assert property (exec_complete_push |-> complete_exec_space);
+  assert property (cp_walker_valid |-> complete_exec_space && !walker_open_q);
+  update_owns_slots :
+  assert property (walker_open_q && !walker_cp_done |-> !cp_fe_tw_valid && !cp_table_write.valid
+                   && !cp_alloc_release.valid && !exec_complete_push);
+
+  // Releases only once every granted slot has left, each answered two cycles later
+  release_after_slots :
+  assert property (cp_alloc_release.valid |-> outstanding_q == 0);
+  release_answered :
+  assert property (cp_alloc_release.valid |-> ##2 alloc_cp_release_result.valid);
+  answer_for_release :
+  assert property (alloc_cp_release_result.valid |-> releases_open_q != 0);
 
   // Error reports name exactly one source
   error_source :

@@ -1,5 +1,6 @@
 // Command processor unit test: command processor, AXI manager and registers against the host
-// memory model, a front-end grant model and a resolver done delay line of 50..60 cycles
+// memory model, a front-end grant model, a resolver done delay line of 50..60 cycles, a walker
+// model that answers adds and deletes, and an allocator model that answers releases
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
 /* verilator lint_off BLKSEQ */
@@ -12,6 +13,7 @@
 
 module arl_tb_cmd_proc;
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 
   localparam int unsigned EccSources = 4;
@@ -21,6 +23,8 @@ module arl_tb_cmd_proc;
   localparam longint unsigned CplBase = 64'h0000_0002_0000_0FC0;
   localparam int unsigned CplSize = 8;
   localparam longint unsigned ListArea = 64'h0000_0003_0000_0000;
+  localparam int unsigned CompletionDepth = 32;
+  localparam logic [7:0] failure_statuses[3] = '{CplRebuildNeeded, CplEccAbort, CplBadCommand};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -45,6 +49,13 @@ module arl_tb_cmd_proc;
   logic fe_cp_tw_grant;
   logic resolver_cp_tw_done_valid;
   logic [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq;
+  logic cp_walker_valid;
+  walk_command_t cp_walker_command;
+  logic walker_cp_done;
+  logic [7:0] walker_cp_status;
+  alloc_release_t cp_alloc_release;
+  alloc_release_result_t alloc_cp_release_result;
+  alloc_report_t alloc_cp_report;
 
   logic [15:0] s_axil_awaddr;
   logic s_axil_awvalid;
@@ -107,6 +118,13 @@ module arl_tb_cmd_proc;
       .fe_cp_tw_grant           (fe_cp_tw_grant),
       .resolver_cp_tw_done_valid(resolver_cp_tw_done_valid),
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
+      .cp_walker_valid          (cp_walker_valid),
+      .cp_walker_command        (cp_walker_command),
+      .walker_cp_done           (walker_cp_done),
+      .walker_cp_status         (walker_cp_status),
+      .cp_alloc_release         (cp_alloc_release),
+      .alloc_cp_release_result  (alloc_cp_release_result),
+      .alloc_cp_report          (alloc_cp_report),
       .m_axi_awid               (m_axi_awid),
       .m_axi_awaddr             (m_axi_awaddr),
       .m_axi_awlen              (m_axi_awlen),
@@ -224,14 +242,36 @@ module arl_tb_cmd_proc;
 
   typedef struct {write_t writes[$];} slot_group_t;
 
+  // A completion and the block reports that follow it in the ring
   typedef struct {
     int unsigned seq;
     logic [7:0]  status;
     logic [7:0]  opcode;
+    logic [127:0] reports[$];
+    logic lost;
   } completion_model_t;
 
   slot_group_t expected_slots[$];
   completion_model_t expected_completions[$];
+
+  // Adds and deletes the walker model will see, with the verdict and reports it answers with
+  typedef struct {
+    int unsigned seq;
+    logic [511:0] entry;
+    logic [7:0] status;
+    int unsigned reports;
+  } update_plan_t;
+
+  update_plan_t expected_updates[$];
+
+  // Release entries the allocator model will see, in order, and whether it refuses each
+  typedef struct {
+    int unsigned seq;
+    logic [127:0] entry;
+    logic refuse;
+  } release_plan_t;
+
+  release_plan_t expected_releases[$];
   int unsigned slots_needed[int unsigned];
   int unsigned slots_expected_total = 0;
 
@@ -363,6 +403,177 @@ module arl_tb_cmd_proc;
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Block reports: one driver, one report per cycle at most, each logged for its command
+
+  function automatic logic [127:0] report_word(alloc_report_t report);
+    logic [127:0] word;
+    word = '0;
+    word[12:0] = report.block;
+    word[17:16] = report.tag.level;
+    word[51:32] = report.tag.parent;
+    word[57:56] = report.tag.position;
+    word[95:64] = report.tag.seq;
+    word[103:96] = 8'(report.kind);
+    return word;
+  endfunction
+
+  typedef struct {
+    int unsigned seq;
+    alloc_report_t report;
+  } pending_report_t;
+
+  pending_report_t pending_reports[$];
+  logic [127:0] report_log[int unsigned][$];
+  int unsigned reports_sent = 0;
+
+  always @(negedge clk) begin
+    alloc_cp_report = '0;
+    if (rst_n && pending_reports.size() != 0) begin
+      alloc_cp_report = pending_reports[0].report;
+      report_log[pending_reports[0].seq].push_back(report_word(pending_reports[0].report));
+      void'(pending_reports.pop_front());
+      reports_sent++;
+    end
+  end
+
+  function automatic alloc_report_t random_report(logic [1:0] kind, int unsigned seq);
+    alloc_report_t report;
+    report.valid = 1'b1;
+    report.kind = report_kind_e'(kind);
+    report.block = 13'($urandom);
+    report.tag.level = 2'(1 + $urandom % 3);
+    report.tag.parent = 20'($urandom);
+    report.tag.position = 2'($urandom);
+    report.tag.seq = seq;
+    return report;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Walker: each add or delete must match its ring entry; the answer comes after a random time,
+  // with the grant and free reports of the pass before it
+
+  logic walker_busy = 1'b0;
+  int unsigned walker_countdown = 0;
+  int unsigned walker_reports_left = 0;
+  update_plan_t walker_plan;
+  int unsigned updates_seen = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      walker_cp_done = 1'b0;
+      walker_cp_status = '0;
+      walker_busy = 1'b0;
+    end else begin
+      walker_cp_done = 1'b0;
+      if (cp_walker_valid) begin
+        walk_command_t expected;
+        if (walker_busy) fail("add or delete handed to a busy walker");
+        if (cp_fe_tw_valid) fail("add or delete started with a table-write slot requested");
+        if (expected_updates.size() == 0) begin
+          fail("add or delete handed to the walker with none expected");
+        end else begin
+          walker_plan = expected_updates.pop_front();
+          expected.op = (walker_plan.entry[7:0] == OpDelete) ? WalkDelete
+              : (walker_plan.entry[8] ? WalkReplace : WalkAdd);
+          expected.seq = walker_plan.seq;
+          expected.vrf = walker_plan.entry[27:16];
+          expected.family = walker_plan.entry[31];
+          expected.address = walker_plan.entry[191:64];
+          expected.length = walker_plan.entry[39:32];
+          expected.action = walker_plan.entry[211:192];
+          expected.replacement_valid = walker_plan.entry[9];
+          expected.replacement_length = walker_plan.entry[47:40];
+          expected.replacement_action = walker_plan.entry[243:224];
+          if (cp_walker_command != expected) begin
+            fail($sformatf("walker command %p, expected %p", cp_walker_command, expected));
+          end
+          walker_busy = 1'b1;
+          walker_countdown = 3 + $urandom % 140;
+          walker_reports_left = walker_plan.reports;
+          updates_seen++;
+        end
+      end else if (walker_busy) begin
+        if (cp_fe_tw_valid || cp_table_write.valid) fail("table write during an update");
+        if (walker_countdown != 0) walker_countdown--;
+        if (walker_reports_left != 0 && pending_reports.size() == 0 && $urandom % 3 == 0) begin
+          pending_report_t pending;
+          pending.seq = walker_plan.seq;
+          pending.report = random_report(($urandom % 2 == 0) ? 2'd1 : 2'd2, walker_plan.seq);
+          pending_reports.push_back(pending);
+          walker_reports_left--;
+        end
+        if (walker_countdown == 0 && walker_reports_left == 0 && pending_reports.size() == 0
+            && alloc_cp_report.valid == 1'b0) begin
+          walker_cp_done = 1'b1;
+          walker_cp_status = walker_plan.status;
+          walker_busy = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocator: releases in list order, only with no slot in flight, answered two cycles later;
+  // a refused release is reported in the cycle of its answer
+
+  typedef struct {
+    int unsigned due;
+    release_plan_t plan;
+  } release_answer_t;
+
+  release_answer_t release_answers[$];
+  int unsigned releases_seen = 0;
+  int unsigned refusals_seen = 0;
+
+  always @(negedge clk) begin
+    alloc_cp_release_result = '0;
+    if (rst_n) begin
+      if (release_answers.size() != 0 && release_answers[0].due == cycle) begin
+        release_plan_t plan;
+        plan = release_answers[0].plan;
+        void'(release_answers.pop_front());
+        alloc_cp_release_result.valid = 1'b1;
+        alloc_cp_release_result.accepted = !plan.refuse;
+        if (plan.refuse) begin
+          pending_report_t pending;
+          pending.seq = plan.seq;
+          pending.report.valid = 1'b1;
+          pending.report.kind = ReportRefused;
+          pending.report.block = plan.entry[12:0];
+          pending.report.tag.level = plan.entry[17:16];
+          pending.report.tag.parent = plan.entry[51:32];
+          pending.report.tag.position = plan.entry[57:56];
+          pending.report.tag.seq = plan.entry[95:64];
+          pending_reports.push_back(pending);
+          refusals_seen++;
+        end
+      end
+      if (cp_alloc_release.valid) begin
+        releases_seen++;
+        if (outstanding != 0) fail("release with a table-write slot still in flight");
+        if (walker_busy) fail("release during an update");
+        if (expected_releases.size() == 0) begin
+          fail("release with none expected");
+        end else begin
+          release_answer_t answer;
+          release_plan_t plan;
+          plan = expected_releases.pop_front();
+          if (cp_alloc_release.block != plan.entry[12:0]
+              || cp_alloc_release.tag.level != plan.entry[17:16]
+              || cp_alloc_release.tag.parent != plan.entry[51:32]
+              || cp_alloc_release.tag.position != plan.entry[57:56]
+              || cp_alloc_release.tag.seq != plan.entry[95:64]) begin
+            fail($sformatf("release %p, expected entry %h", cp_alloc_release, plan.entry));
+          end
+          answer.due = cycle + 2;
+          answer.plan = plan;
+          release_answers.push_back(answer);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Host observations: no fetch before init, and completions only after their slots are done
 
   int unsigned reads_before_init = 0;
@@ -375,7 +586,9 @@ module arl_tb_cmd_proc;
       longint unsigned addr;
       int unsigned seq;
       addr = u_host.write_log[write_log_index].addr;
-      if (addr >= CplBase && addr < CplBase + CplSize * 16) begin
+      // Report entries carry their kind in R[103:96], which is zero in a completion
+      if (addr >= CplBase && addr < CplBase + CplSize * 16
+          && u_host.write_log[write_log_index].data[103:96] == '0) begin
         seq = u_host.write_log[write_log_index].data[31:0];
         completion_writes_seen++;
         if (!slots_needed.exists(seq)) begin
@@ -507,9 +720,62 @@ module arl_tb_cmd_proc;
   function automatic longint unsigned alloc_list(int unsigned entries);
     longint unsigned addr;
     // Lists sometimes start just below a 4 KB page
-    if ($urandom % 3 == 0) list_next = ((list_next >> 12) + 1) * 4096 - 16 * (1 + $urandom % 12);
+    if ($urandom % 3 == 0) list_next = ((list_next >> 12) + 2) * 4096 - 16 * (1 + $urandom % 12);
     addr = list_next;
     list_next += 80 * entries + 16 * ($urandom % 4);
+    return addr;
+  endfunction
+
+  function automatic longint unsigned alloc_bytes(int unsigned bytes);
+    longint unsigned addr;
+    if ($urandom % 3 == 0) list_next = ((list_next >> 12) + 2) * 4096 - 16 * (1 + $urandom % 12);
+    addr = list_next;
+    list_next += bytes + 16 * ($urandom % 4);
+    return addr;
+  endfunction
+
+  // Release list of count entries for the command at ring index seq. The allocator model refuses
+  // exactly refusals of them. A malformed entry goes at bad_at when it is not negative, and then
+  // nothing may be released.
+  function automatic longint unsigned release_list(int unsigned count, int unsigned seq,
+                                                   int unsigned refusals, int bad_at = -1,
+                                                   logic releases = 1'b1);
+    longint unsigned addr;
+    int unsigned refuse_left;
+    addr = alloc_bytes(16 * count);
+    refuse_left = refusals;
+    for (int i = 0; i < count; i++) begin
+      logic [127:0] entry;
+      release_plan_t plan;
+      entry = {$urandom, $urandom, $urandom, $urandom};
+      entry[17:16] = 2'(1 + $urandom % 3);
+      if (entry[17:16] == 2'd1) begin
+        entry[51:32] = ($urandom % 4 == 0) ? 20'(FixedNodeDepth[5] - 1)
+            : 20'($urandom % FixedNodeDepth[5]);
+      end else begin
+        entry[51:32] = ($urandom % 4 == 0) ? 20'(65535) : 20'($urandom % 65536);
+        entry[57:56] = '0;
+      end
+      if (i == bad_at) begin
+        case ($urandom % 3)
+          0: entry[17:16] = 2'd0;
+          1: begin
+            entry[17:16] = 2'd1;
+            entry[51:32] = 20'(FixedNodeDepth[5] + $urandom % 1000);
+          end
+          default: begin
+            entry[17:16] = 2'(2 + $urandom % 2);
+            entry[51:32] = 20'(65536 + $urandom % 100000);
+          end
+        endcase
+      end
+      u_host.poke(addr + 16 * i, entry);
+      plan.seq = seq;
+      plan.entry = entry;
+      plan.refuse = (refuse_left != 0) && ($urandom % (count - i) < refuse_left);
+      if (plan.refuse) refuse_left--;
+      if (releases && bad_at < 0) expected_releases.push_back(plan);
+    end
     return addr;
   endfunction
 
@@ -628,10 +894,19 @@ module arl_tb_cmd_proc;
     entry = command(OpCommit);
     entry[319:256] = addr;
     entry[351:320] = count;
-    entry[463:448] = 16'($urandom % 1025);
-    entry[447:384] = {entry[447:388], 4'h0};
+    entry[463:448] = 16'(random_release_count());
+    entry[447:384] = release_list(entry[463:448], cmd_prod, $urandom % 6);
     submit(entry, CplDone);
   endtask
+
+  function automatic int unsigned random_release_count();
+    case ($urandom % 8)
+      0, 1, 2: return 0;
+      3: return 1;
+      4: return 1 + $urandom % 200;
+      default: return 1 + $urandom % 16;
+    endcase
+  endfunction
 
   // Commit whose targets break one rule
   task automatic bad_commit(input int unsigned kind);
@@ -678,11 +953,66 @@ module arl_tb_cmd_proc;
     if (opcode == OpCommit) begin
       entry[351:320] = 0;
       entry[10] = 1'b1;
-      entry[463:448] = 16'($urandom % 1025);
-      entry[447:384] = {entry[447:388], 4'h0};
+      entry[463:448] = 16'(random_release_count());
+      entry[447:384] = release_list(entry[463:448], cmd_prod, $urandom % 6, -1,
+                                    status == CplDone);
     end
     push_command(entry, status);
     if (!defer) publish();
+  endtask
+
+  // Add or delete that reaches the walker. The walker model answers with status, after sending
+  // a few grant and free reports when the pass is done.
+  task automatic update(input logic [7:0] status, input logic defer = 1'b0);
+    logic [511:0] entry;
+    update_plan_t plan;
+    entry = command(($urandom % 2 == 0) ? OpAdd : OpDelete);
+    entry[8] = $urandom % 2;
+    entry[9] = $urandom % 2;
+    entry[31] = $urandom % 2;
+    case ($urandom % 4)
+      0: entry[39:32] = 0;
+      1: entry[39:32] = entry[31] ? 8'd128 : 8'd32;
+      default: entry[39:32] = entry[31] ? 8'($urandom % 129) : 8'($urandom % 33);
+    endcase
+    plan.seq = cmd_prod;
+    plan.entry = entry;
+    plan.status = status;
+    plan.reports = (status == CplDone) ? $urandom % 8 : 0;
+    expected_updates.push_back(plan);
+    push_command(entry, status);
+    if (!defer) publish();
+  endtask
+
+  // Commit of a fixed level's node word with a release list, a malformed entry at bad_at when it
+  // is not negative
+  task automatic commit_releasing(input int unsigned releases, input int unsigned refusals,
+                                  input int bad_at = -1, input logic targets = 1'b1);
+    longint unsigned addr;
+    logic [511:0] entry;
+    write_t writes[$];
+    logic good;
+    good = (bad_at < 0);
+    entry = command(OpCommit);
+    if (targets) begin
+      write_t write;
+      write.table_id = 8'h40;
+      write.addr = 24'($urandom % FixedNodeDepth[3]);
+      write.data = random_word();
+      writes.push_back(write);
+      addr = alloc_list(1);
+      put_list_entry(addr, write);
+      if (good) expect_slot(writes);
+      entry[319:256] = addr;
+      entry[351:320] = 1;
+      entry[10] = $urandom % 2;
+    end else begin
+      entry[351:320] = 0;
+      entry[10] = 1'b1;
+    end
+    entry[463:448] = 16'(releases);
+    entry[447:384] = release_list(releases, cmd_prod, refusals, bad_at);
+    submit(entry, good ? CplDone : CplBadCommand);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -691,6 +1021,10 @@ module arl_tb_cmd_proc;
   logic consume = 1'b1;
   int unsigned cpl_cons = 0;
   int unsigned completions_checked = 0;
+  int unsigned reports_checked = 0;
+
+  // Reports still due after the last completion read, in ring order
+  logic [127:0] group_reports[$];
 
   initial begin
     wait (rst_n);
@@ -704,22 +1038,46 @@ module arl_tb_cmd_proc;
         while (cpl_cons != prod && consume) begin
           logic [127:0] value;
           value = u_host.peek(CplBase + 16 * (cpl_cons % CplSize));
-          if (expected_completions.size() == 0) begin
+          if (group_reports.size() != 0) begin
+            logic [127:0] report;
+            report = group_reports.pop_front();
+            if (value != report) begin
+              fail($sformatf("report entry %h, expected %h", value, report));
+            end
+            reports_checked++;
+          end else if (expected_completions.size() == 0) begin
             fail("completion with nothing expected");
           end else begin
             completion_model_t expected;
+            int unsigned kept;
             expected = expected_completions.pop_front();
+            // The command's reports as the walker and allocator models sent them, of which the
+            // first Depth - 1 fit when a commit reports more than the queue holds
+            if (report_log.exists(expected.seq)) begin
+              expected.reports = report_log[expected.seq];
+              report_log.delete(expected.seq);
+            end
+            kept = expected.reports.size();
+            if (expected.lost) kept = CompletionDepth - 1;
             if (value[31:0] != expected.seq || value[39:32] != expected.status
-                || value[47:40] != expected.opcode || value[127:48] != '0) begin
+                || value[47:40] != expected.opcode || value[63:48] != kept
+                || value[64] != expected.lost || value[127:65] != '0) begin
               fail($sformatf(
-                   "completion seq %0d status %0d opcode %0d, expected %0d %0d %0d",
+                   "completion seq %0d status %0d opcode %0d reports %0d lost %0d, expected %0d %0d %0d %0d %0d",
                    value[31:0],
                    value[39:32],
                    value[47:40],
+                   value[63:48],
+                   value[64],
                    expected.seq,
                    expected.status,
-                   expected.opcode
+                   expected.opcode,
+                   kept,
+                   expected.lost
                    ));
+            end
+            for (int i = 0; i < kept && i < expected.reports.size(); i++) begin
+              group_reports.push_back(expected.reports[i]);
             end
             completions_checked++;
           end
@@ -734,19 +1092,28 @@ module arl_tb_cmd_proc;
   task automatic wait_drained(input string phase);
     longint unsigned start;
     start = cycle;
-    while ((expected_completions.size() != 0 || expected_slots.size() != 0)
-           && cycle - start < 60000) begin
+    while ((expected_completions.size() != 0 || expected_slots.size() != 0
+            || group_reports.size() != 0) && cycle - start < 60000) begin
       repeat (50) @(negedge clk);
     end
-    if (expected_completions.size() != 0 || expected_slots.size() != 0) begin
+    if (expected_completions.size() != 0 || expected_slots.size() != 0
+        || group_reports.size() != 0) begin
       fail($sformatf(
-           "%s: %0d completions and %0d slots still expected",
+           "%s: %0d completions, %0d reports and %0d slots still expected",
            phase,
            expected_completions.size(),
+           group_reports.size(),
            expected_slots.size()
            ));
       expected_completions.delete();
       expected_slots.delete();
+      group_reports.delete();
+    end
+    if (expected_updates.size() != 0 || expected_releases.size() != 0) begin
+      fail($sformatf("%s: %0d updates and %0d releases never seen", phase,
+                     expected_updates.size(), expected_releases.size()));
+      expected_updates.delete();
+      expected_releases.delete();
     end
   endtask
 
@@ -917,7 +1284,7 @@ module arl_tb_cmd_proc;
     expect_read(RegStatus, 32'h0000_0009, "STATUS idle after malformed commands");
 
     // Skipping: after an add or delete every command is skipped until resume
-    simple(OpAdd, CplNotSupported, 1'b1);
+    update(CplRebuildNeeded, 1'b1);
     simple(OpFence, CplSkipped, 1'b1);
     begin
       logic [511:0] entry;
@@ -948,6 +1315,113 @@ module arl_tb_cmd_proc;
     simple(OpFence, CplSkipped);
     wait_drained("bad delete");
     reg_write(RegCtrl, 32'h3);
+
+    // Adds and deletes among other commands, with block reports after done passes
+    for (int n = 0; n < 60; n++) begin
+      case ($urandom % 5)
+        0: bulk(1 + $urandom % 4);
+        1: commit(1'b0, 1 + $urandom % 3);
+        2: simple(OpCommit, CplDone);
+        default: update(CplDone);
+      endcase
+    end
+    wait_drained("updates");
+    expect_read(RegStatus, 32'h0000_0009, "STATUS after updates");
+    if (updates_seen == 0 || reports_sent == 0) fail("no update or report seen");
+
+    // Every failed verdict starts skipping, and a skipped command reaches neither the walker nor
+    // the allocator
+    foreach (failure_statuses[i]) begin
+      logic [511:0] entry;
+      update(failure_statuses[i], 1'b1);
+      simple(OpFence, CplSkipped, 1'b1);
+      entry = command(OpCommit);
+      entry[351:320] = 1;
+      entry[319:256] = alloc_list(1);
+      entry[463:448] = 16'd4;
+      entry[447:384] = release_list(4, cmd_prod, 0, -1, 1'b0);
+      push_command(entry, CplSkipped);
+      entry = command(OpCommit);
+      entry[351:320] = 0;
+      entry[10] = 1'b1;
+      entry[463:448] = 16'd3;
+      entry[447:384] = release_list(3, cmd_prod, 0, -1, 1'b0);
+      push_command(entry, CplSkipped);
+      entry = command(OpAdd);
+      entry[39:32] = 8'd8;
+      entry[31] = 1'b0;
+      push_command(entry, CplSkipped);
+      publish();
+      wait_drained($sformatf("skipping after status %0d", failure_statuses[i]));
+      expect_read(RegStatus, 32'h0000_000D, "STATUS skipping after a failed update");
+      reg_write(RegCtrl, 32'h3);
+      update(CplDone);
+      wait_drained("update after resume");
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after resume");
+    end
+
+    // Release lists: every entry is checked before the target is written, and a malformed one
+    // fails the whole commit with nothing written or released
+    commit_releasing(5, 2, 0);
+    commit_releasing(9, 0, 8);
+    commit_releasing(40, 3, 17, 1'b0);
+    commit_releasing(12, 4);
+    commit_releasing(7, 7, -1, 1'b0);
+    simple(OpFence, CplDone);
+    wait_drained("release checks");
+    if (releases_seen == 0 || refusals_seen == 0) fail("no release or refusal seen");
+
+    // The longest list, and a list with more refusals than the completion queue can report
+    commit_releasing(MaxReleaseEntries, 9);
+    wait_drained("longest release list");
+    begin
+      int unsigned seq;
+      seq = cmd_prod;
+      commit_releasing(CompletionDepth + 10, CompletionDepth + 10, -1, 1'b0);
+      expected_completions[expected_completions.size()-1].lost = 1'b1;
+      wait_drained("reports lost");
+    end
+
+    // List fetch error on the release list: halted before the target is written, the whole
+    // commit runs again after resume
+    begin
+      longint unsigned addr;
+      logic [511:0] entry;
+      write_t writes[$];
+      write_t write;
+      write.table_id = 8'h52;
+      write.addr = 24'd99;
+      write.data = random_word();
+      writes.push_back(write);
+      addr = alloc_list(1);
+      put_list_entry(addr, write);
+      entry = command(OpCommit);
+      entry[319:256] = addr;
+      entry[351:320] = 1;
+      entry[463:448] = 16'd6;
+      entry[447:384] = release_list(6, cmd_prod, 1, -1, 1'b0);
+      u_host.add_region(entry[447:384] + 16 * 4, entry[447:384] + 16 * 5, 2'b10);
+      push_command(entry, CplDone);
+      publish();
+      wait_halted("release list error");
+      expect_read(RegErrStatus, 32'h202, "ERR_STATUS release list");
+      expect_read(RegErrAddrLo, 32'(entry[447:384] + 16 * 4), "ERR_ADDR_LO release list");
+      repeat (200) @(negedge clk);
+      if (releases_seen != 0 && expected_releases.size() != 0) fail("release before resume");
+      // Now the list reads cleanly: write the target once and release all six
+      expect_slot(writes);
+      slots_needed[cmd_prod-1] = slots_expected_total;
+      for (int i = 0; i < 6; i++) begin
+        release_plan_t plan;
+        plan.seq = cmd_prod - 1;
+        plan.entry = u_host.peek(entry[447:384] + 16 * i);
+        plan.refuse = (i == 2);
+        expected_releases.push_back(plan);
+      end
+      u_host.clear_regions();
+      resume();
+      wait_drained("release list resume");
+    end
 
     // Completion ring full: the hardware waits until software frees entries
     consume = 1'b0;
@@ -1102,11 +1576,14 @@ module arl_tb_cmd_proc;
     repeat (200) @(negedge clk);
     expect_read(RegStatus, 32'h0000_0009, "STATUS idle at the end");
     expect_read(RegCmdCons, cmd_prod, "CMD_CONS at the end");
-    expect_read(RegCplProd, cmd_prod, "CPL_PROD at the end");
+    // CPL_PROD counts report entries too
+    expect_read(RegCplProd, cmd_prod + reports_checked, "CPL_PROD at the end");
     if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
     if (completion_writes_seen < cmd_prod) fail("fewer completion writes than commands");
     $display("%0d commands, %0d slots checked, %0d completions checked", cmd_prod, slot_checks,
              completions_checked);
+    $display("%0d updates, %0d releases (%0d refused), %0d reports checked", updates_seen,
+             releases_seen, refusals_seen, reports_checked);
     if (failures == 0) begin
       $display("TEST PASSED cmd_proc");
       $finish;

@@ -1,4 +1,5 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
