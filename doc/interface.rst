@@ -426,7 +426,7 @@ Command and completion rings
 
 Software drives the block through two rings in host memory. It writes 64-byte commands into the
 command ring and advances CMD_PROD. The block executes them in ring order and writes one 16-byte
-completion per command into the completion ring. Every host structure is little-endian. In a
+completion per command into the completion ring, followed by the command's block reports, if any. Every host structure is little-endian. In a
 64-byte entry E, byte j is E[8j+7:8j], and the same convention holds for the other entries below.
 
 A simple session looks like this: after STATUS.init_done, software programs the ring registers,
@@ -440,10 +440,14 @@ Command n is at CMD_BASE + (n mod CMD_SIZE) * 64. The ring is empty when CMD_PRO
 CMD_CONS. CMD_CONS counts the commands whose ring entries the block no longer needs, so software
 can reuse entry n once CMD_CONS has passed n. The block may read entries ahead of execution.
 
-Completion n is written at CPL_BASE + (n mod CPL_SIZE) * 16, after which CPL_PROD is incremented
-and IRQ_STATUS.completion is set. The ring is full when CPL_PROD - CPL_CONS equals CPL_SIZE, and
-the block then waits until software advances CPL_CONS. Later commands may execute while a
-completion waits, but completions are always written in ring order.
+The completion ring is an array of 16-byte entries, each a completion or a block report. Entry n
+is written at CPL_BASE + (n mod CPL_SIZE) * 16, after which CPL_PROD is incremented and
+IRQ_STATUS.completion is set. CPL_PROD counts every entry, reports included. The ring is full when
+CPL_PROD - CPL_CONS equals CPL_SIZE, and the block then waits until software advances CPL_CONS.
+This holds per entry, so a completion and its reports can be written in two or more steps, and
+CPL_PROD may stop between a completion and its reports. Software reads a report only once
+CPL_PROD has passed it. Later commands may execute while a completion waits, but completions are
+always written in ring order.
 
 Command entry
 -------------
@@ -555,30 +559,71 @@ L[95:64]    grant_seq      Sequence number of the command that was granted the b
 
 An entry is malformed when its level is 0 or its parent lies beyond the fixed level 5 depth (level
 1) or the spare pool (levels 2 and 3). A well-formed entry whose tag does not match the block's
-current owner is refused and leaves the block alone.
+current owner is refused and leaves the block alone. Other bits of the entry are ignored.
+
+The block reads the release list twice. The first read checks every entry before the commit's
+target is written, so a malformed entry anywhere fails the whole commit with nothing written or
+released. After the target's table-write slot, and every earlier slot, has left the last stage,
+the second read hands the entries to the allocator in list order. A release-only commit waits for
+earlier slots in the same way. An AXI error response on either read halts the command processor
+as a list fetch error, and after resume the whole commit runs again. Releases that were accepted
+before the halt are then refused and reported.
 
 Completion entry
 ----------------
 
-=========== ======== ============================================================
-Bits        Field    Meaning
-=========== ======== ============================================================
-C[31:0]     seq      Ring index n of the command (its value of CMD_CONS)
-C[39:32]    status   See below
-C[47:40]    opcode   E[7:0] of the command, as fetched
-C[127:48]   reserved Zero
-=========== ======== ============================================================
+=========== ============= ============================================================
+Bits        Field         Meaning
+=========== ============= ============================================================
+C[31:0]     seq           Ring index of the command (its value of CMD_CONS)
+C[39:32]    status        See below
+C[47:40]    opcode        E[7:0] of the command, as fetched
+C[63:48]    report_count  Number of report entries that follow this completion
+C[64]       reports_lost  Some refused releases of a commit were not reported
+C[127:65]   reserved      Zero
+=========== ============= ============================================================
 
 ====== ================ ===============================================================
 Code   Status           Meaning
 ====== ================ ===============================================================
 0x00   done             The command took full effect
-0x01   rebuild needed   An add found no room in the spare levels, nothing written
+0x01   rebuild needed   An add or delete found no room in the spare levels, no block, a
+                        counter at its limit, or no trie for its VRF and family (any route
+                        but /0). Nothing written.
 0x02   ECC abort        An update read hit an uncorrectable error, nothing written
-0x03   bad command      The command failed a check (see `Command checks`_)
-0x04   not supported    The command is valid but this build does not execute it
+0x03   bad command      The command failed a check (see `Command checks`_), or a delete
+                        named a route that is not stored
+0x04   not supported    Reserved. This build executes every valid command.
 0x05   skipped          Not executed because of the skipping rule below
 ====== ================ ===============================================================
+
+Report entry
+------------
+
+A report names one spare block whose owner changed, or a release that was refused, and belongs to
+the command whose completion it follows. An add or delete that completes done reports every block
+granted to it and every block it freed. A commit reports every release that the allocator
+refused. A report has the layout of a release list entry, with the kind above it:
+
+=========== ============== ============================================================
+Bits        Field          Meaning
+=========== ============== ============================================================
+R[12:0]     block          Spare block number
+R[17:16]    level          Spare level of the block
+R[51:32]    parent         Parent word of the pointer, as in the release list entry
+R[57:56]    position       Leaf spare pointer for a level 1 block, else 0
+R[95:64]    grant_seq      Sequence number of the command that was granted the block
+R[103:96]   kind           1 grant, 2 free, 3 refused release
+=========== ============== ============================================================
+
+All other bits are zero. Software builds its release lists from these reports. For a grant,
+grant_seq is the seq of the completion that carries the report.
+
+The completion queue holds 32 entries. A command starts only when 16 of them are free, which
+covers every report of an add or delete. A commit with many refused releases can fill the queue
+with its own reports. A refusal that finds no room is not reported and sets reports_lost, and
+with an empty queue a commit still reports its first 31 refusals. A refused release changed
+nothing, so a lost report costs no block.
 
 Skipping rule
 -------------
@@ -1011,11 +1056,6 @@ Not built yet
 
 These parts of the block are specified but not yet present in this build:
 
-* The update walker. Add and delete are checked and complete with not supported, and the
-  statuses rebuild needed and ECC abort are not produced.
-* The spare memory allocator. A commit checks its release count and release address but does
-  not fetch the release list, so no block is released and no release entry is checked.
-  Completions carry no block reports (C[127:64] stays zero).
 * The scrubber. SCRUB_INTERVAL still reserves its slots, which then pass empty.
 * Statistics. The per-VRF lookup and default-hit counters, the spare occupancy high-water mark
   and the error log of corrected addresses have no registers yet.

@@ -31,7 +31,7 @@ specification. This document covers how the block is built inside.
 Slots
 =====
 
-A slot is the packed struct ``slot_t``, 235 bits, and travels with an ``action_result_t`` that
+A slot is the packed struct ``slot_t``, 236 bits, and travels with an ``action_result_t`` that
 runs two cycles behind it.
 
 ================ ===== ===============================================================
@@ -42,8 +42,7 @@ seq              4     Table-write sequence number in a table-write slot, 0 in e
                        other kind
 vrf, family      13    From the request
 key              128   Request address, or the bound of an update token
-hash             16    From the request. A token high slot carries its top-of-space
-                       flag (hb = 2^W) in bit 0 and zeros above.
+hash             16    From the request, 0 in token slots
 tag              16    From the request, 0 in token slots
 next_level       4     Level id of the next read: 0..5 fixed, 6..8 spare levels 1..3,
                        15 none
@@ -53,6 +52,7 @@ match_action     20    Remembered action, filled in two cycles late (see below)
 matched          1     A route or the default route matched
 default_hit      1     Only the default route matched so far
 error            1     An uncorrectable read hit this slot
+top              1     Token high slot whose bound is the top of space (hb = 2^W)
 ================ ===== ===============================================================
 
 The front end zeroes every field that a slot kind does not use, and it sets next_level to 15 in
@@ -164,8 +164,10 @@ Module                       Contents
                              spare levels, per-level queues of spare table writes
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
-``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
-                             commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
+``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
+                             checks, bulk load, commit and releases (``arl_cmd_exec``),
+                             completions and block reports (``arl_cmd_complete``)
+``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
 ``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
 ============================ ==================================================================
@@ -311,6 +313,60 @@ the allocator's cancel. On retry it runs the same command again once the allocat
 block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
+
+Walker head
+-----------
+
+The head takes one add or delete at a time from the command executor and answers with the
+completion status. In the cycle after it takes the command it computes both bounds in key space,
+where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
+address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
+head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
+``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
+255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+
+The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
+runs like this, counted from the cycle C in which the executor hands over the command:
+
+=============================== ============ =================================================
+Event                           Cycle        Note
+=============================== ============ =================================================
+bounds registered               C+1
+``walk_control.start``          C+2          token broadcast valid from here
+token request                   C+3          scheduler grants in C+4 at the earliest
+token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
+statuses sampled                H+8          VerdictDelay
+settle, or drop and cancel      H+9          a failed pass completes here
+write request                   H+10         held until write slot A is granted (G_w)
+grace end and completion        G_w+62       write B has left the resolver
+=============================== ============ =================================================
+
+This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
+and the executor starts the next command in the cycle after the completion. On retry the head
+pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
+which the allocator has not seen yet) and starts again with the same token.
+
+The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
+uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
+slot A rewrites that entry's default fields at the root table's access point.
+
+Command side
+------------
+
+The executor hands an add or delete to the walker only when the previous command has issued its
+last slot, and it holds the command until the walker's status comes back, so no table-write slot
+can fall between a token and its write pair. A status other than done starts skipping.
+
+A commit with a release list reads the list twice through its own prefetch queue (16-byte
+entries, third AXI read ID). The first read checks every entry while the targets are checked,
+and the target is posted only when both are clean. The executor then waits until every granted
+table-write slot is done, reads the list again and sends one release per cycle to the allocator.
+It finishes two cycles after the last answer, which leaves room for the report of a refusal.
+
+The completion queue holds ring entries rather than completions. Reports of the running command
+are written behind a place kept for its completion, and the completion is filled in with the
+report count when the command finishes. The writer then treats the group like any other run of
+entries, and a report becomes ready as soon as the completion before it is.
 
 Memories
 ========

@@ -157,9 +157,28 @@ leave the pipeline. On any other verdict every pending write of the token is
 dropped and every tentative grant is returned, so a failed update writes
 nothing and loses no block. The next token starts only after write slot B of
 the previous one has been launched, so a token never reads a word on which
-another token's write is pending. A route of length 0 is one write slot to the
-front end's default entry. An add to a VRF and family with no root completes
-with rebuild needed.
+another token's write is pending. An add or delete for a VRF and family with
+no root completes with rebuild needed.
+
+Default route
+-------------
+
+A route of length 0 lives in the default fields of the VRF's root entry. Its
+token runs the read pass like any other, with ``lb`` = 0 and ``hb`` at the top
+of space, and no level changes anything, so a missing root does not fail it.
+The stages still report ECC abort. On done the front end rewrites the root
+entry that the token low slot read when write slot A passes the root table's
+access point, and keeps the root fields as they were read. The default fields
+become:
+
+=========================================  ==============  ==========================
+Command                                    default_valid   default_action
+=========================================  ==============  ==========================
+add, with or without replace               1               the command's action
+delete with a valid replacement of len 0   1               the replacement's action
+any other delete                           0               unchanged
+=========================================  ==============  ==========================
+
 
 Scrubber
 --------
@@ -232,8 +251,9 @@ the command that was granted the block. Completions report each block granted
 or freed with its tag, and software takes the sequence number from the
 completion of the command that was granted the block.
 
-A commit writes its target word, waits until that table-write slot has left
-the last stage, and then releases its list. Released blocks therefore enter
+A commit checks every entry of its release list, writes its target word, waits
+until that table-write slot and every earlier one have left the last stage, and
+then releases its list. Released blocks therefore enter
 the recycle FIFO directly. A release is accepted only when the block is owned
 and its whole tag matches, and any other release is refused and reported. A
 stale release list can leak a block but never free one that is in use. For

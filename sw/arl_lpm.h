@@ -135,6 +135,9 @@
 #define ARL_CPL_STATUS_WIDTH 8u
 #define ARL_CPL_OPCODE_LSB   40u
 #define ARL_CPL_OPCODE_WIDTH 8u
+#define ARL_CPL_REPORT_COUNT_LSB   48u
+#define ARL_CPL_REPORT_COUNT_WIDTH 16u
+#define ARL_CPL_REPORTS_LOST_BIT   64u
 
 /* Completion status codes */
 #define ARL_CPL_DONE           0x00u
@@ -166,6 +169,15 @@
 #define ARL_REL_POSITION_WIDTH  2u
 #define ARL_REL_GRANT_SEQ_LSB   64u
 #define ARL_REL_GRANT_SEQ_WIDTH 32u
+
+/* Block report entry, 16 bytes in the completion ring after its completion. The block and
+   owner tag fields are those of the release list entry. */
+#define ARL_REPORT_ENTRY_BYTES  16u
+#define ARL_REPORT_KIND_LSB     96u
+#define ARL_REPORT_KIND_WIDTH   8u
+#define ARL_REPORT_GRANT        1u
+#define ARL_REPORT_FREE         2u
+#define ARL_REPORT_REFUSED      3u
 
 /* Result status on res_status */
 #define ARL_RES_FORWARD 0u

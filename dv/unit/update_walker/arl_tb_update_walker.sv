@@ -18,7 +18,7 @@ module arl_tb_update_walker;
   import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 
-  localparam int unsigned PipeDelay = 50;
+  localparam int unsigned PipeDelay = 51;
   localparam int unsigned CommandRate = 133;
   localparam int unsigned Commands = 400;
 

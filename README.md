@@ -127,8 +127,6 @@ or a weakness found by a probe or by reasoning.
   the deep levels are not timed, and `make synth` and `make pnr` do not exist yet.
 - SRAM is 787 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- The token-high slot carries its top-of-space flag in hash bit 0, because the slot has no field
-  for it yet.
 - A page-owner change is seen early by lookups up to 14 slots ahead of its table-write slot at
   spare levels 2 and 3, so software changes a page's owner only while no route uses it.
 - lint, elab and test take 15 minutes on an 8-core machine, above the ten-minute aim. The
