@@ -312,6 +312,88 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Spare allocator
+---------------
+
+``arl_spare_alloc`` keeps the spare pool's pages and blocks. It holds three parts: the page
+table and request logic (``arl_spare_alloc``), one recycle FIFO per spare level
+(``arl_spare_alloc_fifo``), and the block state RAM with the pass lists
+(``arl_spare_alloc_blocks``). The allocator serves the walk stages, the walker head and the
+command processor over these ports, in addition to the ones of the update path above:
+
+============================ ==== ========================== ============================================
+Port                         Dir  Type                       Use
+============================ ==== ========================== ============================================
+``walk_alloc_request``       in   ``alloc_request_t [2:0]``  [0] fixed level 5, [1] spare level 1,
+                                                             [2] spare level 2, at most one per cycle
+``alloc_walk_response``      out  ``alloc_response_t [2:0]`` Answer on the same index, exactly two
+                                                             cycles after the request
+``walk_alloc_free``          in   ``alloc_free_t [2:0]``     Tentative frees, any number per cycle
+``walker_alloc_settle``      in   pulse                      Pass done
+``walker_alloc_cancel``      in   pulse                      Pass failed
+``walker_alloc_grace_end``   in   pulse                      Frees of the oldest settled pass leave grace
+``alloc_walker_retry_ready`` out  level                      No block in grace or on its way to a FIFO,
+                                                             and no stale drain running
+``cp_alloc_release``         in   ``alloc_release_t``        Release list entry, one per cycle at most
+``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
+``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
+``alloc_mem_owner_write``    out  ``owner_write_t``          Page taken by a level, or returned
+``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
+                                                             high-water marks, pages in the pool
+``init_done``                out  level                      State RAM cleared, ANDed into
+                                                             ``all_init_done``
+``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs
+============================ ==== ========================== ============================================
+
+A request is registered, decided in the next cycle and answered from a register, so the answer
+is on the port two cycles after the request. The decision looks at the level's FIFO head, the
+level's current page and the pool, in that order. A new page is the lowest-numbered page in the
+pool, and its blocks are handed out from block 0 upward, so a given request sequence always
+yields the same blocks. Taking a page writes its owner entry on ``alloc_mem_owner_write`` in the
+cycle of the answer. A page goes back to the pool in a cycle without a decision, once its live
+count is zero and it is not its level's current page, so a take and a return never need the
+owner-write port in the same cycle.
+
+Each recycle FIFO is a ring buffer of 8,192 entries (block and page generation) in a RAM with
+SECDED, fronted by a three-entry flop buffer that always holds the head. A push into an empty
+FIFO goes straight into the buffer. Reads from the RAM run one entry ahead of the pops, so a
+drain can pop an entry every cycle. A stale answer starts the drain of that level, which pops
+stale heads until the head is current or the FIFO is empty. An entry that reads back
+uncorrectable is dropped like a stale one, so its block is lost until the next reset.
+
+The state RAM holds one word per block: an owned flag and the owner tag, 57 bits and 65 with
+SECDED. Tentative grants and blocks in grace are stored as not owned, because the lists hold
+them, and a release of such a block must be refused anyway. The lists are flops:
+
+=================== ======= =============================================================
+List                Entries Contents
+=================== ======= =============================================================
+grant list          6       Block, level and tag of each tentative grant
+free list           6       Block and tag of each tentative free, with the state word read
+                            back for it
+grace banks         2 x 6   Frees of a settled pass until its grace end
+=================== ======= =============================================================
+
+Settle marks every grant for a state write and copies the accepted frees into the next grace
+bank. One list operation then runs per cycle, in this order: a grant is written as owned and
+reported, a free is written as not owned and reported, a block of an ended grace bank is pushed
+into its FIFO, a cancelled grant is pushed into its FIFO. A settle therefore needs at most 12
+cycles for its reports. Two grace banks are there because the next pass can settle one cycle
+before the previous pass's grace end. The walker must follow every settle with exactly one
+grace end, in order, and must not settle a third pass while two are in grace.
+
+A release reads the state RAM in its own cycle, compares the word in the next one and answers
+from a register. An accepted release writes the block as not owned and pushes it into the FIFO of
+its level in the compare cycle, and a refused one puts a report out. The release path takes the
+write port, the push and the report port in that cycle, so the list operations wait for it. A
+read of a word that is written in the same cycle takes the written word, so two releases of one
+block in consecutive cycles accept only the first.
+
+The lists must be settled or cancelled only after the state reads of their frees have returned,
+which takes two cycles after a free and is met by the walker's VerdictDelay. The three RAMs are
+8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128 cycles after
+reset.
+
 Memories
 ========
 

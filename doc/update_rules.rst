@@ -223,6 +223,23 @@ stage, and only then does it stop counting as live. No lookup that read the old
 pointer can still reach it, and the page cannot change hands under a lookup
 that still holds a pointer into it.
 
+A cancelled grant goes straight back into its level's recycle FIFO, because
+no lookup can have seen it. A tentative free counts only when the block is
+owned and its level, parent and position match the owner tag. Any other free
+is ignored and not reported. The walker's sequence number in a free is not
+compared, since the allocator reports the sequence number of the grant.
+
+The page generation is 8 bits wide. An entry would be taken for current after
+its page had gone back to the pool 256 times while the entry waited, so the
+allocator keeps that from happening. For every page it counts the FIFO entries
+that name the page and the pool returns since that count was last zero. A
+page that has been returned 255 times in that span stays in the pool and is
+not handed to any level until the last such entry has left its FIFO. Entries
+leave only when their level asks for a block, so such a page can stay out of
+use for a long time, but it takes 255 page returns to get there and nothing is
+ever granted twice. A parked page counts as a pool page in the statistics and
+not as an available one for requests.
+
 Owner tags and releases
 -----------------------
 

@@ -2,11 +2,15 @@ rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_spare_pkg.sv
 rtl/arl_walk_pkg.sv
+rtl/arl_alloc_pkg.sv
 rtl/arl_reset_sync.sv
 rtl/arl_sram_sp.sv
 rtl/arl_sram_1r1w.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_spare_alloc_fifo.sv
+rtl/arl_spare_alloc_blocks.sv
+rtl/arl_spare_alloc.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv

@@ -110,6 +110,7 @@ module arl_top
   // Init and errors
   logic [Units-1:0] unit_init_done;
   logic all_init_done;
+  logic alloc_init_done;
   ecc_event_t [Units-1:0] unit_ecc_event;
   logic [7:0] regs_fe_scrub_interval;
 
@@ -119,7 +120,7 @@ module arl_top
       .rst_n_out(rst_n_sync)
   );
 
-  assign all_init_done = &unit_init_done;
+  assign all_init_done = &unit_init_done && alloc_init_done;
 
   // Front end
   // The update walker is not part of this build, so its request inputs are tied off and the
@@ -247,6 +248,51 @@ module arl_top
   assign res_len      = res_result.len;
   assign res_action   = res_result.action;
   assign res_next_hop = res_result.next_hop;
+
+  // Spare block allocator
+  // The walk stages, the walker head and the commit release path are not merged yet, so the
+  // allocator's inputs from them are tied off and its outputs are not read.
+  arl_walk_pkg::alloc_request_t [SpareLevels-1:0] walk_alloc_request;
+  arl_walk_pkg::alloc_free_t [SpareLevels-1:0] walk_alloc_free;
+  logic walker_alloc_settle;
+  logic walker_alloc_cancel;
+  logic walker_alloc_grace_end;
+  arl_walk_pkg::alloc_release_t cp_alloc_release;
+  /* verilator lint_off UNUSEDSIGNAL */
+  arl_walk_pkg::alloc_response_t [SpareLevels-1:0] alloc_walk_response;
+  logic alloc_walker_retry_ready;
+  arl_walk_pkg::alloc_release_result_t alloc_cp_release_result;
+  arl_walk_pkg::alloc_report_t alloc_cp_report;
+  arl_walk_pkg::owner_write_t alloc_mem_owner_write;
+  arl_walk_pkg::alloc_stats_t alloc_regs_stats;
+  ecc_event_t alloc_ecc_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_alloc_request = '0;
+  assign walk_alloc_free = '0;
+  assign walker_alloc_settle = 1'b0;
+  assign walker_alloc_cancel = 1'b0;
+  assign walker_alloc_grace_end = 1'b0;
+  assign cp_alloc_release = '0;
+
+  arl_spare_alloc u_spare_alloc (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .walk_alloc_request      (walk_alloc_request),
+      .alloc_walk_response     (alloc_walk_response),
+      .walk_alloc_free         (walk_alloc_free),
+      .walker_alloc_settle     (walker_alloc_settle),
+      .walker_alloc_cancel     (walker_alloc_cancel),
+      .walker_alloc_grace_end  (walker_alloc_grace_end),
+      .alloc_walker_retry_ready(alloc_walker_retry_ready),
+      .cp_alloc_release        (cp_alloc_release),
+      .alloc_cp_release_result (alloc_cp_release_result),
+      .alloc_cp_report         (alloc_cp_report),
+      .alloc_mem_owner_write   (alloc_mem_owner_write),
+      .alloc_regs_stats        (alloc_regs_stats),
+      .init_done               (alloc_init_done),
+      .ecc_event               (alloc_ecc_event)
+  );
 
   /* verilator lint_on PINCONNECTEMPTY */
 

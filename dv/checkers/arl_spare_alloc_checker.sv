@@ -1,0 +1,423 @@
+// Assertions for arl_spare_alloc
+module arl_spare_alloc_checker
+  import arl_pkg::*;
+  import arl_walk_pkg::*;
+  import arl_alloc_pkg::*;
+#(
+    parameter int unsigned WatchBlock = 5
+) (
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input alloc_request_t        [    SpareLevels-1:0]                     walk_alloc_request,
+    input alloc_response_t       [    SpareLevels-1:0]                     alloc_walk_response,
+    input alloc_free_t           [    SpareLevels-1:0]                     walk_alloc_free,
+    input logic                                                            walker_alloc_settle,
+    input logic                                                            walker_alloc_cancel,
+    input logic                                                            walker_alloc_grace_end,
+    input alloc_release_t                                                  cp_alloc_release,
+    input alloc_release_result_t                                           alloc_cp_release_result,
+    input logic                                                            grant_valid,
+    input logic                  [SpareBlockWidth-1:0]                     grant_block,
+    input owner_tag_t                                                      request_tag_q,
+    input block_push_t                                                     blocks_fifo_push,
+    input logic                  [    SpareLevels-1:0]                     fifo_pop,
+    input logic                  [    SpareLevels-1:0]                     fifo_head_stale,
+    input recycle_entry_t        [    SpareLevels-1:0]                     fifo_head,
+    input logic                  [    SpareLevels-1:0][FifoCountWidth-1:0] fifo_count,
+    input logic                  [     SparePages-1:0]                     page_owned_q,
+    input logic                  [     SparePages-1:0][ PageLiveWidth-1:0] page_live_q,
+    input logic                  [    SpareLevels-1:0]                     current_valid_q,
+    input logic                  [    SpareLevels-1:0][SparePageWidth-1:0] current_page_q,
+    input logic                  [    SpareLevels-1:0][ PageLiveWidth-1:0] current_next_q,
+    input logic                                                            page_return,
+    input logic                  [ SparePageWidth-1:0]                     return_page
+);
+
+  typedef enum logic [2:0] {
+    PhaseFree,
+    PhaseTentative,
+    PhaseOwned,
+    PhaseGrace,
+    PhaseLeaving
+  } phase_e;
+
+  logic [SpareLevels-1:0] free_valid;
+  logic release_accepted;
+  alloc_release_t release_d1_q;
+  alloc_release_t release_d2_q;
+
+  for (genvar port = 0; port < SpareLevels; port++) begin : gen_free_valid
+    assign free_valid[port] = walk_alloc_free[port].valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_d1_q <= '0;
+      release_d2_q <= '0;
+    end else begin
+      release_d1_q <= cp_alloc_release;
+      release_d2_q <= release_d1_q;
+    end
+  end
+
+  assign release_accepted = alloc_cp_release_result.valid && alloc_cp_release_result.accepted;
+
+  // Ports
+  one_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {walk_alloc_request[2].valid, walk_alloc_request[1].valid, walk_alloc_request[0].valid}
+  ))
+  else $error("more than one block request in a cycle");
+
+  request_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walk_alloc_request[0].valid && walk_alloc_request[0].tag.level != 2'd1)
+      && !(walk_alloc_request[1].valid && walk_alloc_request[1].tag.level != 2'd2)
+      && !(walk_alloc_request[2].valid && walk_alloc_request[2].tag.level != 2'd3))
+  else $error("request tag names another level than its port");
+
+  for (genvar port = 0; port < SpareLevels; port++) begin : gen_response
+    response_timing_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_alloc_request[port].valid |-> ##2 alloc_walk_response[port].valid)
+    else $error("no response two cycles after a request on port %0d", port);
+
+    response_unasked_a :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_walk_response[port].valid |-> $past(
+        walk_alloc_request[port].valid, 2
+    ))
+    else $error("response on port %0d without a request", port);
+  end
+
+  release_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cp_alloc_release.valid |-> ##2 alloc_cp_release_result.valid)
+  else $error("release result not two cycles after the release");
+
+  settle_cancel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walker_alloc_settle && walker_alloc_cancel));
+
+  // List capacity: at most six grants and six frees per pass
+  int unsigned pass_grants;
+  int unsigned pass_frees;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_grants <= 0;
+      pass_frees  <= 0;
+    end else if (walker_alloc_settle || walker_alloc_cancel) begin
+      pass_grants <= 0;
+      pass_frees  <= 0;
+    end else begin
+      pass_grants <= pass_grants + 32'(grant_valid);
+      pass_frees  <= pass_frees + 32'($countones(free_valid));
+    end
+  end
+
+  list_capacity_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_grants <= ListEntries && pass_frees <= ListEntries)
+  else $error("more than six grants or frees in one pass");
+
+  // Grace groups: every settle is ended by one grace end, at most two groups wait
+  int unsigned grace_groups;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grace_groups <= 0;
+    end else begin
+      grace_groups <= grace_groups + 32'(walker_alloc_settle) - 32'(walker_alloc_grace_end);
+    end
+  end
+
+  grace_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walker_alloc_grace_end && grace_groups == 0 && !walker_alloc_settle))
+  else $error("grace end without a settled pass");
+
+  grace_groups_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grace_groups <= GraceBanks)
+  else $error("more than two settled passes in grace");
+
+  // FIFO bound: a FIFO holds each block at most once
+  fifo_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_count[0] <= FifoCountWidth'(SpareBlocks) && fifo_count[1] <= FifoCountWidth'(SpareBlocks)
+      && fifo_count[2] <= FifoCountWidth'(SpareBlocks))
+  else $error("recycle FIFO beyond its depth");
+
+  // Block phases, tracked from the grants, the walker's pass controls, the releases and the FIFO
+  // pushes. In simulation every block is tracked. The watched block below is the same tracking
+  // for one block in flops, for a proof with WatchBlock left free.
+`ifndef FORMAL
+  phase_e phase[SpareBlocks];
+  owner_tag_t tag[SpareBlocks];
+  logic [1:0] group[SpareBlocks];
+  int unsigned pass_grant_list[$];
+  int unsigned pass_free_list[$];
+  owner_tag_t pass_free_tag[$];
+  int unsigned grace_list[$];
+  logic [1:0] settle_group;
+  logic [1:0] end_group;
+  logic handed_twice;
+  logic entered_early;
+  logic freed_while_owned;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int block = 0; block < SpareBlocks; block++) begin
+        phase[block] <= PhaseFree;
+      end
+      pass_grant_list.delete();
+      pass_free_list.delete();
+      pass_free_tag.delete();
+      grace_list.delete();
+      settle_group <= '0;
+      end_group <= '0;
+    end else begin
+      if (release_accepted) begin
+        phase[release_d2_q.block] <= PhaseLeaving;
+      end
+      if (blocks_fifo_push.valid) begin
+        phase[blocks_fifo_push.block] <= PhaseFree;
+      end
+      if (grant_valid) begin
+        phase[grant_block] <= PhaseTentative;
+        tag[grant_block]   <= request_tag_q;
+        pass_grant_list.push_back(int'(grant_block));
+      end
+      for (int port = 0; port < SpareLevels; port++) begin
+        if (walk_alloc_free[port].valid) begin
+          pass_free_list.push_back(int'(walk_alloc_free[port].block));
+          pass_free_tag.push_back(walk_alloc_free[port].tag);
+        end
+      end
+      if (walker_alloc_settle) begin
+        foreach (pass_grant_list[index]) phase[pass_grant_list[index]] <= PhaseOwned;
+        foreach (pass_free_list[index]) begin
+          int unsigned block;
+          block = pass_free_list[index];
+          if (phase[block] == PhaseOwned && tag[block].level == pass_free_tag[index].level
+              && tag[block].parent == pass_free_tag[index].parent
+              && tag[block].position == pass_free_tag[index].position) begin
+            phase[block] <= PhaseGrace;
+            group[block] <= settle_group;
+            grace_list.push_back(block);
+          end
+        end
+        settle_group <= settle_group + 2'd1;
+      end
+      if (walker_alloc_cancel) begin
+        foreach (pass_grant_list[index]) phase[pass_grant_list[index]] <= PhaseLeaving;
+      end
+      if (walker_alloc_settle || walker_alloc_cancel) begin
+        pass_grant_list.delete();
+        pass_free_list.delete();
+        pass_free_tag.delete();
+      end
+      if (walker_alloc_grace_end) begin
+        int unsigned kept[$];
+        kept.delete();
+        foreach (grace_list[index]) begin
+          if (group[grace_list[index]] == end_group) phase[grace_list[index]] <= PhaseLeaving;
+          else kept.push_back(grace_list[index]);
+        end
+        grace_list = kept;
+        end_group <= end_group + 2'd1;
+      end
+    end
+  end
+
+  assign handed_twice = grant_valid && phase[grant_block] != PhaseFree;
+  assign entered_early = blocks_fifo_push.valid && phase[blocks_fifo_push.block] != PhaseLeaving
+      && !(release_accepted && release_d2_q.block == blocks_fifo_push.block);
+  assign freed_while_owned = release_accepted && !(phase[release_d2_q.block] == PhaseOwned
+      && tag[release_d2_q.block] == release_d2_q.tag);
+
+  handed_twice_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !handed_twice)
+  else $error("block %0d handed out while not free", grant_block);
+
+  entered_early_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !entered_early)
+  else
+    $error(
+        "block %0d entered its FIFO before grace end, cancel or release", blocks_fifo_push.block
+    );
+
+  freed_while_owned_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !freed_while_owned)
+  else $error("release of block %0d accepted while another owner holds it", release_d2_q.block);
+`endif
+
+  // Watched block, in flops
+  localparam logic [SpareBlockWidth-1:0] Watch = SpareBlockWidth'(WatchBlock);
+
+  phase_e watch_phase_q;
+  owner_tag_t watch_tag_q;
+  logic watch_free_listed_q;
+  logic watch_free_match_q;
+  logic [1:0] watch_group_q;
+  logic [1:0] watch_settle_group_q;
+  logic [1:0] watch_end_group_q;
+  logic watch_free_now;
+  logic watch_free_match_now;
+
+  always_comb begin
+    watch_free_now = 1'b0;
+    watch_free_match_now = 1'b0;
+    for (int port = 0; port < SpareLevels; port++) begin
+      if (walk_alloc_free[port].valid && walk_alloc_free[port].block == Watch) begin
+        watch_free_now = 1'b1;
+        watch_free_match_now = watch_phase_q == PhaseOwned
+            && watch_tag_q.level == walk_alloc_free[port].tag.level
+            && watch_tag_q.parent == walk_alloc_free[port].tag.parent
+            && watch_tag_q.position == walk_alloc_free[port].tag.position;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_phase_q <= PhaseFree;
+      watch_tag_q <= '0;
+      watch_free_listed_q <= 1'b0;
+      watch_free_match_q <= 1'b0;
+      watch_group_q <= '0;
+      watch_settle_group_q <= '0;
+      watch_end_group_q <= '0;
+    end else begin
+      if (release_accepted && release_d2_q.block == Watch) begin
+        watch_phase_q <= PhaseLeaving;
+      end
+      if (blocks_fifo_push.valid && blocks_fifo_push.block == Watch) begin
+        watch_phase_q <= PhaseFree;
+      end
+      if (grant_valid && grant_block == Watch) begin
+        watch_phase_q <= PhaseTentative;
+        watch_tag_q   <= request_tag_q;
+      end
+      if (watch_free_now) begin
+        watch_free_listed_q <= 1'b1;
+        watch_free_match_q  <= watch_free_match_now;
+      end
+      if (walker_alloc_settle) begin
+        if (watch_phase_q == PhaseTentative) begin
+          watch_phase_q <= PhaseOwned;
+        end else if (watch_free_listed_q && watch_free_match_q && watch_phase_q == PhaseOwned) begin
+          watch_phase_q <= PhaseGrace;
+          watch_group_q <= watch_settle_group_q;
+        end
+        watch_settle_group_q <= watch_settle_group_q + 2'd1;
+      end
+      if (walker_alloc_cancel && watch_phase_q == PhaseTentative) begin
+        watch_phase_q <= PhaseLeaving;
+      end
+      if (walker_alloc_settle || walker_alloc_cancel) begin
+        watch_free_listed_q <= 1'b0;
+      end
+      if (walker_alloc_grace_end) begin
+        if (watch_phase_q == PhaseGrace && watch_group_q == watch_end_group_q) begin
+          watch_phase_q <= PhaseLeaving;
+        end
+        watch_end_group_q <= watch_end_group_q + 2'd1;
+      end
+    end
+  end
+
+  watch_handed_twice_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(grant_valid && grant_block == Watch && watch_phase_q != PhaseFree));
+
+  watch_entered_early_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(blocks_fifo_push.valid && blocks_fifo_push.block == Watch
+        && watch_phase_q != PhaseLeaving
+        && !(release_accepted && release_d2_q.block == Watch)));
+
+  watch_freed_while_owned_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(release_accepted && release_d2_q.block == Watch
+        && !(watch_phase_q == PhaseOwned && watch_tag_q == release_d2_q.tag)));
+
+  // No block lost: every page that a level owns accounts for all of its blocks as live, as a
+  // current FIFO entry, or as not yet handed out from its level's current page. A pool page has
+  // no live block. Live blocks and current entries are counted here from grants, pushes, pops
+  // and page returns.
+  logic [SparePages-1:0][  PageLiveWidth-1:0] live_count_q;
+  logic [SparePages-1:0][PageQueuedWidth-1:0] entry_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_count_q  <= '0;
+      entry_count_q <= '0;
+    end else begin
+      for (int page = 0; page < SparePages; page++) begin
+        logic [  PageLiveWidth-1:0] live;
+        logic [PageQueuedWidth-1:0] entries;
+        live = live_count_q[page];
+        entries = entry_count_q[page];
+        if (grant_valid && block_page(grant_block) == SparePageWidth'(page)) begin
+          live = live + PageLiveWidth'(1);
+        end
+        if (blocks_fifo_push.valid && block_page(
+                blocks_fifo_push.block
+            ) == SparePageWidth'(page)) begin
+          live = live - PageLiveWidth'(1);
+          entries = entries + PageQueuedWidth'(1);
+        end
+        for (int level = 0; level < SpareLevels; level++) begin
+          if (fifo_pop[level] && !fifo_head_stale[level] && block_page(
+                  fifo_head[level].block
+              ) == SparePageWidth'(page)) begin
+            entries = entries - PageQueuedWidth'(1);
+          end
+        end
+        if (page_return && return_page == SparePageWidth'(page)) begin
+          entries = '0;
+        end
+        live_count_q[page]  <= live;
+        entry_count_q[page] <= entries;
+      end
+    end
+  end
+
+  for (genvar page = 0; page < SparePages; page++) begin : gen_page
+    logic [PageLiveWidth:0] unused;
+    logic [PageQueuedWidth+1:0] accounted;
+
+    always_comb begin
+      unused = '0;
+      for (int level = 0; level < SpareLevels; level++) begin
+        if (current_valid_q[level] && current_page_q[level] == SparePageWidth'(page)) begin
+          unused = (PageLiveWidth + 1)'(PageBlocks) - (PageLiveWidth + 1)'(current_next_q[level]);
+        end
+      end
+    end
+
+    assign accounted = (PageQueuedWidth + 2)'(live_count_q[page])
+        + (PageQueuedWidth + 2)'(entry_count_q[page]) + (PageQueuedWidth + 2)'(unused);
+
+    block_lost_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        page_owned_q[page] ? accounted == (PageQueuedWidth + 2)'(PageBlocks)
+                           : live_count_q[page] == '0)
+    else
+      $error(
+          "page %0d: %0d live, %0d queued, %0d unused",
+          page,
+          live_count_q[page],
+          entry_count_q[page],
+          unused
+      );
+
+    live_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) page_live_q[page] == live_count_q[page])
+    else
+      $error(
+          "page %0d live count %0d, %0d by the checker", page, page_live_q[page], live_count_q[page]
+      );
+  end
+
+endmodule

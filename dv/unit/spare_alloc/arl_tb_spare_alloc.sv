@@ -1,0 +1,939 @@
+// Spare allocator unit test
+bind arl_spare_alloc arl_spare_alloc_checker u_checker (.*);
+
+module arl_tb_spare_alloc;
+
+  import arl_pkg::*;
+  import arl_walk_pkg::*;
+
+  localparam int Blocks = 8192;
+  localparam int PageBlocks = 128;
+  localparam int Pages = 64;
+  localparam int Levels = 3;
+  localparam int ListEntries = 6;
+
+  // Cycles the allocator may take to finish its list work after a settle, cancel, grace end or
+  // release. The model applies those at once, so requests wait this long after them.
+  localparam int QuietCycles = 24;
+
+  typedef enum int {
+    Unused,
+    Queued,
+    Tentative,
+    Owned,
+    Grace
+  } block_state_e;
+
+  typedef struct {
+    int block;
+    int generation;
+  } entry_t;
+
+  typedef struct {
+    int block;
+    int level;
+    owner_tag_t tag;
+  } listed_t;
+
+  typedef struct {
+    int cycle;
+    int port;
+    alloc_answer_e answer;
+    int block;
+  } expected_response_t;
+
+  typedef struct {
+    int cycle;
+    bit accepted;
+  } expected_result_t;
+
+  logic clk;
+  logic rst_n;
+  alloc_request_t [SpareLevels-1:0] walk_alloc_request;
+  alloc_response_t [SpareLevels-1:0] alloc_walk_response;
+  alloc_free_t [SpareLevels-1:0] walk_alloc_free;
+  logic walker_alloc_settle;
+  logic walker_alloc_cancel;
+  logic walker_alloc_grace_end;
+  logic alloc_walker_retry_ready;
+  alloc_release_t cp_alloc_release;
+  alloc_release_result_t alloc_cp_release_result;
+  alloc_report_t alloc_cp_report;
+  owner_write_t alloc_mem_owner_write;
+  alloc_stats_t alloc_regs_stats;
+  logic init_done;
+  ecc_event_t ecc_event;
+
+  arl_spare_alloc u_alloc (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .walk_alloc_request      (walk_alloc_request),
+      .alloc_walk_response     (alloc_walk_response),
+      .walk_alloc_free         (walk_alloc_free),
+      .walker_alloc_settle     (walker_alloc_settle),
+      .walker_alloc_cancel     (walker_alloc_cancel),
+      .walker_alloc_grace_end  (walker_alloc_grace_end),
+      .alloc_walker_retry_ready(alloc_walker_retry_ready),
+      .cp_alloc_release        (cp_alloc_release),
+      .alloc_cp_release_result (alloc_cp_release_result),
+      .alloc_cp_report         (alloc_cp_report),
+      .alloc_mem_owner_write   (alloc_mem_owner_write),
+      .alloc_regs_stats        (alloc_regs_stats),
+      .init_done               (init_done),
+      .ecc_event               (ecc_event)
+  );
+
+  // Reference model of the allocation rules
+  block_state_e state[Blocks];
+  owner_tag_t owner_tag[Blocks];
+  int block_level[Blocks];
+  int page_owner[Pages];
+  int page_live[Pages];
+  int page_generation[Pages];
+  int current_page[Levels];
+  int current_next[Levels];
+  entry_t fifo[Levels][$];
+  listed_t pass_grants[$];
+  listed_t pass_frees[$];
+  int grace_blocks[$];
+  int grace_group_sizes[$];
+  int level_live[Levels];
+  int level_high_water[Levels];
+  int total_live;
+  int total_high_water;
+
+  // Expected outputs
+  expected_response_t expected_responses[$];
+  expected_result_t expected_results[$];
+  alloc_report_t expected_reports[$];
+  int expected_owner_writes[$];
+
+  // Blocks handed out by the allocator and not yet back in a FIFO, seen at the ports only
+  bit held[Blocks];
+
+  int cycle;
+  int last_busy_cycle;
+  int errors;
+  string first_error;
+  int unsigned command_seq;
+  int answers[4];
+  int accepted_releases;
+  int refused_releases;
+  int page_returns;
+  int page_takes;
+  int settles;
+  int cancels;
+  int overlaps;
+  int reports_seen;
+
+  function automatic void fail(string why);
+    if (errors == 0) first_error = why;
+    if (errors < 10) $display("error at cycle %0d: %s", cycle, why);
+    errors++;
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Model helpers
+  function automatic int page_of(int block);
+    return block / PageBlocks;
+  endfunction
+
+  function automatic int owner_code(int page, int level);
+    return page * 4 + level;
+  endfunction
+
+  function automatic int grace_count();
+    return grace_blocks.size();
+  endfunction
+
+  function automatic void model_reset();
+    for (int block = 0; block < Blocks; block++) begin
+      state[block] = Unused;
+      owner_tag[block] = '0;
+      block_level[block] = 0;
+      held[block] = 1'b0;
+    end
+    for (int page = 0; page < Pages; page++) begin
+      page_owner[page] = 0;
+      page_live[page] = 0;
+      page_generation[page] = 0;
+    end
+    for (int level = 0; level < Levels; level++) begin
+      current_page[level] = -1;
+      current_next[level] = 0;
+      fifo[level].delete();
+      level_live[level] = 0;
+      level_high_water[level] = 0;
+    end
+    pass_grants.delete();
+    pass_frees.delete();
+    grace_blocks.delete();
+    grace_group_sizes.delete();
+    total_live = 0;
+    total_high_water = 0;
+  endfunction
+
+  function automatic void return_page(int page);
+    page_owner[page] = 0;
+    page_generation[page]++;
+    expected_owner_writes.push_back(owner_code(page, 0));
+    page_returns++;
+  endfunction
+
+  // A block enters the recycle FIFO of its level and stops being live
+  function automatic void land(int block);
+    int level = block_level[block];
+    int page = page_of(block);
+    if (page_owner[page] != level + 1) begin
+      fail($sformatf(
+           "model: block %0d lands in level %0d, page owned by %0d",
+           block,
+           level + 1,
+           page_owner[page]
+           ));
+    end
+    state[block] = Queued;
+    held[block]  = 1'b0;
+    page_live[page]--;
+    level_live[level]--;
+    total_live--;
+    fifo[level].push_back('{block: block, generation: page_generation[page]});
+    if (page_live[page] == 0 && current_page[level] != page) return_page(page);
+  endfunction
+
+  function automatic void count_grant(int block, int level, owner_tag_t tag);
+    state[block] = Tentative;
+    block_level[block] = level;
+    page_live[page_of(block)]++;
+    level_live[level]++;
+    total_live++;
+    if (level_live[level] > level_high_water[level]) level_high_water[level] = level_live[level];
+    if (total_live > total_high_water) total_high_water = total_live;
+    pass_grants.push_back('{block: block, level: level, tag: tag});
+  endfunction
+
+  // Order: current FIFO head, next unused block of the current page, lowest free pool page
+  function automatic void model_request(int level, owner_tag_t tag, output alloc_answer_e answer,
+                                        output int block);
+    int pool = -1;
+    block = 0;
+    if (fifo[level].size() != 0) begin
+      entry_t head = fifo[level][0];
+      if (head.generation == page_generation[page_of(head.block)]) begin
+        void'(fifo[level].pop_front());
+        answer = AllocGranted;
+        block  = head.block;
+        count_grant(block, level, tag);
+      end else begin
+        answer = AllocStale;
+        while (fifo[level].size() != 0 && fifo[level][0].generation != page_generation[page_of(
+            fifo[level][0].block
+        )]) begin
+          void'(fifo[level].pop_front());
+        end
+      end
+      return;
+    end
+    if (current_page[level] >= 0 && current_next[level] < PageBlocks) begin
+      answer = AllocGranted;
+      block  = current_page[level] * PageBlocks + current_next[level];
+      current_next[level]++;
+      count_grant(block, level, tag);
+      return;
+    end
+    for (int page = Pages - 1; page >= 0; page--) begin
+      if (page_owner[page] == 0) pool = page;
+    end
+    if (pool >= 0) begin
+      int old_page = current_page[level];
+      answer = AllocGranted;
+      block = pool * PageBlocks;
+      page_owner[pool] = level + 1;
+      expected_owner_writes.push_back(owner_code(pool, level + 1));
+      page_takes++;
+      current_page[level] = pool;
+      current_next[level] = 1;
+      count_grant(block, level, tag);
+      if (old_page >= 0 && page_live[old_page] == 0) return_page(old_page);
+      return;
+    end
+    answer = (grace_count() != 0) ? AllocWait : AllocEmpty;
+  endfunction
+
+  function automatic void model_settle();
+    int group = 0;
+    foreach (pass_grants[index]) begin
+      int block = pass_grants[index].block;
+      state[block] = Owned;
+      owner_tag[block] = pass_grants[index].tag;
+      expected_reports.push_back('{valid: 1'b1, kind: ReportGrant,
+                                 block: SpareBlockWidth'(block), tag: owner_tag[block]});
+    end
+    foreach (pass_frees[index]) begin
+      int block = pass_frees[index].block;
+      owner_tag_t tag = pass_frees[index].tag;
+      if (state[block] == Owned && owner_tag[block].level == tag.level
+          && owner_tag[block].parent == tag.parent && owner_tag[block].position == tag.position)
+      begin
+        state[block] = Grace;
+        grace_blocks.push_back(block);
+        group++;
+        expected_reports.push_back('{valid: 1'b1, kind: ReportFree,
+                                   block: SpareBlockWidth'(block), tag: owner_tag[block]});
+      end
+    end
+    grace_group_sizes.push_back(group);
+    pass_grants.delete();
+    pass_frees.delete();
+  endfunction
+
+  function automatic void model_cancel();
+    foreach (pass_grants[index]) land(pass_grants[index].block);
+    pass_grants.delete();
+    pass_frees.delete();
+  endfunction
+
+  function automatic void model_grace_end();
+    int group;
+    if (grace_group_sizes.size() == 0) begin
+      fail("test: grace end without a settled pass");
+      return;
+    end
+    group = grace_group_sizes.pop_front();
+    repeat (group) land(grace_blocks.pop_front());
+  endfunction
+
+  function automatic bit model_release(int block, owner_tag_t tag);
+    if (state[block] == Owned && owner_tag[block] == tag) begin
+      land(block);
+      return 1'b1;
+    end
+    expected_reports.push_back('{valid: 1'b1, kind: ReportRefused,
+                               block: SpareBlockWidth'(block), tag: tag});
+    return 1'b0;
+  endfunction
+
+  // Output checks, once per cycle
+  task automatic check_outputs();
+    bit [SpareLevels-1:0] expected_port;
+    expected_response_t expected[SpareLevels];
+    expected_port = '0;
+    while (expected_responses.size() != 0 && expected_responses[0].cycle == cycle) begin
+      expected_response_t item = expected_responses.pop_front();
+      expected_port[item.port] = 1'b1;
+      expected[item.port] = item;
+    end
+    for (int port = 0; port < SpareLevels; port++) begin
+      alloc_response_t response = alloc_walk_response[port];
+      if (response.valid !== expected_port[port]) begin
+        fail($sformatf(
+             "port %0d response valid %b, expected %b", port, response.valid, expected_port[port]));
+      end else if (expected_port[port]) begin
+        if (response.answer !== expected[port].answer) begin
+          fail($sformatf(
+               "port %0d answer %s, expected %s",
+               port,
+               response.answer.name(),
+               expected[port].answer.name()
+               ));
+        end else if (response.answer == AllocGranted
+                     && int'(response.block) != expected[port].block) begin
+          fail(
+              $sformatf(
+              "port %0d granted block %0d, expected %0d", port, response.block, expected[port].block
+              ));
+        end
+      end
+      if (response.valid === 1'b1 && response.answer == AllocGranted) begin
+        if (held[response.block]) begin
+          fail($sformatf("block %0d handed out twice", response.block));
+        end
+        held[response.block] = 1'b1;
+        answers[AllocGranted]++;
+      end else if (response.valid === 1'b1) begin
+        answers[response.answer]++;
+      end
+    end
+
+    if (expected_results.size() != 0 && expected_results[0].cycle == cycle) begin
+      expected_result_t item = expected_results.pop_front();
+      if (alloc_cp_release_result.valid !== 1'b1
+          || alloc_cp_release_result.accepted !== item.accepted) begin
+        fail($sformatf(
+             "release result %b/%b, expected accepted %b",
+             alloc_cp_release_result.valid,
+             alloc_cp_release_result.accepted,
+             item.accepted
+             ));
+      end
+    end else if (alloc_cp_release_result.valid !== 1'b0) begin
+      fail("release result without a release");
+    end
+
+    if (alloc_cp_report.valid === 1'b1) begin
+      reports_seen++;
+      if (expected_reports.size() == 0) begin
+        fail($sformatf(
+             "unexpected report kind %0d block %0d", alloc_cp_report.kind, alloc_cp_report.block));
+      end else begin
+        alloc_report_t want = expected_reports.pop_front();
+        if (alloc_cp_report !== want) begin
+          fail($sformatf(
+               "report kind %0d block %0d seq %0d, expected kind %0d block %0d seq %0d",
+               alloc_cp_report.kind,
+               alloc_cp_report.block,
+               alloc_cp_report.tag.seq,
+               want.kind,
+               want.block,
+               want.tag.seq
+               ));
+        end
+      end
+    end
+
+    if (alloc_mem_owner_write.valid === 1'b1) begin
+      int code = owner_code(
+          int'(alloc_mem_owner_write.page),
+          alloc_mem_owner_write.owner.valid ? int'(alloc_mem_owner_write.owner.level) : 0
+      );
+      int found[$] = expected_owner_writes.find_first_index(item) with (item == code);
+      if (found.size() == 0) begin
+        fail($sformatf(
+             "unexpected owner write page %0d owner %0d", alloc_mem_owner_write.page, code % 4));
+      end else begin
+        expected_owner_writes.delete(found[0]);
+      end
+    end
+  endtask
+
+  // Quiet-point checks: occupancy, pending outputs and the retry handshake
+  task automatic check_quiet(string where);
+    $display("cycle %0d: %s, %0d blocks live, %0d errors", cycle, where, total_live, errors);
+    for (int level = 0; level < Levels; level++) begin
+      if (int'(alloc_regs_stats.level_blocks[level]) != level_live[level]) begin
+        fail($sformatf(
+             "%s: level %0d occupancy %0d, expected %0d",
+             where,
+             level + 1,
+             alloc_regs_stats.level_blocks[level],
+             level_live[level]
+             ));
+      end
+      if (int'(alloc_regs_stats.level_high_water[level]) != level_high_water[level]) begin
+        fail($sformatf(
+             "%s: level %0d high-water %0d, expected %0d",
+             where,
+             level + 1,
+             alloc_regs_stats.level_high_water[level],
+             level_high_water[level]
+             ));
+      end
+    end
+    if (int'(alloc_regs_stats.total_blocks) != total_live) begin
+      fail($sformatf(
+           "%s: total occupancy %0d, expected %0d", where, alloc_regs_stats.total_blocks, total_live
+           ));
+    end
+    if (int'(alloc_regs_stats.total_high_water) != total_high_water) begin
+      fail($sformatf(
+           "%s: total high-water %0d, expected %0d",
+           where,
+           alloc_regs_stats.total_high_water,
+           total_high_water
+           ));
+    end
+    begin
+      int pool = 0;
+      for (int page = 0; page < Pages; page++) if (page_owner[page] == 0) pool++;
+      if (int'(alloc_regs_stats.free_pages) != pool) begin
+        fail($sformatf("%s: free pages %0d, expected %0d", where, alloc_regs_stats.free_pages, pool
+             ));
+      end
+    end
+    if (expected_reports.size() != 0) begin
+      fail($sformatf("%s: %0d block reports missing", where, expected_reports.size()));
+      expected_reports.delete();
+    end
+    if (expected_owner_writes.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d owner writes missing (first page %0d)",
+           where,
+           expected_owner_writes.size(),
+           expected_owner_writes[0] / 4
+           ));
+      expected_owner_writes.delete();
+    end
+    if (alloc_walker_retry_ready !== (grace_count() == 0)) begin
+      fail($sformatf(
+           "%s: retry ready %b with %0d blocks in grace",
+           where,
+           alloc_walker_retry_ready,
+           grace_count()
+           ));
+    end
+  endtask
+
+  // One clock: check this cycle's outputs, then drive idle inputs
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    walk_alloc_request = '0;
+    walk_alloc_free = '0;
+    walker_alloc_settle = 1'b0;
+    walker_alloc_cancel = 1'b0;
+    walker_alloc_grace_end = 1'b0;
+    cp_alloc_release = '0;
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  // Wait until the list work of the last event is over
+  task automatic quiet();
+    while (cycle - last_busy_cycle < QuietCycles) tick();
+  endtask
+
+  // Stimulus
+  function automatic owner_tag_t random_tag(int level);
+    owner_tag_t tag;
+    tag.level = SpareLevelWidth'(level + 1);
+    tag.parent = NodeAddrWidth'($urandom());
+    tag.position = LeafPointerWidth'($urandom());
+    tag.seq = command_seq;
+    return tag;
+  endfunction
+
+  // Request from the walk stage of a level; returns the answer
+  task automatic request(int level, output alloc_answer_e answer);
+    int block;
+    owner_tag_t tag = random_tag(level);
+    tick();
+    walk_alloc_request[level] = '{valid: 1'b1, tag: tag};
+    model_request(level, tag, answer, block);
+    expected_responses.push_back('{cycle: cycle + 2, port: level, answer: answer, block: block
+                                 });
+  endtask
+
+  task automatic settle();
+    tick();
+    walker_alloc_settle = 1'b1;
+    model_settle();
+    last_busy_cycle = cycle;
+    settles++;
+  endtask
+
+  task automatic cancel();
+    tick();
+    walker_alloc_cancel = 1'b1;
+    model_cancel();
+    last_busy_cycle = cycle;
+    cancels++;
+  endtask
+
+  task automatic grace_end();
+    tick();
+    walker_alloc_grace_end = 1'b1;
+    model_grace_end();
+    last_busy_cycle = cycle;
+  endtask
+
+  task automatic release_block(int block, owner_tag_t tag);
+    bit accepted;
+    tick();
+    cp_alloc_release = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: tag};
+    accepted = model_release(block, tag);
+    expected_results.push_back('{cycle: cycle + 2, accepted: accepted});
+    if (accepted) accepted_releases++;
+    else refused_releases++;
+    last_busy_cycle = cycle;
+  endtask
+
+  // Wait for the retry handshake after a wait or stale answer
+  task automatic wait_retry_ready();
+    int waited = 0;
+    while (grace_group_sizes.size() != 0) begin
+      quiet();
+      grace_end();
+    end
+    quiet();
+    while (alloc_walker_retry_ready !== 1'b1) begin
+      tick();
+      if (++waited > 20_000) begin
+        fail("retry ready never rose");
+        break;
+      end
+    end
+  endtask
+
+  // Owned blocks of the model, for frees and releases
+  function automatic int pick_owned();
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      int block = $urandom_range(Blocks - 1);
+      if (state[block] == Owned) return block;
+    end
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned) return block;
+    end
+    return -1;
+  endfunction
+
+  // A pass: requests or frees from the walk stages, then settle or cancel. A pass that sees any
+  // answer other than granted is cancelled, as the walker head does.
+  task automatic pass(int requests, int frees, bit want_settle, output bit failed);
+    alloc_answer_e answer;
+    int pending_frees;
+    failed = 1'b0;
+    command_seq++;
+    quiet();
+    for (int index = 0; index < requests && !failed; index++) begin
+      request($urandom_range(Levels - 1), answer);
+      if (answer != AllocGranted) failed = 1'b1;
+      idle($urandom_range(3));
+    end
+    pending_frees = frees;
+    for (int attempt = 0; attempt < 4 * ListEntries && pending_frees > 0; attempt++) begin
+      tick();
+      for (int port = 0; port < SpareLevels && pending_frees > 0; port++) begin
+        if ($urandom_range(2) != 0) begin
+          int block = pick_owned();
+          owner_tag_t tag;
+          if (block < 0) begin
+            pending_frees = 0;
+            break;
+          end
+          // Distinct blocks per pass; an occasional free names a wrong pointer
+          if (pass_frees.find_first_index(item) with (item.block == block).size() != 0) continue;
+          tag = owner_tag[block];
+          tag.seq = $urandom();
+          if ($urandom_range(15) == 0) tag.parent = tag.parent ^ NodeAddrWidth'(1);
+          walk_alloc_free[port] = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: tag};
+          pass_frees.push_back('{block: block, level: owner_tag[block].level - 1, tag: tag});
+          pending_frees--;
+        end
+      end
+    end
+    idle(8);
+    if (want_settle && !failed) settle();
+    else cancel();
+  endtask
+
+  // Directed: release with matching and stale tags, then re-grant of the released block
+  task automatic directed_release();
+    alloc_answer_e answer;
+    bit failed;
+    int block;
+    owner_tag_t tag;
+    pass(1, 0, 1'b1, failed);
+    quiet();
+    grace_end();
+    quiet();
+    block = pick_owned();
+    tag = owner_tag[block];
+    tag.seq = tag.seq - 1;
+    release_block(block, tag);
+    tag.seq = tag.seq + 1;
+    release_block(block, tag);
+    release_block(block, tag);
+    quiet();
+    command_seq++;
+    request(block_level[block], answer);
+    idle(4);
+    cancel();
+    quiet();
+  endtask
+
+  // Fill one level until its pool runs out, then check wait and empty
+  task automatic fill(int max_passes, bit mixed_levels, int fill_level);
+    bit failed;
+    alloc_answer_e answer;
+    for (int count = 0; count < max_passes; count++) begin
+      command_seq++;
+      quiet();
+      failed = 1'b0;
+      for (int index = 0; index < ListEntries && !failed; index++) begin
+        request(mixed_levels ? $urandom_range(Levels - 1) : fill_level, answer);
+        if (answer != AllocGranted) failed = 1'b1;
+      end
+      idle(6);
+      if (failed) begin
+        cancel();
+        wait_retry_ready();
+        if (answer == AllocEmpty) break;
+      end else begin
+        settle();
+        quiet();
+        grace_end();
+      end
+    end
+  endtask
+
+  // Take every block a level can get: six requests per pass, then single requests once the
+  // pool runs out, until a pass with no grant is answered empty
+  task automatic fill_level(int level);
+    alloc_answer_e answer;
+    int per_pass = ListEntries;
+    for (int count = 0; count < 4 * Blocks; count++) begin
+      int granted = 0;
+      bit failed = 1'b0;
+      command_seq++;
+      quiet();
+      for (int index = 0; index < per_pass && !failed; index++) begin
+        request(level, answer);
+        if (answer == AllocGranted) granted++;
+        else failed = 1'b1;
+      end
+      idle(6);
+      if (!failed) begin
+        settle();
+        quiet();
+        grace_end();
+      end else begin
+        cancel();
+        wait_retry_ready();
+        if (answer == AllocEmpty) begin
+          if (granted == 0) break;
+          per_pass = 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic fill_all();
+    for (int level = 0; level < Levels; level++) fill_level(level);
+    quiet();
+    if (total_live != Blocks) begin
+      fail($sformatf("only %0d of %0d blocks could be granted", total_live, Blocks));
+    end
+  endtask
+
+  // Release every owned block of the model, in random order
+  task automatic release_all(int fraction);
+    int order[$];
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned && $urandom_range(99) < fraction) order.push_back(block);
+    end
+    order.shuffle();
+    quiet();
+    foreach (order[index]) begin
+      release_block(order[index], owner_tag[order[index]]);
+      if ($urandom_range(3) == 0) idle($urandom_range(2));
+    end
+    quiet();
+  endtask
+
+  // Random traffic: passes of requests and frees, settles and cancels, grace ends that overlap
+  // the next pass, and release bursts
+  task automatic random_traffic(int passes);
+    bit failed;
+    bit deferred_grace;
+    deferred_grace = 1'b0;
+    for (int count = 0; count < passes; count++) begin
+      int kind = $urandom_range(9);
+      int requests = (kind < 5) ? $urandom_range(1, ListEntries) : 0;
+      int frees = (kind >= 4) ? $urandom_range(0, ListEntries) : 0;
+      bit want_settle = $urandom_range(3) != 0;
+      // At most two groups in grace: the one deferred and the one this pass may settle
+      pass(requests, frees, want_settle, failed);
+      if (deferred_grace) begin
+        quiet();
+        grace_end();
+        deferred_grace = 1'b0;
+        overlaps++;
+      end
+      if (failed) begin
+        wait_retry_ready();
+      end else if (want_settle) begin
+        if ($urandom_range(2) == 0) begin
+          deferred_grace = 1'b1;
+        end else begin
+          quiet();
+          grace_end();
+        end
+      end
+      if ($urandom_range(19) == 0) begin
+        int block = pick_owned();
+        if (block >= 0) begin
+          owner_tag_t tag = owner_tag[block];
+          case ($urandom_range(
+              2
+          ))
+            0: tag.seq = tag.seq + 1;
+            1: tag.position = tag.position + 1;
+            default: ;
+          endcase
+          quiet();
+          release_block(block, tag);
+        end
+      end
+      if ($urandom_range(49) == 0) release_all($urandom_range(20, 90));
+    end
+    if (deferred_grace) begin
+      quiet();
+      grace_end();
+    end
+    quiet();
+  endtask
+
+  // Directed: a page changes hands and leaves stale entries in the old level's FIFO
+  task automatic directed_stale();
+    bit failed;
+    alloc_answer_e answer;
+    int first_page;
+    // Level 1 takes a page and a second one, then gives back every block of the first
+    fill(22, 1'b0, 0);
+    first_page = current_page[0];
+    fill(1, 1'b0, 0);
+    quiet();
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned && page_of(block) == first_page) begin
+        release_block(block, owner_tag[block]);
+      end
+    end
+    quiet();
+    // Release the first blocks of the current page too, so level 1 has current entries
+    // behind the stale ones
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned && block_level[block] == 0 && page_of(
+              block
+          ) != first_page && $urandom_range(
+              3
+          ) == 0) begin
+        release_block(block, owner_tag[block]);
+      end
+    end
+    quiet();
+    // Level 2 takes the returned page
+    pass(1, 0, 1'b1, failed);
+    if (!failed) begin
+      quiet();
+      grace_end();
+    end
+    command_seq++;
+    request(1, answer);
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    // Level 1 meets the stale head
+    command_seq++;
+    request(0, answer);
+    idle(4);
+    if (answer != AllocGranted) begin
+      cancel();
+      wait_retry_ready();
+      command_seq++;
+      request(0, answer);
+      idle(4);
+    end
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
+  // Directed: the pool runs out, a delete frees blocks, and requests wait for the grace end
+  task automatic directed_wait();
+    bit failed;
+    alloc_answer_e answer;
+    int block;
+    release_all(100);
+    fill_all();
+    // Every block is owned now. Free two in a settled pass and ask before the grace end.
+    pass(0, 2, 1'b1, failed);
+    command_seq++;
+    quiet();
+    request(0, answer);
+    idle(4);
+    cancel();
+    quiet();
+    grace_end();
+    wait_retry_ready();
+    command_seq++;
+    request(0, answer);
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    last_busy_cycle = 0;
+    command_seq = 100;
+    walk_alloc_request = '0;
+    walk_alloc_free = '0;
+    walker_alloc_settle = 1'b0;
+    walker_alloc_cancel = 1'b0;
+    walker_alloc_grace_end = 1'b0;
+    cp_alloc_release = '0;
+    model_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    #1 rst_n = 1'b1;
+    while (init_done !== 1'b1) tick();
+    idle(4);
+    check_quiet("after init");
+
+    directed_release();
+    check_quiet("release");
+    random_traffic(400);
+    check_quiet("random, first round");
+    directed_stale();
+    check_quiet("stale");
+    random_traffic(600);
+    check_quiet("random, second round");
+    directed_wait();
+    check_quiet("wait");
+    random_traffic(300);
+    check_quiet("random on a full pool");
+    release_all(70);
+    random_traffic(600);
+    check_quiet("random, third round");
+
+    // Conservation: give everything back and check that every block can be granted again
+    release_all(100);
+    check_quiet("all released");
+    if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
+    fill_all();
+    check_quiet("refilled");
+
+    // Coverage of the cases this test is meant to reach
+    if (answers[AllocStale] == 0) fail("no stale answer seen");
+    if (answers[AllocWait] == 0) fail("no wait answer seen");
+    if (answers[AllocEmpty] == 0) fail("no empty answer seen");
+    if (page_returns < 4) fail($sformatf("only %0d page returns", page_returns));
+    if (accepted_releases < 100 || refused_releases < 10) begin
+      fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
+    end
+    if (overlaps < 20) fail($sformatf("only %0d passes overlapped a grace period", overlaps));
+    $display("granted %0d, stale %0d, wait %0d, empty %0d, page takes %0d, returns %0d",
+             answers[AllocGranted], answers[AllocStale], answers[AllocWait], answers[AllocEmpty],
+             page_takes, page_returns);
+    $display("releases %0d accepted, %0d refused, settles %0d, cancels %0d, reports %0d",
+             accepted_releases, refused_releases, settles, cancels, reports_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED spare_alloc");
+      $finish;
+    end else begin
+      $display("TEST FAILED spare_alloc: %s (%0d errors)", first_error, errors);
+      $fatal(1);
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $display("TEST FAILED spare_alloc: watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,447 @@
+// Spare block allocator.
+// A block request is answered two cycles after it arrives: from the head of the level's recycle
+// FIFO when that entry is current, else from the next unused block of the level's current page,
+// else from the first page of the shared pool, which then becomes the level's current page. Every
+// page counts its live blocks, and a page other than its level's current page goes back to the
+// pool with a new generation once that count is zero, which makes its FIFO entries stale.
+module arl_spare_alloc
+  import arl_pkg::*;
+  import arl_walk_pkg::*;
+  import arl_alloc_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  alloc_request_t        [SpareLevels-1:0] walk_alloc_request,
+    output alloc_response_t       [SpareLevels-1:0] alloc_walk_response,
+    input  alloc_free_t           [SpareLevels-1:0] walk_alloc_free,
+    input  logic                                    walker_alloc_settle,
+    input  logic                                    walker_alloc_cancel,
+    input  logic                                    walker_alloc_grace_end,
+    output logic                                    alloc_walker_retry_ready,
+    input  alloc_release_t                          cp_alloc_release,
+    output alloc_release_result_t                   alloc_cp_release_result,
+    output alloc_report_t                           alloc_cp_report,
+    output owner_write_t                            alloc_mem_owner_write,
+    output alloc_stats_t                            alloc_regs_stats,
+    output logic                                    init_done,
+    output ecc_event_t                              ecc_event
+);
+
+  localparam int unsigned LevelIndexWidth = 2;
+  localparam logic [PageLiveWidth-1:0] PageFull = PageLiveWidth'(PageBlocks);
+
+  // Request stage
+  logic request_valid_q;
+  logic [LevelIndexWidth-1:0] request_index_q;
+  owner_tag_t request_tag_q;
+  logic request_valid;
+  logic [LevelIndexWidth-1:0] request_index;
+
+  always_comb begin
+    request_valid = 1'b0;
+    request_index = '0;
+    for (int level = SpareLevels - 1; level >= 0; level--) begin
+      if (walk_alloc_request[level].valid) begin
+        request_valid = 1'b1;
+        request_index = LevelIndexWidth'(level);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+      request_index_q <= '0;
+    end else begin
+      request_valid_q <= request_valid;
+      request_index_q <= request_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_valid) begin
+      request_tag_q <= walk_alloc_request[request_index].tag;
+    end
+  end
+
+  // Page table
+  logic [SparePages-1:0] page_owned_q;
+  logic [SparePages-1:0][PageLiveWidth-1:0] page_live_q;
+  logic [SparePages-1:0][GenerationWidth-1:0] page_generation_q;
+  logic [SparePages-1:0][PageQueuedWidth-1:0] page_queued_q;
+  logic [SparePages-1:0][GenerationWidth-1:0] page_returns_q;
+
+  // Current page of every level
+  logic [SpareLevels-1:0] current_valid_q;
+  logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
+  logic [SpareLevels-1:0][PageLiveWidth-1:0] current_next_q;
+
+  // Recycle FIFOs
+  block_push_t blocks_fifo_push;
+  logic blocks_waiting;
+  recycle_entry_t push_entry;
+  logic [SpareLevels-1:0] fifo_push;
+  logic [SpareLevels-1:0] fifo_pop;
+  logic [SpareLevels-1:0] fifo_head_valid;
+  recycle_entry_t [SpareLevels-1:0] fifo_head;
+  logic [SpareLevels-1:0] fifo_head_error;
+  logic [SpareLevels-1:0] fifo_head_stale;
+  logic [SpareLevels-1:0] fifo_empty;
+  // Occupancy of each FIFO, for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ecc_event_t [SpareLevels-1:0] fifo_ecc_event;
+  ecc_event_t blocks_ecc_event;
+
+  assign push_entry = '{
+          block: blocks_fifo_push.block,
+          generation: page_generation_q[block_page(blocks_fifo_push.block)]
+      };
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_fifo
+    assign fifo_push[level] = blocks_fifo_push.valid
+        && (blocks_fifo_push.level == SpareLevelWidth'(level + 1));
+
+    arl_spare_alloc_fifo u_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (fifo_push[level]),
+        .push_entry(push_entry),
+        .pop       (fifo_pop[level]),
+        .head_valid(fifo_head_valid[level]),
+        .head_entry(fifo_head[level]),
+        .head_error(fifo_head_error[level]),
+        .empty     (fifo_empty[level]),
+        .count     (fifo_count[level]),
+        .ecc_event (fifo_ecc_event[level])
+    );
+
+    // An entry whose page went back to the pool since it was pushed is stale. An entry that
+    // read back uncorrectable is treated the same way and dropped.
+    assign fifo_head_stale[level] = fifo_head_valid[level] && (fifo_head_error[level]
+        || fifo_head[level].generation
+        != page_generation_q[block_page(
+        fifo_head[level].block
+    )]);
+  end
+
+  // Pool pick. A page whose generation could alias a waiting FIFO entry stays in the pool.
+  logic [SparePages-1:0] page_takeable;
+  logic pool_found;
+  logic [SparePageWidth-1:0] pool_page;
+
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      page_takeable[page] = !page_owned_q[page] && (page_returns_q[page] != ReturnsLimit);
+    end
+    pool_found = 1'b0;
+    pool_page  = '0;
+    for (int page = SparePages - 1; page >= 0; page--) begin
+      if (page_takeable[page]) begin
+        pool_found = 1'b1;
+        pool_page  = SparePageWidth'(page);
+      end
+    end
+  end
+
+  // Decision
+  logic [LevelIndexWidth-1:0] level;
+  logic current_open;
+  alloc_answer_e answer;
+  logic grant_valid;
+  logic [SpareBlockWidth-1:0] grant_block;
+  logic grant_from_head;
+  logic grant_from_current;
+  logic take_page;
+
+  assign level = request_index_q;
+  assign current_open = current_valid_q[level] && (current_next_q[level] != PageFull);
+
+  always_comb begin
+    answer = AllocEmpty;
+    grant_valid = 1'b0;
+    grant_block = '0;
+    grant_from_head = 1'b0;
+    grant_from_current = 1'b0;
+    take_page = 1'b0;
+    if (request_valid_q) begin
+      if (!fifo_empty[level]) begin
+        // A head that is still being refilled counts as a drain in progress
+        if (fifo_head_valid[level] && !fifo_head_stale[level]) begin
+          answer = AllocGranted;
+          grant_valid = 1'b1;
+          grant_block = fifo_head[level].block;
+          grant_from_head = 1'b1;
+        end else begin
+          answer = AllocStale;
+        end
+      end else if (current_open) begin
+        answer = AllocGranted;
+        grant_valid = 1'b1;
+        grant_block = {current_page_q[level], current_next_q[level][PageBlockWidth-1:0]};
+        grant_from_current = 1'b1;
+      end else if (pool_found) begin
+        answer = AllocGranted;
+        grant_valid = 1'b1;
+        grant_block = {pool_page, PageBlockWidth'(0)};
+        take_page = 1'b1;
+      end else if (blocks_waiting) begin
+        answer = AllocWait;
+      end
+    end
+  end
+
+  // Stale drain. A stale answer starts it, and it pops one stale head per cycle until the head
+  // is current or the FIFO is empty.
+  logic [SpareLevels-1:0] fifo_blocked;
+  logic [SpareLevels-1:0] draining_q;
+
+  for (genvar index = 0; index < SpareLevels; index++) begin : gen_drain
+    assign fifo_blocked[index] = fifo_head_stale[index]
+        || (!fifo_empty[index] && !fifo_head_valid[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        draining_q[index] <= 1'b0;
+      end else if (request_valid_q && answer == AllocStale && level == LevelIndexWidth'(index))
+      begin
+        draining_q[index] <= 1'b1;
+      end else if (!fifo_blocked[index]) begin
+        draining_q[index] <= 1'b0;
+      end
+    end
+
+    assign fifo_pop[index] = (draining_q[index] && fifo_head_stale[index])
+        || (grant_from_head && (level == LevelIndexWidth'(index)));
+  end
+
+  // Page return, in cycles without a decision so that a take and a return never meet
+  logic [SparePages-1:0] page_current;
+  logic [SparePages-1:0] page_returnable;
+  logic return_found;
+  logic [SparePageWidth-1:0] return_page;
+
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      page_current[page] = 1'b0;
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (current_valid_q[index] && current_page_q[index] == SparePageWidth'(page)) begin
+          page_current[page] = 1'b1;
+        end
+      end
+      page_returnable[page] = page_owned_q[page] && (page_live_q[page] == '0)
+          && !page_current[page];
+    end
+    return_found = 1'b0;
+    return_page  = '0;
+    for (int page = SparePages - 1; page >= 0; page--) begin
+      if (page_returnable[page]) begin
+        return_found = 1'b1;
+        return_page  = SparePageWidth'(page);
+      end
+    end
+  end
+
+  logic page_return;
+
+  assign page_return = return_found && !request_valid_q;
+
+  // Page counters
+  logic [SparePages-1:0][PageQueuedWidth-1:0] page_queued_d;
+
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      page_queued_d[page] = page_queued_q[page];
+      if (blocks_fifo_push.valid && block_page(
+              blocks_fifo_push.block
+          ) == SparePageWidth'(page)) begin
+        page_queued_d[page] = page_queued_d[page] + PageQueuedWidth'(1);
+      end
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (fifo_pop[index] && block_page(fifo_head[index].block) == SparePageWidth'(page)) begin
+          page_queued_d[page] = page_queued_d[page] - PageQueuedWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_owned_q <= '0;
+      page_live_q <= '0;
+      page_generation_q <= '0;
+      page_queued_q <= '0;
+      page_returns_q <= '0;
+    end else begin
+      page_queued_q <= page_queued_d;
+      for (int page = 0; page < SparePages; page++) begin
+        if (grant_valid && block_page(grant_block) == SparePageWidth'(page)) begin
+          if (!(blocks_fifo_push.valid && block_page(
+                  blocks_fifo_push.block
+              ) == SparePageWidth'(page))) begin
+            page_live_q[page] <= page_live_q[page] + PageLiveWidth'(1);
+          end
+        end else if (blocks_fifo_push.valid && block_page(
+                blocks_fifo_push.block
+            ) == SparePageWidth'(page)) begin
+          page_live_q[page] <= page_live_q[page] - PageLiveWidth'(1);
+        end
+        if (page_queued_d[page] == '0) begin
+          page_returns_q[page] <= '0;
+        end else if (page_return && return_page == SparePageWidth'(page)) begin
+          page_returns_q[page] <= page_returns_q[page] + GenerationWidth'(1);
+        end
+      end
+      if (take_page) begin
+        page_owned_q[pool_page] <= 1'b1;
+      end
+      if (page_return) begin
+        page_owned_q[return_page] <= 1'b0;
+        page_generation_q[return_page] <= page_generation_q[return_page] + GenerationWidth'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid_q <= '0;
+      current_page_q  <= '0;
+      current_next_q  <= '0;
+    end else if (take_page) begin
+      current_valid_q[level] <= 1'b1;
+      current_page_q[level]  <= pool_page;
+      current_next_q[level]  <= PageLiveWidth'(1);
+    end else if (grant_from_current) begin
+      current_next_q[level] <= current_next_q[level] + PageLiveWidth'(1);
+    end
+  end
+
+  // Answer and owner change, both registered
+  alloc_response_t response_q;
+  logic [LevelIndexWidth-1:0] response_index_q;
+  owner_write_t owner_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_q <= '0;
+      response_index_q <= '0;
+      owner_write_q <= '0;
+    end else begin
+      response_q <= '{valid: request_valid_q, answer: answer, block: grant_block};
+      response_index_q <= level;
+      if (take_page) begin
+        owner_write_q <= '{
+            valid: 1'b1,
+            page: pool_page,
+            owner: '{valid: 1'b1, level: SpareLevelWidth'(level) + SpareLevelWidth'(1)}
+        };
+      end else if (page_return) begin
+        owner_write_q <= '{valid: 1'b1, page: return_page, owner: '0};
+      end else begin
+        owner_write_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < SpareLevels; index++) begin
+      alloc_walk_response[index] = (response_index_q == LevelIndexWidth'(index)) ? response_q : '0;
+    end
+  end
+
+  assign alloc_mem_owner_write = owner_write_q;
+
+  // Block state and pass lists
+  arl_spare_alloc_blocks u_blocks (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .grant_valid            (grant_valid),
+      .grant_block            (grant_block),
+      .grant_level            (SpareLevelWidth'(level) + SpareLevelWidth'(1)),
+      .grant_tag              (request_tag_q),
+      .walk_alloc_free        (walk_alloc_free),
+      .walker_alloc_settle    (walker_alloc_settle),
+      .walker_alloc_cancel    (walker_alloc_cancel),
+      .walker_alloc_grace_end (walker_alloc_grace_end),
+      .cp_alloc_release       (cp_alloc_release),
+      .alloc_cp_release_result(alloc_cp_release_result),
+      .alloc_cp_report        (alloc_cp_report),
+      .blocks_fifo_push       (blocks_fifo_push),
+      .blocks_waiting         (blocks_waiting),
+      .init_done              (init_done),
+      .ecc_event              (blocks_ecc_event)
+  );
+
+  // Retry once nothing is in grace or on its way to a FIFO and no drain runs
+  assign alloc_walker_retry_ready = !blocks_waiting && !(|draining_q);
+
+  // Occupancy
+  logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_q;
+  logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_high_water_q;
+  logic [LevelBlocksWidth-1:0] total_blocks_q;
+  logic [LevelBlocksWidth-1:0] total_high_water_q;
+  logic [SparePageWidth:0] free_pages_q;
+  logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_d;
+  logic [LevelBlocksWidth-1:0] total_blocks_d;
+
+  always_comb begin
+    for (int index = 0; index < SpareLevels; index++) begin
+      level_blocks_d[index] = level_blocks_q[index];
+      if (grant_valid && level == LevelIndexWidth'(index)) begin
+        level_blocks_d[index] = level_blocks_d[index] + LevelBlocksWidth'(1);
+      end
+      if (fifo_push[index]) begin
+        level_blocks_d[index] = level_blocks_d[index] - LevelBlocksWidth'(1);
+      end
+    end
+    total_blocks_d = total_blocks_q + LevelBlocksWidth'(grant_valid)
+        - LevelBlocksWidth'(blocks_fifo_push.valid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_blocks_q <= '0;
+      level_high_water_q <= '0;
+      total_blocks_q <= '0;
+      total_high_water_q <= '0;
+      free_pages_q <= (SparePageWidth + 1)'(SparePages);
+    end else begin
+      level_blocks_q <= level_blocks_d;
+      total_blocks_q <= total_blocks_d;
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (level_blocks_d[index] > level_high_water_q[index]) begin
+          level_high_water_q[index] <= level_blocks_d[index];
+        end
+      end
+      if (total_blocks_d > total_high_water_q) begin
+        total_high_water_q <= total_blocks_d;
+      end
+      if (take_page != page_return) begin
+        free_pages_q <= take_page ? free_pages_q - (SparePageWidth + 1)'(1)
+            : free_pages_q + (SparePageWidth + 1)'(1);
+      end
+    end
+  end
+
+  assign alloc_regs_stats = '{
+          level_blocks: level_blocks_q,
+          level_high_water: level_high_water_q,
+          total_blocks: total_blocks_q,
+          total_high_water: total_high_water_q,
+          free_pages: free_pages_q
+      };
+
+  assign ecc_event = '{
+          corrected: blocks_ecc_event.corrected || (|fifo_ecc_event),
+          uncorrectable:
+          blocks_ecc_event.uncorrectable
+          ||
+          fifo_ecc_event[0].uncorrectable
+          ||
+          fifo_ecc_event[1].uncorrectable
+          ||
+          fifo_ecc_event[2].uncorrectable
+      };
+
+endmodule

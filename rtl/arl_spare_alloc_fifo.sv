@@ -1,0 +1,171 @@
+// Recycle FIFO of one spare level.
+// The entries sit in a RAM ring buffer with SECDED, and the oldest three are kept in a flop head
+// buffer, so the head is valid whenever the FIFO holds an entry and one entry can be popped every
+// cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer.
+module arl_spare_alloc_fifo
+  import arl_pkg::*;
+  import arl_alloc_pkg::*;
+#(
+    parameter int unsigned Depth = SpareBlocks,
+    parameter int unsigned TileDepth = AllocTileDepth,
+    localparam int unsigned PtrWidth = $clog2(Depth),
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            push,
+    input  recycle_entry_t                  push_entry,
+    input  logic                            pop,
+    output logic                            head_valid,
+    output recycle_entry_t                  head_entry,
+    output logic                            head_error,
+    output logic                            empty,
+    output logic           [CountWidth-1:0] count,
+    output ecc_event_t                      ecc_event
+);
+
+  localparam int unsigned EntryWidth = $bits(recycle_entry_t);
+  localparam int unsigned CodeWidth = ecc_code_width(EntryWidth);
+  localparam int unsigned HeadEntries = 3;
+  localparam int unsigned HeadCountWidth = 2;
+
+  typedef struct packed {
+    recycle_entry_t entry;
+    logic error;
+  } head_slot_t;
+
+  // Occupancy
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] ram_count_q;
+  logic [CountWidth-1:0] count_q;
+  logic read_pending_q;
+  head_slot_t [HeadEntries-1:0] head_q;
+  logic [HeadCountWidth-1:0] head_count_q;
+
+  logic pop_accept;
+  logic [HeadCountWidth-1:0] head_kept;
+  logic push_head;
+  logic push_ram;
+  logic read_issue;
+  head_slot_t [HeadEntries-1:0] head_d;
+  logic [HeadCountWidth-1:0] head_count_d;
+
+  // RAM port
+  logic [CodeWidth-1:0] ram_wdata;
+  logic [CodeWidth-1:0] ram_rdata;
+  recycle_entry_t read_entry;
+  logic read_corrected;
+  logic read_uncorrectable;
+
+  assign pop_accept = pop && (head_count_q != '0);
+  assign head_kept = head_count_q - HeadCountWidth'(pop_accept);
+
+  // Routing of a push
+  assign push_head = push && (ram_count_q == '0) && !read_pending_q
+      && (head_kept < HeadCountWidth'(HeadEntries));
+  assign push_ram = push && !push_head;
+
+  // Refill from RAM. Reads stay ahead of pops by the RAM's one-cycle latency.
+  assign read_issue = (ram_count_q != '0) && ((32'(head_kept) + 32'(read_pending_q)) < HeadEntries);
+
+  always_comb begin
+    head_d = head_q;
+    head_count_d = head_count_q;
+    if (pop_accept) begin
+      for (int unsigned slot = 0; slot < HeadEntries - 1; slot++) begin
+        head_d[slot] = head_q[slot+1];
+      end
+      head_count_d = head_count_d - HeadCountWidth'(1);
+    end
+    if (read_pending_q) begin
+      head_d[head_count_d] = '{entry: read_entry, error: read_uncorrectable};
+      head_count_d = head_count_d + HeadCountWidth'(1);
+    end else if (push_head) begin
+      head_d[head_count_d] = '{entry: push_entry, error: 1'b0};
+      head_count_d = head_count_d + HeadCountWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      ram_count_q <= '0;
+      count_q <= '0;
+      read_pending_q <= 1'b0;
+      head_count_q <= '0;
+    end else begin
+      if (push_ram) begin
+        write_ptr_q <= write_ptr_q + PtrWidth'(1);
+      end
+      if (read_issue) begin
+        read_ptr_q <= read_ptr_q + PtrWidth'(1);
+      end
+      if (push_ram != read_issue) begin
+        ram_count_q <= push_ram ? ram_count_q + CountWidth'(1) : ram_count_q - CountWidth'(1);
+      end
+      if (push != pop_accept) begin
+        count_q <= push ? count_q + CountWidth'(1) : count_q - CountWidth'(1);
+      end
+      read_pending_q <= read_issue;
+      head_count_q   <= head_count_d;
+    end
+  end
+
+  // Head buffer data needs no reset, head_count_q says which slots hold entries
+  always_ff @(posedge clk) begin
+    if (pop_accept || read_pending_q || push_head) begin
+      head_q <= head_d;
+    end
+  end
+
+  assign head_valid = head_count_q != '0;
+  assign head_entry = head_q[0].entry;
+  assign head_error = head_q[0].error;
+  assign empty = count_q == '0;
+  assign count = count_q;
+
+  // Ring buffer
+  arl_secded_enc #(
+      .DataWidth(EntryWidth)
+  ) u_encoder (
+      .data(push_entry),
+      .code(ram_wdata)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_sram_1r1w #(
+      .Width    (CodeWidth),
+      .Depth    (Depth),
+      .TileDepth(TileDepth)
+  ) u_ring (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_req     (read_issue),
+      .rd_addr    (read_ptr_q),
+      .rdata      (ram_rdata),
+      .wr_req     (push_ram),
+      .wr_addr    (write_ptr_q),
+      .wdata      (ram_wdata),
+      .clear_start(1'b0),
+      .clear_done ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  arl_secded_dec #(
+      .DataWidth(EntryWidth)
+  ) u_decoder (
+      .code         (ram_rdata),
+      .data         (read_entry),
+      .corrected    (read_corrected),
+      .uncorrectable(read_uncorrectable)
+  );
+
+  // Corrections are counted as the entry enters the head buffer
+  assign ecc_event = '{
+          corrected: read_pending_q && read_corrected,
+          uncorrectable: read_pending_q && read_uncorrectable
+      };
+
+endmodule
