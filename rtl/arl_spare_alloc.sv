@@ -119,11 +119,11 @@ module arl_spare_alloc
 
     // An entry whose page went back to the pool since it was pushed is stale. An entry that
     // read back uncorrectable is treated the same way and dropped.
-    assign fifo_head_stale[level] = fifo_head_valid[level] && (fifo_head_error[level]
-        || fifo_head[level].generation
-        != page_generation_q[block_page(
-        fifo_head[level].block
-    )]);
+    logic [GenerationWidth-1:0] head_page_generation;
+
+    assign head_page_generation = page_generation_q[block_page(fifo_head[level].block)];
+    assign fifo_head_stale[level] = fifo_head_valid[level]
+        && (fifo_head_error[level] || (fifo_head[level].generation != head_page_generation));
   end
 
   // Pool pick. A page whose generation could alias a waiting FIFO entry stays in the pool.

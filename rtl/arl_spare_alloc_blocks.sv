@@ -31,6 +31,7 @@ module arl_spare_alloc_blocks
   localparam int unsigned WordWidth = $bits(block_word_t);
   localparam int unsigned CodeWidth = ecc_code_width(WordWidth);
   localparam int unsigned GraceEntries = GraceBanks * ListEntries;
+  localparam int unsigned GraceIndexWidth = $clog2(GraceEntries);
 
   // State RAM clear after reset
   logic clear_started_q;
@@ -103,9 +104,9 @@ module arl_spare_alloc_blocks
   logic settle_found;
   logic [ListIndexWidth-1:0] settle_index;
   logic grace_settle_found;
-  logic [$clog2(GraceEntries)-1:0] grace_settle_index;
+  logic [GraceIndexWidth-1:0] grace_settle_index;
   logic grace_drain_found;
-  logic [$clog2(GraceEntries)-1:0] grace_drain_index;
+  logic [GraceIndexWidth-1:0] grace_drain_index;
   logic return_found;
   logic [ListIndexWidth-1:0] return_index;
   logic [GraceEntries-1:0] grace_drainable;
@@ -156,11 +157,11 @@ module arl_spare_alloc_blocks
     for (int entry = GraceEntries - 1; entry >= 0; entry--) begin
       if (grace_unsettled_q[entry]) begin
         grace_settle_found = 1'b1;
-        grace_settle_index = ($clog2(GraceEntries))'(entry);
+        grace_settle_index = GraceIndexWidth'(entry);
       end
       if (grace_drainable[entry]) begin
         grace_drain_found = 1'b1;
-        grace_drain_index = ($clog2(GraceEntries))'(entry);
+        grace_drain_index = GraceIndexWidth'(entry);
       end
     end
   end

@@ -20,7 +20,11 @@ module arl_spare_alloc_checker
     input logic                  [SpareBlockWidth-1:0]                     grant_block,
     input owner_tag_t                                                      request_tag_q,
     input block_push_t                                                     blocks_fifo_push,
+    input logic                  [    SpareLevels-1:0]                     fifo_push,
     input logic                  [    SpareLevels-1:0]                     fifo_pop,
+    input logic                  [    SpareLevels-1:0]                     fifo_head_valid,
+    input logic                  [    SpareLevels-1:0]                     fifo_empty,
+    input logic                  [    SpareLevels-1:0]                     draining_q,
     input logic                  [    SpareLevels-1:0]                     fifo_head_stale,
     input recycle_entry_t        [    SpareLevels-1:0]                     fifo_head,
     input logic                  [    SpareLevels-1:0][FifoCountWidth-1:0] fifo_count,
@@ -146,6 +150,37 @@ module arl_spare_alloc_checker
       fifo_count[0] <= FifoCountWidth'(SpareBlocks) && fifo_count[1] <= FifoCountWidth'(SpareBlocks)
       && fifo_count[2] <= FifoCountWidth'(SpareBlocks))
   else $error("recycle FIFO beyond its depth");
+
+  // Recycle FIFOs: the head is always shown, pops only with a head, and a drain ends
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_fifo
+    fifo_head_shown_a :
+    assert property (@(posedge clk) disable iff (!rst_n) !fifo_empty[level] |-> fifo_head_valid[level])
+    else $error("level %0d FIFO holds entries but shows no head", level + 1);
+
+    fifo_pop_head_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[level] |-> fifo_head_valid[level])
+    else $error("level %0d FIFO popped without a head", level + 1);
+
+    fifo_count_step_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> fifo_count[level] == $past(
+        fifo_count[level]
+    ) + $past(
+        32'(fifo_push[level])
+    ) - $past(
+        32'(fifo_pop[level])
+    ));
+
+    drain_pops_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        draining_q[level] && fifo_head_stale[level] |-> fifo_pop[level]);
+
+    drain_ends_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        draining_q[level] |-> ##[0:SpareBlocks] !draining_q[level])
+    else $error("level %0d stale drain did not end", level + 1);
+  end
 
   // Block phases, tracked from the grants, the walker's pass controls, the releases and the FIFO
   // pushes. In simulation every block is tracked. The watched block below is the same tracking
