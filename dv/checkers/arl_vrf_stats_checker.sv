@@ -1,0 +1,65 @@
+// Assertions for arl_vrf_stats
+module arl_vrf_stats_checker
+  import arl_pkg::*;
+  import arl_stats_pkg::*;
+#(
+    // Longest wait of a request for its read cycle, 0 for no limit
+    parameter int unsigned MaxWait = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic tap_lookup,
+    input stats_request_t regs_stats_request,
+    input stats_request_t host_q,
+    input logic host_take,
+    input logic [1:0] copy_read,
+    input logic [1:0] copy_write,
+    input stats_snapshot_t stats_regs_snapshot
+);
+
+  localparam int unsigned SnapshotLatency = 4;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // One-port copies
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    copy_one_access_a :
+    assert property (disable iff (!rst_n) !(copy_read[copy] && copy_write[copy]))
+    else $error("read and write meet on counter copy %0d", copy);
+  end
+
+  // Requests: one at a time, taken at the latest with the first slot that is not a lookup
+  request_while_idle_a :
+  assert property (disable iff (!rst_n) regs_stats_request.valid |-> !host_q.valid)
+  else $error("snapshot request while one is pending");
+
+  taken_at_free_slot_a :
+  assert property (disable iff (!rst_n) host_q.valid && init_done && !tap_lookup |-> host_take)
+  else $error("pending snapshot passed over a slot that is not a lookup");
+
+  snapshot_latency_a :
+  assert property (disable iff (!rst_n) host_take |-> ##SnapshotLatency stats_regs_snapshot.valid)
+  else $error("snapshot not returned %0d cycles after its read", SnapshotLatency);
+
+  snapshot_requested_a :
+  assert property (disable iff (!rst_n) stats_regs_snapshot.valid |-> $past(
+      host_take, SnapshotLatency
+  ))
+  else $error("snapshot without a request");
+
+  // Wait bound, when the testbench states one
+  int unsigned wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= 0;
+    else if (!host_q.valid || host_take) wait_q <= 0;
+    else wait_q <= wait_q + 1;
+  end
+
+  wait_bound_a :
+  assert property (disable iff (!rst_n) (MaxWait != 0) && init_done |-> wait_q <= MaxWait)
+  else $error("snapshot request waited more than %0d cycles", MaxWait);
+
+endmodule

@@ -1,0 +1,16 @@
+// Checker attachment for the statistics testbench, with the wait bound of its traffic
+
+bind arl_vrf_stats arl_vrf_stats_checker #(
+    .MaxWait(48)
+) u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .tap_lookup         (tap_lookup),
+    .regs_stats_request (regs_stats_request),
+    .host_q             (host_q),
+    .host_take          (host_take),
+    .copy_read          (copy_read),
+    .copy_write         (copy_write),
+    .stats_regs_snapshot(stats_regs_snapshot)
+);

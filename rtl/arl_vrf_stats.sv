@@ -1,0 +1,353 @@
+// Per-VRF lookup and default-hit counters
+//
+// Every lookup slot that reaches the resolver adds one to its VRF's lookup counter, and one to the
+// default-hit counter when only the default route matched and no error was flagged. Both counters
+// live in one RAM word per VRF, kept in two one-port copies: each cycle reads the copy that a flop
+// per VRF marks as current and writes the result of an earlier read-modify-write into the other
+// copy, with same-VRF forwarding over the three cycles between read and write. A register snapshot
+// takes the read of a cycle and parks that cycle's increment in a one-entry coalescing buffer.
+module arl_vrf_stats
+  import arl_pkg::*;
+  import arl_stats_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slot entering the resolver; only its kind, VRF and walk flags are counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_t tap_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Registers
+    input  stats_request_t  regs_stats_request,
+    output stats_snapshot_t stats_regs_snapshot,
+
+    output logic       init_done,
+    output ecc_event_t ecc_event
+);
+
+  localparam int unsigned Vrfs = 1 << VrfWidth;
+  localparam int unsigned WordWidth = $bits(vrf_counters_t);
+  localparam int unsigned CodeWidth = ecc_code_width(WordWidth);
+  localparam int unsigned Copies = 2;
+  localparam int unsigned DeltaWidth = 2;
+  localparam int unsigned ForwardDepth = 3;
+
+  // One read-modify-write, or a snapshot that reads and writes back like one
+  typedef struct packed {
+    logic valid;
+    logic host;
+    logic clear;
+    logic [VrfWidth-1:0] vrf;
+    logic [DeltaWidth-1:0] lookups;
+    logic [DeltaWidth-1:0] default_hits;
+  } stats_op_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [VrfWidth-1:0] vrf;
+    logic default_hit;
+  } parked_t;
+
+  // Init clear of both copies
+  logic init_started_q;
+  logic clear_start;
+  logic [Copies-1:0] clear_done;
+
+  assign clear_start = !init_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_started_q <= 1'b0;
+      init_done <= 1'b0;
+    end else begin
+      init_started_q <= 1'b1;
+      init_done <= init_started_q && (&clear_done);
+    end
+  end
+
+  // Tap
+  logic tap_lookup;
+  logic tap_default;
+
+  assign tap_lookup  = tap_slot.kind == SlotLookup;
+  assign tap_default = tap_slot.default_hit && !tap_slot.error;
+
+  // Pending snapshot request
+  stats_request_t host_q;
+  logic host_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_q <= '0;
+    end else if (regs_stats_request.valid) begin
+      host_q <= regs_stats_request;
+    end else if (host_take) begin
+      host_q.valid <= 1'b0;
+    end
+  end
+
+  // Op select and coalescing buffer
+  parked_t park_q;
+  parked_t park_next;
+  stats_op_t op_next;
+  logic park_matches_host;
+  logic park_matches_tap;
+
+  assign park_matches_host = park_q.valid && (park_q.vrf == host_q.vrf);
+  assign park_matches_tap = park_q.valid && (park_q.vrf == tap_slot.vrf);
+  assign host_take = host_q.valid && init_done
+      && (!tap_lookup || !park_q.valid || park_matches_host);
+
+  always_comb begin
+    op_next   = '0;
+    park_next = park_q;
+    if (host_take) begin
+      op_next.valid = 1'b1;
+      op_next.host  = 1'b1;
+      op_next.clear = host_q.clear;
+      op_next.vrf   = host_q.vrf;
+      if (park_matches_host) begin
+        op_next.lookups = DeltaWidth'(1);
+        op_next.default_hits = DeltaWidth'(park_q.default_hit);
+        park_next.valid = 1'b0;
+      end
+      if (tap_lookup) begin
+        park_next.valid = 1'b1;
+        park_next.vrf = tap_slot.vrf;
+        park_next.default_hit = tap_default;
+      end
+    end else if (tap_lookup) begin
+      op_next.valid = 1'b1;
+      op_next.vrf = tap_slot.vrf;
+      op_next.lookups = DeltaWidth'(1);
+      op_next.default_hits = DeltaWidth'(tap_default);
+      if (park_matches_tap) begin
+        op_next.lookups = DeltaWidth'(2);
+        op_next.default_hits = DeltaWidth'(tap_default) + DeltaWidth'(park_q.default_hit);
+        park_next.valid = 1'b0;
+      end
+    end else if (park_q.valid) begin
+      op_next.valid = 1'b1;
+      op_next.vrf = park_q.vrf;
+      op_next.lookups = DeltaWidth'(1);
+      op_next.default_hits = DeltaWidth'(park_q.default_hit);
+      park_next.valid = 1'b0;
+    end
+  end
+
+  stats_op_t op_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= '0;
+      op_r   <= '0;
+    end else begin
+      park_q <= park_next;
+      op_r   <= op_next;
+    end
+  end
+
+  // Current-copy flags, one per VRF
+  logic [Vrfs-1:0] copy_current_q;
+  logic read_copy_r;
+  logic write_copy_w;
+  logic write_valid_w;
+  logic [VrfWidth-1:0] write_vrf_w;
+  vrf_counters_t write_word_w;
+
+  assign read_copy_r = copy_current_q[op_r.vrf];
+
+  // The write goes to the copy that this cycle's read leaves free
+  assign write_copy_w = op_r.valid ? !read_copy_r : 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_current_q <= '0;
+    end else begin
+      for (int unsigned vrf = 0; vrf < Vrfs; vrf++) begin
+        if (write_valid_w && (write_vrf_w == VrfWidth'(vrf))) begin
+          copy_current_q[vrf] <= write_copy_w;
+        end
+      end
+    end
+  end
+
+  // Counter RAM copies
+  logic [CodeWidth-1:0] write_code_w;
+  logic [Copies-1:0][CodeWidth-1:0] read_code_d;
+  logic [Copies-1:0] copy_read;
+  logic [Copies-1:0] copy_write;
+
+  arl_secded_enc #(
+      .DataWidth(WordWidth)
+  ) u_counter_enc (
+      .data(write_word_w),
+      .code(write_code_w)
+  );
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    assign copy_read[copy]  = op_r.valid && (read_copy_r == 1'(copy));
+    assign copy_write[copy] = write_valid_w && (write_copy_w == 1'(copy));
+
+    arl_sram_sp #(
+        .Width(CodeWidth),
+        .Depth(Vrfs)
+    ) u_counter_ram (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (copy_read[copy] || copy_write[copy]),
+        .write      (copy_write[copy]),
+        .addr       (copy_write[copy] ? write_vrf_w : op_r.vrf),
+        .wdata      (write_code_w),
+        .rdata      (read_code_d[copy]),
+        .clear_start(clear_start),
+        .clear_done (clear_done[copy])
+    );
+  end
+
+  // Read data and forwarding match
+  stats_op_t op_d;
+  logic copy_d;
+  stats_op_t op_a;
+  logic history_valid_q;
+  logic [VrfWidth-1:0] history_vrf_q;
+  vrf_counters_t [ForwardDepth-2:0] history_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_d   <= '0;
+      copy_d <= 1'b0;
+    end else begin
+      op_d   <= op_r;
+      copy_d <= read_copy_r;
+    end
+  end
+
+  vrf_counters_t ram_word_d;
+  logic ram_corrected_d;
+  logic ram_uncorrectable_d;
+  logic [ForwardDepth-1:0] forward_d;
+
+  arl_secded_dec #(
+      .DataWidth(WordWidth)
+  ) u_counter_dec (
+      .code         (read_code_d[copy_d]),
+      .data         (ram_word_d),
+      .corrected    (ram_corrected_d),
+      .uncorrectable(ram_uncorrectable_d)
+  );
+
+  // The three ops ahead write in the three cycles after this op's read, so their words are newer
+  assign forward_d[0] = op_a.valid && (op_a.vrf == op_d.vrf);
+  assign forward_d[1] = write_valid_w && (write_vrf_w == op_d.vrf);
+  assign forward_d[2] = history_valid_q && (history_vrf_q == op_d.vrf);
+
+  vrf_counters_t ram_word_a;
+  logic ram_corrected_a;
+  logic ram_uncorrectable_a;
+  logic [ForwardDepth-1:0] forward_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_a <= '0;
+      forward_a <= '0;
+      ram_corrected_a <= 1'b0;
+      ram_uncorrectable_a <= 1'b0;
+    end else begin
+      op_a <= op_d;
+      forward_a <= op_d.valid ? forward_d : '0;
+      ram_corrected_a <= op_d.valid && ram_corrected_d;
+      ram_uncorrectable_a <= op_d.valid && ram_uncorrectable_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_d.valid) begin
+      ram_word_a <= ram_word_d;
+    end
+  end
+
+  // Add
+  vrf_counters_t base_a;
+  vrf_counters_t sum_a;
+  logic from_ram_a;
+
+  always_comb begin
+    if (forward_a[0]) base_a = write_word_w;
+    else if (forward_a[1]) base_a = history_word_q[0];
+    else if (forward_a[2]) base_a = history_word_q[1];
+    else base_a = ram_word_a;
+  end
+
+  assign from_ram_a = !(|forward_a);
+  assign sum_a.lookups = base_a.lookups + StatsCountWidth'(op_a.lookups);
+  assign sum_a.default_hits = base_a.default_hits + StatsCountWidth'(op_a.default_hits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_w <= 1'b0;
+      write_vrf_w   <= '0;
+    end else begin
+      write_valid_w <= op_a.valid;
+      write_vrf_w   <= op_a.vrf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_a.valid) begin
+      write_word_w <= op_a.clear ? '0 : sum_a;
+    end
+  end
+
+  // Words written in the last two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= 1'b0;
+      history_vrf_q   <= '0;
+    end else begin
+      history_valid_q <= write_valid_w;
+      history_vrf_q   <= write_vrf_w;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_w) begin
+      history_word_q[0] <= write_word_w;
+    end
+    if (history_valid_q) begin
+      history_word_q[1] <= history_word_q[0];
+    end
+  end
+
+  // Snapshot and ECC events
+  logic snapshot_valid_q;
+  logic snapshot_uncorrectable_q;
+  vrf_counters_t snapshot_counters_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_valid_q <= 1'b0;
+      snapshot_uncorrectable_q <= 1'b0;
+      ecc_event <= '0;
+    end else begin
+      snapshot_valid_q <= op_a.valid && op_a.host;
+      snapshot_uncorrectable_q <= from_ram_a && ram_uncorrectable_a;
+      ecc_event.corrected <= from_ram_a && ram_corrected_a;
+      ecc_event.uncorrectable <= from_ram_a && ram_uncorrectable_a;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_a.valid && op_a.host) begin
+      snapshot_counters_q <= sum_a;
+    end
+  end
+
+  assign stats_regs_snapshot = '{
+          valid: snapshot_valid_q,
+          counters: snapshot_counters_q,
+          uncorrectable: snapshot_uncorrectable_q
+      };
+
+endmodule
