@@ -220,6 +220,7 @@ module arl_cmd_exec
     table_id_t id[MaxCommitTargets];
     logic [TableWriteAddrWidth-1:0] addr[MaxCommitTargets];
     logic fixed_ok;
+    logic group_ok;
     for (int i = 0; i < MaxCommitTargets; i++) begin
       id[i] = list_peek_header[i][7:0];
       addr[i] = list_peek_header[i][55:32];
@@ -250,7 +251,22 @@ module arl_cmd_exec
         end
       end
     end
-    targets_ok = fixed_ok
+
+    // One ECMP group's member count and threshold words at one address, each at most once
+    group_ok = (id[0].unit == UnitResolver) && table_address_ok(id[0], addr[0]);
+    for (int i = 0; i < MaxCommitTargets; i++) begin
+      if (int'(target_count_q) > i) begin
+        if ((id[i].unit != UnitResolver) || (addr[i] != addr[0])) group_ok = 1'b0;
+        if (!(id[i].mem inside {MemEcmpGroup, MemEcmpThresholdLow, MemEcmpThresholdHigh})) begin
+          group_ok = 1'b0;
+        end
+        for (int j = 0; j < i; j++) begin
+          if (id[j].mem == id[i].mem) group_ok = 1'b0;
+        end
+      end
+    end
+
+    targets_ok = fixed_ok || group_ok
         || ((target_count_q == 2'd1) && (id[0].unit == UnitFrontEnd) && (id[0].mem == MemRoot)
             && table_address_ok(id[0], addr[0]));
   end

@@ -6,6 +6,7 @@
 module arl_regs
   import arl_pkg::*;
   import arl_ctrl_pkg::*;
+  import arl_stats_pkg::*;
 #(
     parameter int unsigned EccSources = 10
 ) (
@@ -39,6 +40,11 @@ module arl_regs
 
     // Front end
     output logic [7:0] regs_fe_scrub_interval,
+
+    // Statistics and spare occupancy
+    output stats_request_t             regs_stats_request,
+    input  stats_snapshot_t            stats_regs_snapshot,
+    input  arl_walk_pkg::alloc_stats_t alloc_regs_stats,
 
     // ECC events, one per unit
     input ecc_event_t [EccSources-1:0] ecc_event,
@@ -239,6 +245,117 @@ module arl_regs
     end
   end
 
+  // Statistics snapshot: one request at a time, all four halves latched together
+  logic                          stats_busy_q;
+  logic                          stats_error_q;
+  logic                          stats_clear_q;
+  logic           [VrfWidth-1:0] stats_vrf_q;
+  vrf_counters_t                 stats_counters_q;
+  stats_request_t                stats_request_q;
+  logic                          stats_start;
+  logic           [        31:0] stats_ctrl_value;
+  logic           [        31:0] stats_ctrl_written;
+
+  assign stats_ctrl_value = {stats_busy_q, stats_error_q, 13'd0, stats_clear_q, 4'd0, stats_vrf_q};
+  assign stats_ctrl_written = apply_strobe(stats_ctrl_value, s_axil_wdata, s_axil_wstrb);
+  assign stats_start = write_hits(RegStatsCtrl) && !stats_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_busy_q     <= 1'b0;
+      stats_error_q    <= 1'b0;
+      stats_clear_q    <= 1'b0;
+      stats_vrf_q      <= '0;
+      stats_counters_q <= '0;
+      stats_request_q  <= '0;
+    end else begin
+      stats_request_q <= '0;
+      if (stats_start) begin
+        stats_busy_q <= 1'b1;
+        stats_error_q <= 1'b0;
+        stats_vrf_q <= stats_ctrl_written[VrfWidth-1:0];
+        stats_clear_q <= stats_ctrl_written[StatsCtrlClear];
+        stats_request_q <= '{
+            valid: 1'b1,
+            vrf: stats_ctrl_written[VrfWidth-1:0],
+            clear: stats_ctrl_written[StatsCtrlClear]
+        };
+      end else if (stats_regs_snapshot.valid) begin
+        stats_busy_q     <= 1'b0;
+        stats_error_q    <= stats_regs_snapshot.uncorrectable;
+        stats_counters_q <= stats_regs_snapshot.counters;
+      end
+    end
+  end
+
+  assign regs_stats_request = stats_request_q;
+
+  // Spare occupancy, sampled, with high-water marks that a write resets to the current count
+  arl_walk_pkg::alloc_stats_t                                          occupancy_q;
+  logic                       [   SpareLevels-1:0][OccupancyWidth-1:0] level_high_water_q;
+  logic                       [OccupancyWidth-1:0]                     total_high_water_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q        <= '0;
+      level_high_water_q <= '0;
+      total_high_water_q <= '0;
+    end else begin
+      occupancy_q <= alloc_regs_stats;
+      for (int level = 0; level < SpareLevels; level++) begin
+        if (write_hits(RegSpareLevel1 + RegAddrWidth'(4 * level))) begin
+          level_high_water_q[level] <= occupancy_q.level_blocks[level];
+        end else if (occupancy_q.level_blocks[level] > level_high_water_q[level]) begin
+          level_high_water_q[level] <= occupancy_q.level_blocks[level];
+        end
+      end
+      if (write_hits(RegSpareTotal)) begin
+        total_high_water_q <= occupancy_q.total_blocks;
+      end else if (occupancy_q.total_blocks > total_high_water_q) begin
+        total_high_water_q <= occupancy_q.total_blocks;
+      end
+    end
+  end
+
+  // Only the VRF and clear fields are writable, and the marks are kept here, not by the allocator
+  logic unused_stats_ok;
+  assign unused_stats_ok = ^{
+    stats_ctrl_written[31:StatsCtrlClear+1],
+    stats_ctrl_written[StatsCtrlClear-1:VrfWidth],
+    occupancy_q.level_high_water,
+    occupancy_q.total_high_water
+  };
+
+  // Statistics and occupancy read values
+  logic [31:0] stats_read_value;
+
+  always_comb begin
+    stats_read_value = '0;
+    case ({
+      s_axil_araddr[RegAddrWidth-1:2], 2'b00
+    })
+      RegStatsCtrl: stats_read_value = stats_ctrl_value;
+      RegStatsLookupsLo: stats_read_value = stats_counters_q.lookups[31:0];
+      RegStatsLookupsHi: stats_read_value = stats_counters_q.lookups[63:32];
+      RegStatsDefaultHitsLo: stats_read_value = stats_counters_q.default_hits[31:0];
+      RegStatsDefaultHitsHi: stats_read_value = stats_counters_q.default_hits[63:32];
+      RegSpareLevel1, RegSpareLevel2, RegSpareLevel3: begin
+        for (int level = 0; level < SpareLevels; level++) begin
+          if (s_axil_araddr[3:2] == 2'(level)) begin
+            stats_read_value = {
+              2'd0, level_high_water_q[level], 2'd0, occupancy_q.level_blocks[level]
+            };
+          end
+        end
+      end
+      RegSpareTotal: begin
+        stats_read_value = {2'd0, total_high_water_q, 2'd0, occupancy_q.total_blocks};
+      end
+      RegSpareFreePages: stats_read_value = 32'(occupancy_q.free_pages);
+      default: stats_read_value = '0;
+    endcase
+  end
+
   // Read channel
   logic        rvalid_q;
   logic [31:0] rdata_q;
@@ -285,6 +402,7 @@ module arl_regs
       RegEccUncorrectable: read_value = ecc_uncorrectable_q;
       default: read_value = '0;
     endcase
+    read_value = read_value | stats_read_value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,6 +2,7 @@ rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_spare_pkg.sv
 rtl/arl_walk_pkg.sv
+rtl/arl_stats_pkg.sv
 rtl/arl_reset_sync.sv
 rtl/arl_sram_sp.sv
 rtl/arl_sram_1r1w.sv
@@ -19,6 +20,7 @@ rtl/arl_spare_mem.sv
 rtl/arl_spare_level.sv
 rtl/arl_nh_resolver.sv
 rtl/arl_result_fifo.sv
+rtl/arl_vrf_stats.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv

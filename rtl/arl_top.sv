@@ -81,7 +81,7 @@ module arl_top
     output logic irq
 );
 
-  localparam int unsigned Units = FixedLevels + 4;
+  localparam int unsigned Units = FixedLevels + 5;
 
   logic rst_n_sync;
 
@@ -250,6 +250,26 @@ module arl_top
 
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Per-VRF statistics, counted from the slot entering the resolver
+  localparam int unsigned StatsUnit = FixedLevels + 4;
+
+  arl_stats_pkg::stats_request_t regs_stats_request;
+  arl_stats_pkg::stats_snapshot_t stats_regs_snapshot;
+  arl_walk_pkg::alloc_stats_t alloc_regs_stats;
+
+  arl_vrf_stats u_vrf_stats (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .tap_slot           (spare_slot[SpareLevels]),
+      .regs_stats_request (regs_stats_request),
+      .stats_regs_snapshot(stats_regs_snapshot),
+      .init_done          (unit_init_done[StatsUnit]),
+      .ecc_event          (unit_ecc_event[StatsUnit])
+  );
+
+  // The spare allocator is not part of this build yet, so the occupancy registers read zero
+  assign alloc_regs_stats = '0;
+
   // Control path
   arl_ctrl_pkg::ctrl_config_t regs_cp_config;
   arl_ctrl_pkg::ctrl_status_t cp_regs_status;
@@ -286,6 +306,9 @@ module arl_top
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_stats_request    (regs_stats_request),
+      .stats_regs_snapshot   (stats_regs_snapshot),
+      .alloc_regs_stats      (alloc_regs_stats),
       .ecc_event             (unit_ecc_event),
       .irq                   (irq)
   );

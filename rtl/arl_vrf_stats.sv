@@ -156,7 +156,7 @@ module arl_vrf_stats
   logic [VrfWidth-1:0] write_vrf_w;
   vrf_counters_t write_word_w;
 
-  assign read_copy_r = copy_current_q[op_r.vrf];
+  assign read_copy_r  = copy_current_q[op_r.vrf];
 
   // The write goes to the copy that this cycle's read leaves free
   assign write_copy_w = op_r.valid ? !read_copy_r : 1'b0;
@@ -164,12 +164,8 @@ module arl_vrf_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_current_q <= '0;
-    end else begin
-      for (int unsigned vrf = 0; vrf < Vrfs; vrf++) begin
-        if (write_valid_w && (write_vrf_w == VrfWidth'(vrf))) begin
-          copy_current_q[vrf] <= write_copy_w;
-        end
-      end
+    end else if (write_valid_w) begin
+      copy_current_q[write_vrf_w] <= write_copy_w;
     end
   end
 

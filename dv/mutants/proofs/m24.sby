@@ -12,12 +12,14 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_regs.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_stats_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_regs.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
+rtl/arl_walk_pkg.sv
+rtl/arl_stats_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv
@@ -69,7 +71,8 @@ module arl_miter
       .s_axil_wstrb, .s_axil_wvalid, .s_axil_wready(), .s_axil_bresp(), .s_axil_bvalid(),
       .s_axil_bready, .s_axil_araddr, .s_axil_arvalid, .s_axil_arready(), .s_axil_rdata(),
       .s_axil_rresp(), .s_axil_rvalid(), .s_axil_rready, .regs_cp_config, .regs_cp_resume,
-      .cp_regs_status, .all_init_done, .regs_fe_scrub_interval(), .ecc_event, .irq()
+      .cp_regs_status, .all_init_done, .regs_fe_scrub_interval(), .regs_stats_request(),
+      .stats_regs_snapshot('0), .alloc_regs_stats('0), .ecc_event, .irq()
   );
 
   arl_cmd_proc u_cmd_proc (

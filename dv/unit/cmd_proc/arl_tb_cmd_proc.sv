@@ -37,6 +37,9 @@ module arl_tb_cmd_proc;
   ctrl_status_t cp_regs_status;
   logic all_init_done;
   logic [7:0] regs_fe_scrub_interval;
+  arl_stats_pkg::stats_request_t regs_stats_request;
+  arl_stats_pkg::stats_snapshot_t stats_regs_snapshot = '0;
+  arl_walk_pkg::alloc_stats_t alloc_regs_stats = '0;
   ecc_event_t [EccSources-1:0] ecc_event;
   logic irq;
   table_write_t cp_table_write;
@@ -165,6 +168,9 @@ module arl_tb_cmd_proc;
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_stats_request    (regs_stats_request),
+      .stats_regs_snapshot   (stats_regs_snapshot),
+      .alloc_regs_stats      (alloc_regs_stats),
       .ecc_event             (ecc_event),
       .irq                   (irq)
   );
@@ -633,6 +639,65 @@ module arl_tb_cmd_proc;
     submit(entry, CplDone);
   endtask
 
+  // Commit of one ECMP group's member count and threshold words, one to three of them
+  task automatic group_commit(input int unsigned count);
+    longint unsigned addr;
+    logic [511:0] entry;
+    write_t writes[$];
+    logic [7:0] ids[$] = '{8'h80, 8'h83, 8'h84};
+    logic [23:0] group;
+    ids.shuffle();
+    group = ($urandom % 4 == 0) ? 24'd4095 : 24'($urandom % 4096);
+    for (int i = 0; i < count; i++) begin
+      write_t write;
+      write.table_id = ids[i];
+      write.addr = group;
+      write.data = random_word();
+      writes.push_back(write);
+    end
+    addr = alloc_list(count);
+    foreach (writes[i]) put_list_entry(addr + 80 * i, writes[i]);
+    expect_slot(writes);
+    entry = command(OpCommit);
+    entry[319:256] = addr;
+    entry[351:320] = count;
+    entry[463:448] = '0;
+    submit(entry, CplDone);
+  endtask
+
+  // ECMP group commit whose targets break one rule
+  task automatic bad_group_commit(input int unsigned kind);
+    longint unsigned addr;
+    logic [511:0] entry;
+    write_t writes[$];
+    logic [7:0] ids[$] = '{8'h80, 8'h83, 8'h84};
+    int unsigned count;
+    count = 2 + $urandom % 2;
+    for (int i = 0; i < count; i++) begin
+      write_t write;
+      write.table_id = ids[i];
+      write.addr = 24'd300;
+      write.data = random_word();
+      writes.push_back(write);
+    end
+    case (kind)
+      0: writes[1].table_id = 8'h81;  // member table
+      1: writes[count-1].table_id = 8'h82;  // next-hop table
+      2: writes[1].table_id = writes[0].table_id;  // same table twice
+      3: writes[count-1].addr = 24'd301;  // two groups
+      4: writes[0].table_id = 8'h10;  // mixed with a fixed level
+      5: foreach (writes[i]) writes[i].addr = 24'd4096;  // beyond the group count
+      default: writes[1].table_id = 8'h00;  // root entry with others
+    endcase
+    addr = alloc_list(count);
+    foreach (writes[i]) put_list_entry(addr + 80 * i, writes[i]);
+    entry = command(OpCommit);
+    entry[319:256] = addr;
+    entry[351:320] = count;
+    entry[463:448] = '0;
+    submit(entry, CplBadCommand);
+  endtask
+
   // Commit whose targets break one rule
   task automatic bad_commit(input int unsigned kind);
     longint unsigned addr;
@@ -819,7 +884,9 @@ module arl_tb_cmd_proc;
           2:
           if ($urandom % 4 == 0) commit(1'b1, 1);
           else commit(1'b0, 1 + $urandom % 3);
-          3: commit(1'b0, 3);
+          3:
+          if ($urandom % 2 == 0) commit(1'b0, 3);
+          else group_commit(1 + $urandom % 3);
           4: simple(OpFence, CplDone);
           default: simple(OpCommit, CplDone);
         endcase
@@ -909,6 +976,8 @@ module arl_tb_cmd_proc;
       submit(entry, CplBadCommand);
     end
     for (int kind = 0; kind < 7; kind++) bad_commit(kind);
+    for (int kind = 0; kind < 7; kind++) bad_group_commit(kind);
+    for (int count = 1; count <= 3; count++) group_commit(count);
     bulk(5, 0);
     bulk(6, 3);
     bulk(4, 3);

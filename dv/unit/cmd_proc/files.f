@@ -1,5 +1,7 @@
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
+rtl/arl_walk_pkg.sv
+rtl/arl_stats_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv

@@ -176,6 +176,7 @@ module arl_tb_nh_resolver;
   int unsigned tw_outstanding;
   int unsigned checked_results;
   int unsigned checked_dones;
+  int unsigned group_commits;
 
   task automatic step(input slot_t slot, input action_result_t action);
     logic valid;
@@ -415,6 +416,19 @@ module arl_tb_nh_resolver;
     endcase
   endfunction
 
+  // A hash at or next to one threshold of a given set
+  function automatic logic [15:0] near_threshold(input logic [15:0] threshold[64],
+                                                 input int unsigned count);
+    logic [15:0] chosen;
+    if (count < 2) return 16'($urandom());
+    chosen = threshold[$urandom_range(0, count-2)];
+    unique case ($urandom_range(0, 2))
+      0: return chosen - 16'd1;
+      1: return chosen;
+      default: return chosen + 16'd1;
+    endcase
+  endfunction
+
   task automatic random_lookup();
     slot_t slot;
     action_result_t action;
@@ -511,6 +525,7 @@ module arl_tb_nh_resolver;
     tw_outstanding = 0;
     checked_results = 0;
     checked_dones = 0;
+    group_commits = 0;
     boundary_hits = 0;
     expected_corrected = 0;
     expected_uncorrectable = 0;
@@ -622,6 +637,109 @@ module arl_tb_nh_resolver;
     end
     idle(Latency + 2);
 
+    // In-service weight change. New members are written to positions that the current
+    // thresholds never select, then one slot carries the count and one or both threshold halves.
+    // Lookups of the group run back to back around every slot, with hashes next to the old and
+    // the new thresholds, so a lookup that saw part of the change would pick another member.
+    for (int unsigned round = 0; round < 80; round++) begin
+      int unsigned group;
+      int unsigned old_count;
+      int unsigned new_count;
+      logic [15:0] old_threshold[64];
+      logic [15:0] new_threshold[64];
+      logic [1023:0] packed_thresholds;
+      table_write_t writes[$];
+      action_t action;
+      slot_t slot;
+      logic with_count;
+      logic with_low;
+      logic with_high;
+      writes.delete();
+      group = groups[$urandom_range(3, GroupCount - 3)];
+      old_count = int'(model_count[group]);
+      new_count = old_count + $urandom_range(0, 3);
+      if (new_count > 64) new_count = 64;
+      action = '0;
+      action.kind = ActEcmp;
+      action.value = 16'(group);
+      old_threshold = model_threshold[group];
+
+      for (int unsigned member = old_count; member < new_count; member++) begin
+        table_write_t write;
+        while (tw_outstanding >= TwInFlight) step(lookup_slot(action, pick_hash(action)), '0);
+        write = make_write(MemEcmpMember, group * 64 + member, TableWriteDataWidth'(next_hops[
+                           $urandom_range(0, next_hops.size()-1)]));
+        write.seq = next_seq;
+        pending_write.push_back(write);
+        step(lookup_slot(action, pick_hash(action)), '0);
+        apply_model_write(write);
+        slot = '0;
+        slot.kind = SlotTableWrite;
+        slot.seq = next_seq;
+        step(slot, '0);
+        tw_outstanding++;
+        next_seq++;
+        step(lookup_slot(action, pick_hash(action)), '0);
+      end
+
+      // New ascending thresholds
+      new_threshold = old_threshold;
+      for (int unsigned bound = 0; bound + 1 < new_count; bound++) begin
+        new_threshold[bound] = 16'($urandom());
+      end
+      for (int unsigned pass = 0; pass < 64; pass++) begin
+        for (int unsigned bound = 0; bound + 2 < new_count; bound++) begin
+          if (new_threshold[bound] > new_threshold[bound+1]) begin
+            logic [15:0] swap;
+            swap = new_threshold[bound];
+            new_threshold[bound] = new_threshold[bound+1];
+            new_threshold[bound+1] = swap;
+          end
+        end
+      end
+      for (int unsigned bound = 0; bound < 64; bound++) begin
+        packed_thresholds[16*bound+:16] = new_threshold[bound];
+      end
+      with_count = (new_count != old_count) || ($urandom_range(0, 1) == 0);
+      with_high = (new_count > 33) || ($urandom_range(0, 2) == 0);
+      with_low = !(with_high && $urandom_range(0, 3) == 0) || !with_count;
+      if (with_count) begin
+        writes.push_back(make_write(MemEcmpGroup, group, TableWriteDataWidth'(new_count)));
+      end
+      if (with_low) begin
+        writes.push_back(make_write(MemEcmpThresholdLow, group, TableWriteDataWidth'(
+                         packed_thresholds[511:0])));
+      end
+      if (with_high) begin
+        writes.push_back(make_write(MemEcmpThresholdHigh, group, TableWriteDataWidth'(
+                         packed_thresholds[1023:512])));
+      end
+      writes.shuffle();
+
+      while (tw_outstanding >= TwInFlight) step(lookup_slot(action, pick_hash(action)), '0);
+      foreach (writes[index]) begin
+        table_write_t write;
+        write = writes[index];
+        write.seq = next_seq;
+        pending_write.push_back(write);
+      end
+      for (int unsigned index = 0; index < writes.size() + 2; index++) begin
+        step(lookup_slot(action, near_threshold(new_threshold, new_count)), '0);
+      end
+      foreach (writes[index]) apply_model_write(writes[index]);
+      slot = '0;
+      slot.kind = SlotTableWrite;
+      slot.seq = next_seq;
+      step(slot, '0);
+      tw_outstanding++;
+      next_seq++;
+      group_commits++;
+      for (int unsigned index = 0; index < 4; index++) begin
+        step(lookup_slot(action, near_threshold(old_threshold, old_count)), '0);
+      end
+    end
+    idle(Latency + 2);
+
     // ECC, one lookup at a time so that every read has its own event
     for (int unsigned index = 0; index < 100; index++) begin
       action_t action;
@@ -662,6 +780,7 @@ module arl_tb_nh_resolver;
     // Results
     if (checked_results < 5000) fail("too few results checked");
     if (checked_dones < 100) fail("too few table-write completions checked");
+    if (group_commits < 80) fail("too few group changes in service");
     if (tw_outstanding != 0) fail("table-write slots never completed");
     if (seen_corrected != expected_corrected) begin
       fail($sformatf("corrected events %0d, expected %0d", seen_corrected, expected_corrected));

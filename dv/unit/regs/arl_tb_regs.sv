@@ -45,6 +45,9 @@ module arl_tb_regs;
   ctrl_status_t cp_regs_status;
   logic all_init_done;
   logic [7:0] regs_fe_scrub_interval;
+  arl_stats_pkg::stats_request_t regs_stats_request;
+  arl_stats_pkg::stats_snapshot_t stats_regs_snapshot;
+  arl_walk_pkg::alloc_stats_t alloc_regs_stats;
   ecc_event_t [EccSources-1:0] ecc_event;
   logic irq;
 
@@ -75,6 +78,9 @@ module arl_tb_regs;
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_stats_request    (regs_stats_request),
+      .stats_regs_snapshot   (stats_regs_snapshot),
+      .alloc_regs_stats      (alloc_regs_stats),
       .ecc_event             (ecc_event),
       .irq                   (irq)
   );
@@ -181,6 +187,58 @@ module arl_tb_regs;
     end
   end
 
+  // Statistics unit stand-in: answers each request after a random delay with random counters
+  int unsigned stats_requests = 0;
+  arl_stats_pkg::stats_request_t stats_last_request;
+  arl_stats_pkg::stats_snapshot_t stats_answer;
+  int unsigned stats_delay = 0;
+  logic stats_waiting = 1'b0;
+
+  always @(negedge clk) begin
+    stats_regs_snapshot = '0;
+    if (regs_stats_request.valid) begin
+      if (stats_waiting) fail("snapshot request while one is outstanding");
+      stats_requests++;
+      stats_last_request = regs_stats_request;
+      stats_waiting = 1'b1;
+      stats_delay = $urandom_range(1, 40);
+    end else if (stats_waiting) begin
+      if (stats_delay == 0) begin
+        stats_answer.valid = 1'b1;
+        stats_answer.counters.lookups = {$urandom, $urandom};
+        stats_answer.counters.default_hits = {$urandom, $urandom};
+        stats_answer.uncorrectable = ($urandom % 4) == 0;
+        stats_regs_snapshot = stats_answer;
+        stats_waiting = 1'b0;
+      end else begin
+        stats_delay--;
+      end
+    end
+  end
+
+  // Spare occupancy model: sampled one cycle late, marks are the maximum since the last write
+  logic drive_occupancy = 1'b0;
+  int unsigned level_mark[3];
+  int unsigned total_mark;
+  int unsigned level_now[3];
+  int unsigned total_now;
+
+  task automatic set_occupancy(input int unsigned levels[3], input int unsigned pages);
+    @(negedge clk);
+    for (int level = 0; level < 3; level++) begin
+      alloc_regs_stats.level_blocks[level] = 14'(levels[level]);
+      alloc_regs_stats.level_high_water[level] = 14'($urandom);
+      level_now[level] = levels[level];
+      if (levels[level] > level_mark[level]) level_mark[level] = levels[level];
+    end
+    total_now = levels[0] + levels[1] + levels[2];
+    alloc_regs_stats.total_blocks = 14'(total_now);
+    alloc_regs_stats.total_high_water = 14'($urandom);
+    alloc_regs_stats.free_pages = 7'(pages);
+    if (total_now > total_mark) total_mark = total_now;
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic pulse_status(input logic completion, input logic error, input logic [2:0] source,
                               input logic [1:0] resp, input logic [63:0] addr);
     @(negedge clk);
@@ -206,6 +264,9 @@ module arl_tb_regs;
     s_axil_wstrb = '0;
     cp_regs_status = '0;
     all_init_done = 1'b0;
+    alloc_regs_stats = '0;
+    level_mark = '{0, 0, 0};
+    total_mark = 0;
     ecc_event = '0;
 
     // Nothing is accepted while in reset, even with every valid high
@@ -360,6 +421,84 @@ module arl_tb_regs;
     expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE kept");
     reg_write(RegEccUncorrectable, 0);
     expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
+
+    // Statistics: a write starts one snapshot, and the four halves are latched together
+    expect_read(arl_stats_pkg::RegStatsCtrl, 32'd0, "STATS_CTRL reset");
+    expect_read(arl_stats_pkg::RegStatsLookupsLo, 32'd0, "STATS_LOOKUPS_LO reset");
+    expect_read(arl_stats_pkg::RegStatsDefaultHitsHi, 32'd0, "STATS_DEFAULT_HITS_HI reset");
+    for (int n = 0; n < 60; n++) begin
+      logic [11:0] vrf;
+      logic clear;
+      int unsigned requests_before;
+      vrf = 12'($urandom);
+      clear = ($urandom % 2) == 0;
+      requests_before = stats_requests;
+      reg_write(arl_stats_pkg::RegStatsCtrl, {$urandom} & 32'h7FFE_E000 | {15'd0, clear, 4'd0, vrf});
+      if (stats_requests != requests_before + 1) fail("STATS_CTRL write gave no single request");
+      if (stats_last_request.vrf != vrf || stats_last_request.clear != clear) begin
+        fail($sformatf("request for VRF %0d clear %0b, written %0d %0b", stats_last_request.vrf,
+                       stats_last_request.clear, vrf, clear));
+      end
+      if (stats_waiting && stats_delay > 4) begin
+        expect_read(arl_stats_pkg::RegStatsCtrl, {1'b1, 14'd0, clear, 4'd0, vrf}, "busy");
+        if (stats_waiting && stats_delay > 4) begin
+          reg_write(arl_stats_pkg::RegStatsCtrl, 32'h0001_0ABC);
+          if (stats_requests != requests_before + 1) fail("write while busy started a request");
+        end
+      end
+      while (stats_waiting) @(negedge clk);
+      repeat (2) @(negedge clk);
+      expect_read(arl_stats_pkg::RegStatsCtrl, {1'b0, stats_answer.uncorrectable, 13'd0, clear,
+                                                4'd0, vrf}, "STATS_CTRL done");
+      expect_read(arl_stats_pkg::RegStatsLookupsLo, stats_answer.counters.lookups[31:0],
+                  "STATS_LOOKUPS_LO");
+      expect_read(arl_stats_pkg::RegStatsLookupsHi, stats_answer.counters.lookups[63:32],
+                  "STATS_LOOKUPS_HI");
+      expect_read(arl_stats_pkg::RegStatsDefaultHitsLo, stats_answer.counters.default_hits[31:0],
+                  "STATS_DEFAULT_HITS_LO");
+      expect_read(arl_stats_pkg::RegStatsDefaultHitsHi, stats_answer.counters.default_hits[63:32],
+                  "STATS_DEFAULT_HITS_HI");
+    end
+    reg_write(arl_stats_pkg::RegStatsLookupsLo, 32'hFFFF_FFFF);
+    expect_read(arl_stats_pkg::RegStatsLookupsLo, stats_answer.counters.lookups[31:0],
+                "STATS_LOOKUPS_LO is read-only");
+
+    // Spare occupancy with high-water marks, each reset to the current count by a write
+    for (int n = 0; n < 80; n++) begin
+      int unsigned levels[3];
+      int unsigned pages;
+      for (int level = 0; level < 3; level++) levels[level] = $urandom_range(0, 2730);
+      pages = $urandom_range(0, 64);
+      set_occupancy(levels, pages);
+      case ($urandom % 5)
+        0, 1, 2: begin
+          int unsigned level;
+          level = $urandom % 3;
+          expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level),
+                      {2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])},
+                      $sformatf("SPARE_LEVEL%0d", level + 1));
+          if ($urandom % 4 == 0) begin
+            reg_write(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), $urandom);
+            level_mark[level] = level_now[level];
+          end
+        end
+        3: begin
+          expect_read(arl_stats_pkg::RegSpareTotal, {2'd0, 14'(total_mark), 2'd0, 14'(total_now)},
+                      "SPARE_TOTAL");
+          if ($urandom % 4 == 0) begin
+            reg_write(arl_stats_pkg::RegSpareTotal, $urandom);
+            total_mark = total_now;
+          end
+        end
+        default: expect_read(arl_stats_pkg::RegSpareFreePages, pages, "SPARE_FREE_PAGES");
+      endcase
+    end
+    for (int level = 0; level < 3; level++) begin
+      expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level),
+                  {2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])}, "final mark");
+    end
+    expect_read(arl_stats_pkg::RegSpareTotal, {2'd0, 14'(total_mark), 2'd0, 14'(total_now)},
+                "final total mark");
 
     if (failures == 0) begin
       $display("TEST PASSED regs");

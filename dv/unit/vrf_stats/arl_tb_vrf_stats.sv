@@ -143,7 +143,7 @@ module arl_tb_vrf_stats;
     if (request) begin
       if (pending) fail("testbench requested while a request is pending");
       regs_stats_request.valid = 1'b1;
-      regs_stats_request.vrf = VrfWidth'(request_vrf);
+      regs_stats_request.vrf   = VrfWidth'(request_vrf);
       regs_stats_request.clear = request_clear;
     end
 
@@ -391,8 +391,8 @@ module arl_tb_vrf_stats;
     if (snapshots_checked < 5000) fail($sformatf("only %0d snapshots checked", snapshots_checked));
     if (clears < 200) fail($sformatf("only %0d clears", clears));
     if (takes_waited < 50) fail($sformatf("only %0d requests waited", takes_waited));
-    if (takes_absorbing < 10) fail($sformatf("only %0d snapshots took a parked increment",
-                                             takes_absorbing));
+    if (takes_absorbing < 10)
+      fail($sformatf("only %0d snapshots took a parked increment", takes_absorbing));
     if (merges < 100) fail($sformatf("only %0d parked increments merged", merges));
     if (forwards < 1000) fail($sformatf("only %0d forwarded words", forwards));
     if (max_wait >= FreeSlotGap) fail($sformatf("a request waited %0d cycles", max_wait));
