@@ -51,7 +51,7 @@ covers it. A test marked planned does not exist yet.
      - Lookups at full rate keep the statistics read port busy every cycle, so a counter read never returns, and a VRF with only its /0 route needs two read-modify-writes per lookup.
      - medium
      - One word per VRF holds both counters, with same-VRF forwarding and a coalescing buffer that gives a host or scrub read the port within a stated wait.
-     - Planned: counter reads at full lookup rate on a single VRF, compared with the reference model, and scrub coverage of the statistics table.
+     - The vrf_stats unit test compares every snapshot with a model at full lookup rate on one VRF, on four VRFs and on all 4,096, with clears, ECC errors and a reset in mid-traffic, and its checker bounds the wait of a snapshot by the next slot that is not a lookup. Planned: scrub coverage of the statistics table.
    * - 8
      - 256K uniform IPv6 routes give about 480K bounds. With route bounds as internal keys the fan-out is about 8, and six levels hold only about 150K intervals.
      - high
@@ -86,7 +86,7 @@ covers it. A test marked planned does not exist yet.
      - The statistics table needs a read and a write every cycle, but the PDK's macros have one port.
      - medium
      - Two one-port copies and one flop per VRF marking the current copy. The read goes to the marked copy and the write to the copy not read in that cycle.
-     - Planned: statistics unit test with random VRFs at full rate, comparing both counters with a model and checking that no copy sees two accesses in a cycle.
+     - The vrf_stats unit test runs random VRFs at full rate against a model of both counters, and its checker asserts in every cycle that no copy sees a read and a write.
    * - e
      - A block request meets stale FIFO entries of a page that has since returned to the pool. Draining them in the pass breaks the two-cycle grant, and answering rebuild needed fails an add that could be placed.
      - medium

@@ -324,6 +324,16 @@ Offset Name              Access           Reset        Contents
 0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
 0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
 0x074  ECC_UNCORRECTABLE RO, write clears 0            Uncorrectable ECC events
+0x200  STATS_CTRL        RW               0            Statistics snapshot request and state
+0x204  STATS_LOOKUPS_LO  RO               0            Snapshot lookup count [31:0]
+0x208  STATS_LOOKUPS_HI  RO               0            Snapshot lookup count [63:32]
+0x20C  STATS_DEFAULT_LO  RO               0            Snapshot default-hit count [31:0]
+0x210  STATS_DEFAULT_HI  RO               0            Snapshot default-hit count [63:32]
+0x240  SPARE_LEVEL1      RO, write resets 0            Spare level 1 blocks and high-water mark
+0x244  SPARE_LEVEL2      RO, write resets 0            Spare level 2 blocks and high-water mark
+0x248  SPARE_LEVEL3      RO, write resets 0            Spare level 3 blocks and high-water mark
+0x24C  SPARE_TOTAL       RO, write resets 0            Blocks of all spare levels and mark
+0x250  SPARE_FREE_PAGES  RO               0            Pages in the shared pool
 ====== ================= ================ ============ =========================================
 
 PARAMS
@@ -420,6 +430,81 @@ and cycle in which a correction or an uncorrectable error was seen. They saturat
 Any write to a counter clears it, whatever the data and strobes, and events that arrive in the
 cycle of the write are counted after the clear.
 
+Per-VRF statistics
+------------------
+
+Every VRF has a 64-bit lookup counter and a 64-bit default-hit counter. A lookup is counted when
+its slot reaches the next-hop resolver, that is once its walk has ended, whatever its status, so
+lookups that end with error are counted too. A default hit is a lookup whose walk ended with the
+VRF's default route as its only match: the root entry had ``default_valid`` set, no trie level
+won, and no uncorrectable read flagged the walk. Its status can still be error when the default
+action is an ECMP group that fails in the resolver. The counters wrap at 2^64 and are zero after
+init.
+
+Software reads the two counters of one VRF as a snapshot:
+
+#. Wait until STATS_CTRL.busy reads 0.
+#. Write STATS_CTRL with the VRF in [11:0], and with clear set to restart the counters from zero.
+#. Poll STATS_CTRL until busy reads 0, then read the four count registers.
+
+====== ====== =============================================================================
+Bits   Field  Meaning
+====== ====== =============================================================================
+[11:0] vrf    VRF of the snapshot. Reads back the last value written.
+[16]   clear  The snapshot also sets both counters of the VRF to zero.
+[30]   error  The counter word read for the last snapshot had an uncorrectable ECC error, so
+              its counts are not valid. Cleared when a new snapshot starts.
+[31]   busy   A snapshot is in progress. Set by the write, cleared when the four count
+              registers have been loaded. Read-only.
+====== ====== =============================================================================
+
+A write to STATS_CTRL while busy is 1 is ignored. The four count registers are loaded together
+from one read of the counter word, so they always belong to the same snapshot and keep it until
+the next snapshot completes.
+
+A snapshot holds every lookup of its VRF that reached the resolver before the cycle in which the
+snapshot took its read. With clear, the counters restart from zero in that same cycle, so each
+lookup is counted either in the snapshot or in the counters after it, never in both and never in
+neither.
+
+The counter table is read and written once per lookup, so a snapshot needs a cycle in which no
+lookup needs the read. A coalescing buffer of one entry provides it: when a snapshot takes the
+read, the lookup counted in that cycle is parked in the buffer and added later. The snapshot takes
+the read in the first cycle in which one of these holds:
+
+* the buffer is empty;
+* the slot reaching the resolver is not a lookup;
+* the parked lookup belongs to the snapshot's VRF (the snapshot then includes it).
+
+The buffer empties at the next slot that is not a lookup, or at the next lookup of the parked
+VRF, whichever comes first. Busy clears 6 cycles after the STATS_CTRL write is accepted when the
+read is taken at once, and the wait above comes on top. With SCRUB_INTERVAL = N (not zero), at
+least one slot in every N is not a lookup, so busy clears within N + 6 cycles. The first snapshot
+after the buffer has emptied never waits. With SCRUB_INTERVAL = 0 and a lookup in every slot,
+every read cycle of the table is needed for counting, and a second snapshot waits for the first
+slot that is not a lookup.
+
+A correctable ECC error in a counter word is corrected and counted in ECC_CORRECTED, and the
+corrected word is written back by the same read-modify-write. An uncorrectable error is counted
+in ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. The word is then written back as decoded, so the
+counters of that VRF stay wrong until software clears them with a snapshot.
+
+Spare occupancy
+---------------
+
+The spare allocator reports its live blocks (tentative, owned or in grace) per spare level and in
+total. The registers sample them one cycle late and keep a high-water mark of each.
+
+======= ========== =========================================================================
+Bits    Field      Meaning
+======= ========== =========================================================================
+[13:0]  blocks     Live blocks of the level (SPARE_LEVEL1 to 3) or of all levels (SPARE_TOTAL)
+[29:16] high_water Largest blocks value since reset or since the last write to this register
+======= ========== =========================================================================
+
+Any write to SPARE_LEVEL1 to 3 or SPARE_TOTAL sets its high_water to the current blocks value,
+whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pages in the shared pool.
+
 
 Command and completion rings
 ============================
@@ -489,8 +574,10 @@ bulk load
 commit
    Fetches ``count`` target entries from ``list_address`` (table-write list entries) and writes
    them with a single table-write slot, so a lookup sees either all of them or none. The
-   targets are either one VRF root entry (table 0x00), or one to three of the node, length and
-   pointer words of one fixed level at one address, each table at most once. The commit then
+   targets are one VRF root entry (table 0x00), one to three of the node, length and pointer
+   words of one fixed level at one address, or one to three of the member count and threshold
+   words of one ECMP group (tables 0x80, 0x83 and 0x84 at one group address), each table at
+   most once. The commit then
    releases the spare blocks named in its release list. With ``count`` 0 and ``release_only``
    set, it only releases. With ``count`` above 0, ``release_only`` is ignored.
 fence
@@ -870,6 +957,31 @@ Table id   Bits             Field            Meaning
 A group with n members uses thresholds 0 to n-2. The member and next-hop tables can be rewritten
 while lookups run, one entry per table write.
 
+**Changing a group in service.** The resolver applies every target of one commit in the same
+slot, so a commit of a group's member count and threshold words changes them together: a lookup
+ahead of the commit's slot reads the old count and thresholds, and a lookup behind it the new
+ones. Separate table writes of these words (a bulk load) are not atomic, and a lookup between
+them can combine a new count with old thresholds. Software changes the weights or the members of
+a live group like this:
+
+#. Write each new member into a position that the current thresholds never select, that is a
+   position at or above the member count, or a position m whose range from threshold[m-1] to
+   threshold[m] is empty.
+#. Commit the member count and the threshold words that change, with the group address.
+
+Commands run in ring order, so the commit's slot follows the member writes and no wait is
+needed between them. A lookup between the two steps sees the old group, because it never selects
+a position being written, and a lookup behind the commit sees the new group with its new members.
+Positions that only the old thresholds selected are free once the commit has completed. Replacing
+one member without a weight change is also a single member write: a lookup reads one member
+entry, so it gets the old or the new next-hop index.
+
+For example, group 7 has two members, next hops 10 at position 0 and 11 at position 1, with
+threshold[0] = 0x8000. To replace 11 by 12 and give 12 one third of the flows, software writes 12
+into position 2, which a count of 2 never selects. It then commits member_count = 3 with
+threshold[0] = threshold[1] = 0xAAAB, which leaves position 1 with an empty range for the next
+change. A group that uses all 64 positions first commits thresholds that empty one range.
+
 .. include:: update_rules.rst
 
 
@@ -1017,5 +1129,6 @@ These parts of the block are specified but not yet present in this build:
   not fetch the release list, so no block is released and no release entry is checked.
   Completions carry no block reports (C[127:64] stays zero).
 * The scrubber. SCRUB_INTERVAL still reserves its slots, which then pass empty.
-* Statistics. The per-VRF lookup and default-hit counters, the spare occupancy high-water mark
-  and the error log of corrected addresses have no registers yet.
+* The error log of corrected addresses has no registers yet.
+* The spare occupancy registers read zero, because the allocator that reports the block counts is
+  not present.

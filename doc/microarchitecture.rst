@@ -164,10 +164,13 @@ Module                       Contents
                              spare levels, per-level queues of spare table writes
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
+``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
+                             counted from the slot entering the resolver
 ``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
                              commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
-``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
+``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters,
+                             statistics snapshot and spare occupancy registers
 ============================ ==================================================================
 
 The units are connected by these paths:
@@ -312,6 +315,45 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Per-VRF statistics
+------------------
+
+``arl_vrf_stats`` taps the slot entering the resolver (``spare_slot[SpareLevels]`` in the top),
+where the walk has ended and ``default_hit`` is final. Both counters of a VRF are one 128-bit
+word (144 bits with SECDED), so a lookup costs one read-modify-write whatever it matched. The
+word is kept in two one-port copies with a flop per VRF (``copy_current_q``, reset to copy 0)
+naming the copy that holds its current word. Each cycle reads the current copy of one VRF and
+writes the word of an earlier operation into the other copy, then points that VRF's flop at the
+copy it wrote. The two accesses of a cycle therefore always go to different copies, which the
+checker asserts.
+
+One operation enters per cycle and passes four registered stages:
+
+===== ===================== ===============================================================
+Stage Register              Work
+===== ===================== ===============================================================
+pick  ``op_r``              Choose a lookup count, a parked count or a snapshot, merge
+                            counts of one VRF
+R     ``op_d``              Read the current copy (flop select of 4,096, RAM address)
+D     ``op_a``              SECDED decode, forwarding match against the three ops ahead
+A     ``write_word_w``      Select the newest word, add both counts, clear for a snapshot
+                            with clear, load the snapshot register
+W                           Encode and write into the copy not read in this cycle
+===== ===================== ===============================================================
+
+An operation reads in R and writes three cycles later, so the three operations ahead of it may
+still be writing its VRF when it reads. Stage D compares its VRF with the operation in A, the one
+in W and the one written in the previous cycle, and stage A takes the youngest matching word
+(``write_word_w`` or one of the two ``history_word_q`` entries) instead of the RAM word. A
+snapshot is an operation like a count, with no increment, so forwarding keeps it exact and its
+clear is seen by the counts behind it.
+
+The pick stage owns the coalescing buffer (``park_q``). A pending snapshot takes the cycle when
+the buffer is empty, when no lookup arrives, or when the parked count is of its VRF, and an
+arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
+when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
+most two per counter, hence the 2-bit increments.
+
 Memories
 ========
 
@@ -349,13 +391,14 @@ ECMP thresholds 0-31   4,096   2048x39 2     15   30     2.36
 ECMP thresholds 32-63  4,096   2048x39 2     15   30     2.36
 ECMP member            262,144 2048x39 128   1    128    6.29
 next hop               65,536  2048x39 32    2    64     2.62
+VRF statistics, copy   4,096   2048x39 2     4    8      0.59
 ====================== ======= ======= ===== ==== ====== =====
 
 The page owner table (64 entries of 3 bits) is held in flops with reset and has no SECDED.
 
-Summed over every level and all 64 pages, this build has 11,087 macros and 787 Mbit of coded
-SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool and 14 Mbit in
-the resolver. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
+Summed over every level and all 64 pages, this build has 11,103 macros and 788 Mbit of coded
+SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool, 14 Mbit in the
+resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
 us, because every write replaces a whole word.
 
 The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its

@@ -272,7 +272,11 @@ cycle. The writer then sets the VRF's flop to the copy it wrote. A read and a
 write never meet on one copy. A read of a VRF whose update is still between
 its read and its write takes the in-flight value (same-VRF forwarding). Host
 and scrub reads use a cycle in which no lookup read is due. The coalescing
-buffer provides such a cycle by parking one increment.
+buffer provides such a cycle by parking one increment, which is added with
+the next lookup of its VRF or in the next cycle without a lookup. A snapshot
+with clear is one read-modify-write, so no lookup falls between the read and
+the clear. The interface specification states what is counted and how long a
+snapshot waits.
 
 Protocol models
 ---------------

@@ -322,6 +322,26 @@
 #define ARL_NEXT_HOP_INDEX_WIDTH    16u
 #define ARL_NEXT_HOP_RECORD_WIDTH   32u
 
+/* Per-VRF statistics snapshot registers */
+#define ARL_REG_STATS_CTRL        0x200u
+#define ARL_REG_STATS_LOOKUPS_LO  0x204u
+#define ARL_REG_STATS_LOOKUPS_HI  0x208u
+#define ARL_REG_STATS_DEFAULT_LO  0x20Cu
+#define ARL_REG_STATS_DEFAULT_HI  0x210u
+#define ARL_STATS_CTRL_VRF_MASK   0x00000FFFu
+#define ARL_STATS_CTRL_CLEAR      (1u << 16)
+#define ARL_STATS_CTRL_ERROR      (1u << 30)
+#define ARL_STATS_CTRL_BUSY       (1u << 31)
+
+/* Spare occupancy registers; a write resets the high-water mark to the current count */
+#define ARL_REG_SPARE_LEVEL(level) (0x240u + 4u * ((level) - 1u))
+#define ARL_REG_SPARE_TOTAL        0x24Cu
+#define ARL_REG_SPARE_FREE_PAGES   0x250u
+#define ARL_SPARE_BLOCKS_MASK      0x00003FFFu
+#define ARL_SPARE_HIGH_WATER_SHIFT 16u
+#define ARL_SPARE_HIGH_WATER_MASK  0x3FFF0000u
+#define ARL_SPARE_FREE_PAGES_MASK  0x0000007Fu
+
 /* Field access on little-endian host structures (byte j holds bits [8j+7:8j]) */
 static inline uint64_t arl_field_get(const uint8_t *bytes, unsigned lsb, unsigned width)
 {

@@ -58,3 +58,16 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding)
 ) u_axi_manager_checker (.*);
+
+bind arl_vrf_stats arl_vrf_stats_checker u_vrf_stats_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .tap_lookup         (tap_lookup),
+    .regs_stats_request (regs_stats_request),
+    .host_q             (host_q),
+    .host_take          (host_take),
+    .copy_read          (copy_read),
+    .copy_write         (copy_write),
+    .stats_regs_snapshot(stats_regs_snapshot)
+);
