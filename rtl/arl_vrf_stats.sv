@@ -1,11 +1,10 @@
 // Per-VRF lookup and default-hit counters
 //
-// Every lookup slot that reaches the resolver adds one to its VRF's lookup counter, and one to the
-// default-hit counter when only the default route matched and no error was flagged. Both counters
-// live in one RAM word per VRF, kept in two one-port copies: each cycle reads the copy that a flop
-// per VRF marks as current and writes the result of an earlier read-modify-write into the other
-// copy, with same-VRF forwarding over the three cycles between read and write. A register snapshot
-// takes the read of a cycle and parks that cycle's increment in a one-entry coalescing buffer.
+// Every lookup slot entering the resolver adds to its VRF's counters, which share one RAM word per
+// VRF. The word is kept in two one-port copies: each cycle reads the copy that a flop per VRF marks
+// as current and writes an earlier read-modify-write into the other one, with forwarding between
+// operations of one VRF. A register snapshot takes the read of a cycle and parks that cycle's
+// count in a one-entry coalescing buffer.
 module arl_vrf_stats
   import arl_pkg::*;
   import arl_stats_pkg::*;
@@ -13,7 +12,7 @@ module arl_vrf_stats
     input logic clk,
     input logic rst_n,
 
-    // Slot entering the resolver; only its kind, VRF and walk flags are counted
+    // Only the kind, VRF and walk flags of the slot are counted
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_t tap_slot,
     /* verilator lint_on UNUSEDSIGNAL */

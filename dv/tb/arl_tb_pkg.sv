@@ -128,6 +128,10 @@ package arl_tb_pkg;
   // Verdict line, then stop
   int unsigned status_count[8];
   int unsigned lookups_checked = 0;
+
+  // Checked lookups per VRF, and those whose expected result came from the default route alone
+  longint unsigned vrf_lookups[int unsigned];
+  longint unsigned vrf_default_hits[int unsigned];
   int unsigned window_lookups = 0;
 
   task automatic finish_test();

@@ -141,6 +141,10 @@ module arl_tb_scoreboard (
           end
           lookups_checked++;
           status_count[res_status]++;
+          vrf_lookups[entry.vrf]++;
+          if (entry.answer_before.len == 0 && entry.answer_before.status != ResMiss) begin
+            vrf_default_hits[entry.vrf]++;
+          end
           check(latency >= ExpectedLatency, $sformatf(
                 "tag %h left answer_after %0d edges, below %0d", entry.tag, latency, ExpectedLatency
                 ));

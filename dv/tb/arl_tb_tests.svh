@@ -582,6 +582,80 @@ task automatic test_measure();
         "fewer than one result per cycle");
 endtask
 
+// Snapshot of one VRF's counters through the registers
+task automatic stats_snapshot(int unsigned vrf, bit clear, output longint unsigned lookups,
+                              output longint unsigned default_hits);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  int polls = 0;
+  u_cpu.reg_write(arl_stats_pkg::RegStatsCtrl, {15'd0, clear, 4'd0, VrfWidth'(vrf)});
+  do begin
+    u_cpu.reg_read(arl_stats_pkg::RegStatsCtrl, value);
+    polls++;
+  end while (value[31] && polls < 100);
+  check(!value[31], $sformatf("statistics snapshot of VRF %0d still busy", vrf));
+  check(!value[30], $sformatf("statistics snapshot of VRF %0d flagged an ECC error", vrf));
+  check(value[11:0] == VrfWidth'(vrf), $sformatf("STATS_CTRL reads VRF %0d", value[11:0]));
+  u_cpu.reg_read(arl_stats_pkg::RegStatsLookupsLo, low);
+  u_cpu.reg_read(arl_stats_pkg::RegStatsLookupsHi, high);
+  lookups = {high, low};
+  u_cpu.reg_read(arl_stats_pkg::RegStatsDefaultHitsLo, low);
+  u_cpu.reg_read(arl_stats_pkg::RegStatsDefaultHitsHi, high);
+  default_hits = {high, low};
+endtask
+
+// Per-VRF counters against the lookups checked by the scoreboard, with a clear under traffic
+task automatic test_stats();
+  longint unsigned lookups;
+  longint unsigned default_hits;
+  longint unsigned cleared_lookups;
+  longint unsigned cleared_default_hits;
+  longint unsigned before_clear;
+  int unsigned busiest;
+  int unsigned checked = 0;
+  bring_up();
+  load_resolver();
+  load_case("skewed_mixed");
+  run_lookups(3000, 1, 100);
+  run_lookups(2000, 0, 80);
+
+  busiest = 0;
+  foreach (vrf_lookups[vrf]) begin
+    stats_snapshot(vrf, 1'b0, lookups, default_hits);
+    check(lookups == vrf_lookups[vrf], $sformatf(
+          "VRF %0d counted %0d lookups, expected %0d", vrf, lookups, vrf_lookups[vrf]));
+    check(default_hits == (vrf_default_hits.exists(vrf) ? vrf_default_hits[vrf] : 0), $sformatf(
+          "VRF %0d counted %0d default hits", vrf, default_hits));
+    if (!vrf_lookups.exists(busiest) || vrf_lookups[vrf] > vrf_lookups[busiest]) busiest = vrf;
+    checked++;
+  end
+  check(checked > 20, "too few VRFs with lookups");
+  if (!vrf_lookups.exists(4095)) begin
+    stats_snapshot(4095, 1'b0, lookups, default_hits);
+    check(lookups == 0 && default_hits == 0, "VRF 4095 counted lookups it never had");
+  end
+
+  // Read and clear the busiest VRF while lookups run at full rate, then read it again
+  before_clear = vrf_lookups[busiest];
+  start_traffic(1, 100);
+  repeat (500) @(posedge clk);
+  stats_snapshot(busiest, 1'b1, cleared_lookups, cleared_default_hits);
+  repeat (500) @(posedge clk);
+  drain();
+  stats_snapshot(busiest, 1'b0, lookups, default_hits);
+  check(cleared_lookups + lookups == vrf_lookups[busiest], $sformatf(
+        "VRF %0d: %0d lookups before the clear and %0d after, expected %0d in all",
+        busiest,
+        cleared_lookups,
+        lookups,
+        vrf_lookups[busiest]
+        ));
+  check(cleared_default_hits + default_hits == vrf_default_hits[busiest], $sformatf(
+        "VRF %0d: default hits before and after the clear do not add up", busiest));
+  check(lookups != 0 && cleared_lookups > before_clear, "clear did not fall inside the traffic");
+endtask
+
 // Test selection. Every test runs from its own initial block, which keeps each
 // generated coroutine small enough for the C++ compiler.
 bit test_known = 0;
@@ -692,6 +766,15 @@ initial begin
   if (test_name == "measure") begin
     test_known = 1;
     test_measure();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "vrf_stats") begin
+    test_known = 1;
+    test_stats();
     finish_test();
   end
 end

@@ -6,7 +6,7 @@ build=${BUILD:-build}
 seed=${SEED:-1}
 results=${1:-}
 tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
-  reset_mid_traffic axi_error bad_command add_delete_skip measure"}
+  reset_mid_traffic axi_error bad_command add_delete_skip measure vrf_stats"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"

@@ -422,7 +422,9 @@ module arl_tb_nh_resolver;
     logic [15:0] chosen;
     if (count < 2) return 16'($urandom());
     chosen = threshold[$urandom_range(0, count-2)];
-    unique case ($urandom_range(0, 2))
+    unique case ($urandom_range(
+        0, 2
+    ))
       0: return chosen - 16'd1;
       1: return chosen;
       default: return chosen + 16'd1;
@@ -655,7 +657,7 @@ module arl_tb_nh_resolver;
       logic with_low;
       logic with_high;
       writes.delete();
-      group = groups[$urandom_range(3, GroupCount - 3)];
+      group = groups[$urandom_range(3, GroupCount-3)];
       old_count = int'(model_count[group]);
       new_count = old_count + $urandom_range(0, 3);
       if (new_count > 64) new_count = 64;
@@ -667,8 +669,12 @@ module arl_tb_nh_resolver;
       for (int unsigned member = old_count; member < new_count; member++) begin
         table_write_t write;
         while (tw_outstanding >= TwInFlight) step(lookup_slot(action, pick_hash(action)), '0);
-        write = make_write(MemEcmpMember, group * 64 + member, TableWriteDataWidth'(next_hops[
-                           $urandom_range(0, next_hops.size()-1)]));
+        write = make_write(
+            MemEcmpMember,
+            group * 64 + member,
+            TableWriteDataWidth'(next_hops[$urandom_range(
+                0, next_hops.size()-1)])
+        );
         write.seq = next_seq;
         pending_write.push_back(write);
         step(lookup_slot(action, pick_hash(action)), '0);
@@ -701,18 +707,19 @@ module arl_tb_nh_resolver;
         packed_thresholds[16*bound+:16] = new_threshold[bound];
       end
       with_count = (new_count != old_count) || ($urandom_range(0, 1) == 0);
-      with_high = (new_count > 33) || ($urandom_range(0, 2) == 0);
-      with_low = !(with_high && $urandom_range(0, 3) == 0) || !with_count;
+      with_high  = (new_count > 33) || ($urandom_range(0, 2) == 0);
+      with_low   = !(with_high && $urandom_range(0, 3) == 0) || !with_count;
       if (with_count) begin
         writes.push_back(make_write(MemEcmpGroup, group, TableWriteDataWidth'(new_count)));
       end
       if (with_low) begin
-        writes.push_back(make_write(MemEcmpThresholdLow, group, TableWriteDataWidth'(
-                         packed_thresholds[511:0])));
+        writes.push_back(
+            make_write(MemEcmpThresholdLow, group, TableWriteDataWidth'(packed_thresholds[511:0])));
       end
       if (with_high) begin
-        writes.push_back(make_write(MemEcmpThresholdHigh, group, TableWriteDataWidth'(
-                         packed_thresholds[1023:512])));
+        writes.push_back(
+            make_write(
+            MemEcmpThresholdHigh, group, TableWriteDataWidth'(packed_thresholds[1023:512])));
       end
       writes.shuffle();
 

@@ -433,11 +433,17 @@ module arl_tb_regs;
       vrf = 12'($urandom);
       clear = ($urandom % 2) == 0;
       requests_before = stats_requests;
-      reg_write(arl_stats_pkg::RegStatsCtrl, {$urandom} & 32'h7FFE_E000 | {15'd0, clear, 4'd0, vrf});
+      reg_write(arl_stats_pkg::RegStatsCtrl,
+                {$urandom} & 32'h7FFE_E000 | {15'd0, clear, 4'd0, vrf});
       if (stats_requests != requests_before + 1) fail("STATS_CTRL write gave no single request");
       if (stats_last_request.vrf != vrf || stats_last_request.clear != clear) begin
-        fail($sformatf("request for VRF %0d clear %0b, written %0d %0b", stats_last_request.vrf,
-                       stats_last_request.clear, vrf, clear));
+        fail($sformatf(
+             "request for VRF %0d clear %0b, written %0d %0b",
+             stats_last_request.vrf,
+             stats_last_request.clear,
+             vrf,
+             clear
+             ));
       end
       if (stats_waiting && stats_delay > 4) begin
         expect_read(arl_stats_pkg::RegStatsCtrl, {1'b1, 14'd0, clear, 4'd0, vrf}, "busy");
@@ -448,8 +454,8 @@ module arl_tb_regs;
       end
       while (stats_waiting) @(negedge clk);
       repeat (2) @(negedge clk);
-      expect_read(arl_stats_pkg::RegStatsCtrl, {1'b0, stats_answer.uncorrectable, 13'd0, clear,
-                                                4'd0, vrf}, "STATS_CTRL done");
+      expect_read(arl_stats_pkg::RegStatsCtrl, {
+                  1'b0, stats_answer.uncorrectable, 13'd0, clear, 4'd0, vrf}, "STATS_CTRL done");
       expect_read(arl_stats_pkg::RegStatsLookupsLo, stats_answer.counters.lookups[31:0],
                   "STATS_LOOKUPS_LO");
       expect_read(arl_stats_pkg::RegStatsLookupsHi, stats_answer.counters.lookups[63:32],
@@ -474,9 +480,9 @@ module arl_tb_regs;
         0, 1, 2: begin
           int unsigned level;
           level = $urandom % 3;
-          expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level),
-                      {2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])},
-                      $sformatf("SPARE_LEVEL%0d", level + 1));
+          expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), {
+                      2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])}, $sformatf(
+                      "SPARE_LEVEL%0d", level + 1));
           if ($urandom % 4 == 0) begin
             reg_write(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), $urandom);
             level_mark[level] = level_now[level];
@@ -494,8 +500,8 @@ module arl_tb_regs;
       endcase
     end
     for (int level = 0; level < 3; level++) begin
-      expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level),
-                  {2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])}, "final mark");
+      expect_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), {
+                  2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])}, "final mark");
     end
     expect_read(arl_stats_pkg::RegSpareTotal, {2'd0, 14'(total_mark), 2'd0, 14'(total_now)},
                 "final total mark");

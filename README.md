@@ -33,6 +33,8 @@ word while lookups run at full rate.
   flow hash, 65,536 next-hop records.
 - SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected and
   counted, uncorrectable ones flag the lookup result.
+- Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
+  snapshots, and ECMP groups whose count and thresholds change in one commit.
 - Command ring over a 128-bit AXI4 manager: bulk load, commit (hitless, with a table-write slot
   ordered against lookups), fence, completion ring and interrupt; AXI4-Lite registers.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
@@ -118,14 +120,17 @@ or a weakness found by a probe or by reasoning.
   and completions carry no block reports. The owner-tag, grace and page-return rules stand in
   `doc/update_rules.rst` and the Murphi models only.
 - Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
-- Per-VRF lookup and default-hit counters, the spare occupancy high-water mark and the error log
-  of corrected addresses are not built.
+- The error log of corrected addresses is not built, and the spare occupancy registers read zero
+  until the allocator is part of the build.
+- Under lookups in every slot with SCRUB_INTERVAL at 0, a statistics snapshot that follows another
+  one waits for the first slot that is not a lookup, because counting then needs every read cycle
+  of the statistics table.
 - Coverage and formal proofs of the block's properties (ordering, allocator conservation, fixed
   latency) are not set up yet. The concurrent assertions in `dv/checkers/` run in simulation only.
 - Timing is known for the two compare engines synthesized alone. The read path of levels 0 to 3
   (macro, tile mux, SECDED and the window shift in one cycle) and the unregistered action read of
   the deep levels are not timed, and `make synth` and `make pnr` do not exist yet.
-- SRAM is 787 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
+- SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
 - The token-high slot carries its top-of-space flag in hash bit 0, because the slot has no field
   for it yet.
