@@ -13,6 +13,8 @@ module arl_vrf_stats_checker
     input stats_request_t regs_stats_request,
     input stats_request_t host_q,
     input logic host_take,
+    input logic park_valid,
+    input logic park_matches_host,
     input logic [1:0] copy_read,
     input logic [1:0] copy_write,
     input stats_snapshot_t stats_regs_snapshot
@@ -34,6 +36,11 @@ module arl_vrf_stats_checker
   request_while_idle_a :
   assert property (disable iff (!rst_n) regs_stats_request.valid |-> !host_q.valid)
   else $error("snapshot request while one is pending");
+
+  taken_when_possible_a :
+  assert property (disable iff (!rst_n) host_q.valid && init_done && (!park_valid
+      || park_matches_host) |-> host_take)
+  else $error("pending snapshot not taken although the buffer was free");
 
   taken_at_free_slot_a :
   assert property (disable iff (!rst_n) host_q.valid && init_done && !tap_lookup |-> host_take)

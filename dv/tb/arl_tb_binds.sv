@@ -67,6 +67,8 @@ bind arl_vrf_stats arl_vrf_stats_checker u_vrf_stats_checker (
     .regs_stats_request (regs_stats_request),
     .host_q             (host_q),
     .host_take          (host_take),
+    .park_valid         (park_q.valid),
+    .park_matches_host  (park_matches_host),
     .copy_read          (copy_read),
     .copy_write         (copy_write),
     .stats_regs_snapshot(stats_regs_snapshot)
