@@ -151,6 +151,14 @@ package arl_ctrl_pkg;
     logic [7:0] opcode;
   } completion_t;
 
+  // Scrubber and ECC error log registers
+  localparam logic [RegAddrWidth-1:0] RegScrubPasses = 16'h100;
+  localparam logic [RegAddrWidth-1:0] RegScrubPosition = 16'h104;
+  localparam logic [RegAddrWidth-1:0] RegErrorLogStatus = 16'h110;
+  localparam logic [RegAddrWidth-1:0] RegErrorLogFirst = 16'h140;
+  localparam int unsigned ErrorLogEntries = 8;
+  localparam int unsigned ScrubIdleBit = 8;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

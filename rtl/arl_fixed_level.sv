@@ -20,6 +20,7 @@ module arl_fixed_level #(
     input  arl_pkg::table_write_t                       cp_table_write,
     output logic                                        init_done,
     output arl_pkg::ecc_event_t                         ecc_event,
+    output arl_pkg::ecc_event_t                         scrub_event,
     output logic                    [WalkInfoWidth-1:0] pe_walk_info
 );
 
@@ -112,6 +113,7 @@ module arl_fixed_level #(
       .level_mem_node_addr        (prev_slot.next_addr),
       .level_mem_node_write_slot  (table_write_s0),
       .level_mem_node_write_seq   (prev_slot.seq),
+      .level_mem_node_access      (access_slot_of(prev_slot.kind, prev_slot.key[ScrubTargetWidth-1:0])),
       .mem_pe_node                (mem_pe_node),
       .mem_pe_leaf_ext            (mem_pe_leaf_ext),
       .mem_pe_node_error          (mem_pe_node_error),
@@ -122,8 +124,10 @@ module arl_fixed_level #(
       .pe_mem_action_addr         (pe_mem_action_addr),
       .level_mem_action_write_slot(action_write_slot),
       .level_mem_action_write_seq (next_slot.seq),
+      .level_mem_action_access    (access_slot_of(next_slot.kind, next_slot.key[ScrubTargetWidth-1:0])),
       .next_action                (next_action),
       .ecc_event                  (ecc_event),
+      .scrub_event                (scrub_event),
       .init_done                  (init_done)
   );
 

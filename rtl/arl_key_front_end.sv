@@ -26,13 +26,17 @@ module arl_key_front_end
     input  logic                                    walker_fe_write_valid,
     output logic                                    fe_walker_write_grant,
     input  logic           [                   7:0] regs_fe_scrub_interval,
+    input  logic                                    regs_fe_scrub_idle,
+    input  scrub_target_t                           scrubber_fe_target,
+    output logic                                    fe_scrubber_take,
     input  logic                                    fifo_fe_credit_return,
     input  logic                                    all_init_done,
     input  table_write_t                            cp_table_write,
     output slot_t                                   next_slot,
     output action_result_t                          next_action,
     output logic                                    init_done,
-    output ecc_event_t                              ecc_event
+    output ecc_event_t                              ecc_event,
+    output ecc_event_t                              scrub_event
 );
 
   localparam int unsigned RootCodeWidth = ecc_code_width(RootEntryWidth);
@@ -116,6 +120,7 @@ module arl_key_front_end
       .cp_fe_tw_valid        (cp_fe_tw_valid),
       .fe_cp_tw_grant        (fe_cp_tw_grant),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (regs_fe_scrub_idle),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .scheduler_fe_kind     (scheduler_fe_kind)
   );
@@ -155,10 +160,15 @@ module arl_key_front_end
       SlotTableWrite: begin
         request_in.seq = cp_fe_tw_seq;
       end
+      SlotScrub: begin
+        request_in.key = KeyWidth'(scrubber_fe_target);
+      end
       default: begin
       end
     endcase
   end
+
+  assign fe_scrubber_take = scheduler_fe_kind == SlotScrub;
 
   // Stage 1: request register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,8 +207,43 @@ module arl_key_front_end
       && (tw_head_seq == request_s1_q.seq);
   assign root_write_in_range_s1 = (tw_head_addr >> RootAddrWidth) == '0;
   assign root_write_s1 = tw_pop_s1 && root_write_in_range_s1;
-  assign root_req_s1 = root_read_s1 || root_write_s1;
+
+  // Scrub port
+  logic                     root_scrub_read_s1;
+  logic                     root_scrub_write_s1;
+  logic [RootAddrWidth-1:0] root_scrub_addr_s1;
+  logic [RootCodeWidth-1:0] root_scrub_wdata_s1;
+  access_slot_t             root_access_s1;
+
+  assign root_access_s1 = access_slot_of(kind_s1_q, request_s1_q.key[ScrubTargetWidth-1:0]);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (RootEntryWidth),
+      .Depth  (RootEntries),
+      .TableId(RootTableId)
+  ) u_root_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (root_access_s1),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (root_write_s1),
+      .touch_addr    (tw_head_addr[RootAddrWidth-1:0]),
+      .port_mem_read (root_scrub_read_s1),
+      .port_mem_write(root_scrub_write_s1),
+      .port_mem_addr (root_scrub_addr_s1),
+      .port_mem_wdata(root_scrub_wdata_s1),
+      .mem_port_rdata(root_rdata_s2),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign root_req_s1 = root_read_s1 || root_write_s1 || root_scrub_read_s1 || root_scrub_write_s1;
   assign root_addr_s1 = root_write_s1 ? tw_head_addr[RootAddrWidth-1:0]
+      : (root_scrub_read_s1 || root_scrub_write_s1) ? root_scrub_addr_s1
       : {request_s1_q.family, request_s1_q.vrf};
 
   arl_secded_enc #(
@@ -215,9 +260,9 @@ module arl_key_front_end
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (root_req_s1),
-      .write      (root_write_s1),
+      .write      (root_write_s1 || root_scrub_write_s1),
       .addr       (root_addr_s1),
-      .wdata      (root_wdata_s1),
+      .wdata      (root_scrub_write_s1 ? root_scrub_wdata_s1 : root_wdata_s1),
       .rdata      (root_rdata_s2),
       .clear_start(root_clear_start_q),
       .clear_done (root_clear_done)
@@ -256,8 +301,13 @@ module arl_key_front_end
       ecc_event_s3_q <= '0;
     end else begin
       kind_s3_q                    <= kind_s2_q;
-      ecc_event_s3_q.corrected     <= root_read_s2 && root_corrected_s2;
-      ecc_event_s3_q.uncorrectable <= root_read_s2 && root_uncorrectable_s2;
+      ecc_event_s3_q <= ecc_event_of(
+          root_read_s2 && root_corrected_s2,
+          root_read_s2 && root_uncorrectable_s2,
+          (kind_s2_q == SlotLookup) ? EccSourceLookup : EccSourceUpdate,
+          RootTableId,
+          TableWriteAddrWidth'({request_s2_q.family, request_s2_q.vrf})
+      );
     end
   end
 

@@ -22,6 +22,7 @@ module arl_level_mem #(
     input  logic                    [     arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
     input  logic                                                      level_mem_node_write_slot,
     input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    input  arl_pkg::access_slot_t                                     level_mem_node_access,
     // Node word, one cycle after the access (two when DeepRead)
     output arl_pkg::fixed_node_t                                      mem_pe_node,
     output arl_pkg::leaf_ext_t                                        mem_pe_leaf_ext,
@@ -38,8 +39,10 @@ module arl_level_mem #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                      level_mem_action_write_slot,
     input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
+    input  arl_pkg::access_slot_t                                     level_mem_action_access,
     output arl_pkg::action_result_t                                   next_action,
     output arl_pkg::ecc_event_t                                       ecc_event,
+    output arl_pkg::ecc_event_t                                       scrub_event,
     output logic                                                      init_done
 );
 
@@ -116,16 +119,50 @@ module arl_level_mem #(
       .code(node_write_code)
   );
 
+  // Node scrub port
+  logic node_scrub_read;
+  logic node_scrub_write;
+  logic [NodeRamWidth-1:0] node_scrub_addr;
+  logic [NodeCodeWidth-1:0] node_scrub_wdata;
+  ecc_event_t node_scrub_event;
+
+  // The held word needs no owner check here, so its outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (NodeWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemNode})
+  ) u_node_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (level_mem_node_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (node_write),
+      .touch_addr    (NodeRamWidth'(node_head_addr)),
+      .port_mem_read (node_scrub_read),
+      .port_mem_write(node_scrub_write),
+      .port_mem_addr (node_scrub_addr),
+      .port_mem_wdata(node_scrub_wdata),
+      .mem_port_rdata(node_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (node_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(NodeCodeWidth),
       .Depth(NodeDepth)
   ) u_node_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write),
-      .write      (node_write),
-      .addr       (node_write ? NodeRamWidth'(node_head_addr) : NodeRamWidth'(level_mem_node_addr)),
-      .wdata      (node_write_code),
+      .req        (level_mem_node_read || node_write || node_scrub_read || node_scrub_write),
+      .write      (node_write || node_scrub_write),
+      .addr       (node_write ? NodeRamWidth'(node_head_addr)
+          : (node_scrub_read || node_scrub_write) ? node_scrub_addr
+          : NodeRamWidth'(level_mem_node_addr)),
+      .wdata      (node_scrub_write ? node_scrub_wdata : node_write_code),
       .rdata      (node_rdata),
       .clear_start(clear_start_q),
       .clear_done (node_clear_done)
@@ -139,6 +176,11 @@ module arl_level_mem #(
   logic node_decode_corrected;
   logic node_decode_uncorrectable;
 
+  logic [NodeAddrWidth-1:0] node_addr_q1;
+  logic node_update_q1;
+  logic [NodeAddrWidth-1:0] node_decode_addr;
+  logic node_decode_update;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       node_read_q1 <= 1'b0;
@@ -147,9 +189,18 @@ module arl_level_mem #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (level_mem_node_read) begin
+      node_addr_q1   <= level_mem_node_addr;
+      node_update_q1 <= level_mem_node_access.update;
+    end
+  end
+
   if (DeepRead) begin : gen_node_deep
     logic node_read_q2;
     logic [NodeCodeWidth-1:0] node_rdata_q2;
+    logic [NodeAddrWidth-1:0] node_addr_q2;
+    logic node_update_q2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -161,15 +212,21 @@ module arl_level_mem #(
 
     always_ff @(posedge clk) begin
       if (node_read_q1) begin
-        node_rdata_q2 <= node_rdata;
+        node_rdata_q2  <= node_rdata;
+        node_addr_q2   <= node_addr_q1;
+        node_update_q2 <= node_update_q1;
       end
     end
 
-    assign node_decode_valid = node_read_q2;
-    assign node_decode_code  = node_rdata_q2;
+    assign node_decode_valid  = node_read_q2;
+    assign node_decode_code   = node_rdata_q2;
+    assign node_decode_addr   = node_addr_q2;
+    assign node_decode_update = node_update_q2;
   end else begin : gen_node_direct
-    assign node_decode_valid = node_read_q1;
-    assign node_decode_code  = node_rdata;
+    assign node_decode_valid  = node_read_q1;
+    assign node_decode_code   = node_rdata;
+    assign node_decode_addr   = node_addr_q1;
+    assign node_decode_update = node_update_q1;
   end
 
   arl_secded_dec #(
@@ -199,13 +256,16 @@ module arl_level_mem #(
   logic [ChildAccessDelay-1:0] child_write_slot_q;
   logic [ChildAccessDelay-1:0][NodeAddrWidth-1:0] child_addr_q;
   logic [ChildAccessDelay-1:0][TableWriteSeqWidth-1:0] child_write_seq_q;
+  access_slot_t [ChildAccessDelay-1:0] child_access_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_read_q <= '0;
       child_write_slot_q <= '0;
       child_write_seq_q <= '0;
+      child_access_q <= '0;
     end else begin
+      child_access_q[0] <= level_mem_node_access;
       child_read_q[0] <= level_mem_node_read;
       child_write_slot_q[0] <= level_mem_node_write_slot;
       child_write_seq_q[0] <= level_mem_node_write_seq;
@@ -213,6 +273,7 @@ module arl_level_mem #(
         child_read_q[stage] <= child_read_q[stage-1];
         child_write_slot_q[stage] <= child_write_slot_q[stage-1];
         child_write_seq_q[stage] <= child_write_seq_q[stage-1];
+        child_access_q[stage] <= child_access_q[stage-1];
       end
     end
   end
@@ -232,11 +293,13 @@ module arl_level_mem #(
   logic child_write_slot;
   logic [NodeRamWidth-1:0] child_read_addr;
   logic [TableWriteSeqWidth-1:0] child_write_seq;
+  access_slot_t child_access;
 
   assign child_read = child_read_q[ChildAccessDelay-1];
   assign child_write_slot = child_write_slot_q[ChildAccessDelay-1];
   assign child_read_addr = NodeRamWidth'(child_addr_q[ChildAccessDelay-1]);
   assign child_write_seq = child_write_seq_q[ChildAccessDelay-1];
+  assign child_access = child_access_q[ChildAccessDelay-1];
 
   // Length RAM
   logic length_head_valid;
@@ -274,16 +337,48 @@ module arl_level_mem #(
       .code(length_write_code)
   );
 
+  // Length scrub port
+  logic length_scrub_read;
+  logic length_scrub_write;
+  logic [NodeRamWidth-1:0] length_scrub_addr;
+  logic [LengthCodeWidth-1:0] length_scrub_wdata;
+  ecc_event_t length_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (LengthWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemLength})
+  ) u_length_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (child_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (length_write),
+      .touch_addr    (NodeRamWidth'(length_head_addr)),
+      .port_mem_read (length_scrub_read),
+      .port_mem_write(length_scrub_write),
+      .port_mem_addr (length_scrub_addr),
+      .port_mem_wdata(length_scrub_wdata),
+      .mem_port_rdata(length_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (length_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(LengthCodeWidth),
       .Depth(NodeDepth)
   ) u_length_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || length_write),
-      .write      (length_write),
-      .addr       (length_write ? NodeRamWidth'(length_head_addr) : child_read_addr),
-      .wdata      (length_write_code),
+      .req        (child_read || length_write || length_scrub_read || length_scrub_write),
+      .write      (length_write || length_scrub_write),
+      .addr       (length_write ? NodeRamWidth'(length_head_addr)
+          : (length_scrub_read || length_scrub_write) ? length_scrub_addr : child_read_addr),
+      .wdata      (length_scrub_write ? length_scrub_wdata : length_write_code),
       .rdata      (length_rdata),
       .clear_start(clear_start_q),
       .clear_done (length_clear_done)
@@ -325,16 +420,48 @@ module arl_level_mem #(
       .code(pointer_write_code)
   );
 
+  // Pointer scrub port
+  logic pointer_scrub_read;
+  logic pointer_scrub_write;
+  logic [NodeRamWidth-1:0] pointer_scrub_addr;
+  logic [PointerCodeWidth-1:0] pointer_scrub_wdata;
+  ecc_event_t pointer_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (PointerWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemPointer})
+  ) u_pointer_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (child_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (pointer_write),
+      .touch_addr    (NodeRamWidth'(pointer_head_addr)),
+      .port_mem_read (pointer_scrub_read),
+      .port_mem_write(pointer_scrub_write),
+      .port_mem_addr (pointer_scrub_addr),
+      .port_mem_wdata(pointer_scrub_wdata),
+      .mem_port_rdata(pointer_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (pointer_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(PointerCodeWidth),
       .Depth(NodeDepth)
   ) u_pointer_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || pointer_write),
-      .write      (pointer_write),
-      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr) : child_read_addr),
-      .wdata      (pointer_write_code),
+      .req        (child_read || pointer_write || pointer_scrub_read || pointer_scrub_write),
+      .write      (pointer_write || pointer_scrub_write),
+      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr)
+          : (pointer_scrub_read || pointer_scrub_write) ? pointer_scrub_addr : child_read_addr),
+      .wdata      (pointer_scrub_write ? pointer_scrub_wdata : pointer_write_code),
       .rdata      (pointer_rdata),
       .clear_start(clear_start_q),
       .clear_done (pointer_clear_done)
@@ -346,6 +473,11 @@ module arl_level_mem #(
   logic [LengthCodeWidth-1:0] length_decode_code;
   logic [PointerCodeWidth-1:0] pointer_decode_code;
 
+  logic [NodeRamWidth-1:0] child_addr_q1;
+  logic child_update_q1;
+  logic [NodeRamWidth-1:0] child_decode_addr;
+  logic child_decode_update;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_read_q1 <= 1'b0;
@@ -354,10 +486,19 @@ module arl_level_mem #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (child_read) begin
+      child_addr_q1   <= child_read_addr;
+      child_update_q1 <= child_access.update;
+    end
+  end
+
   if (DeepRead) begin : gen_child_deep
     logic child_read_q2;
     logic [LengthCodeWidth-1:0] length_rdata_q2;
     logic [PointerCodeWidth-1:0] pointer_rdata_q2;
+    logic [NodeRamWidth-1:0] child_addr_q2;
+    logic child_update_q2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -371,16 +512,22 @@ module arl_level_mem #(
       if (child_read_q1) begin
         length_rdata_q2  <= length_rdata;
         pointer_rdata_q2 <= pointer_rdata;
+        child_addr_q2    <= child_addr_q1;
+        child_update_q2  <= child_update_q1;
       end
     end
 
     assign child_decode_valid  = child_read_q2;
     assign length_decode_code  = length_rdata_q2;
     assign pointer_decode_code = pointer_rdata_q2;
+    assign child_decode_addr   = child_addr_q2;
+    assign child_decode_update = child_update_q2;
   end else begin : gen_child_direct
     assign child_decode_valid  = child_read_q1;
     assign length_decode_code  = length_rdata;
     assign pointer_decode_code = pointer_rdata;
+    assign child_decode_addr   = child_addr_q1;
+    assign child_decode_update = child_update_q1;
   end
 
   logic [LengthWordWidth-1:0] length_decode_data;
@@ -463,16 +610,49 @@ module arl_level_mem #(
       .code(action_write_code)
   );
 
+  // Action scrub port
+  logic action_scrub_read;
+  logic action_scrub_write;
+  logic [ActionRamWidth-1:0] action_scrub_addr;
+  logic [ActionCodeWidth-1:0] action_scrub_wdata;
+  ecc_event_t action_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (ActionWidth),
+      .Depth  (ActionDepth),
+      .TableId({LevelUnit, MemAction})
+  ) u_action_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (level_mem_action_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (action_write),
+      .touch_addr    (ActionRamWidth'(action_head_addr)),
+      .port_mem_read (action_scrub_read),
+      .port_mem_write(action_scrub_write),
+      .port_mem_addr (action_scrub_addr),
+      .port_mem_wdata(action_scrub_wdata),
+      .mem_port_rdata(action_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (action_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(ActionCodeWidth),
       .Depth(ActionDepth)
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write),
-      .write(action_write),
-      .addr(action_write ? ActionRamWidth'(action_head_addr) : ActionRamWidth'(pe_mem_action_addr)),
-      .wdata(action_write_code),
+      .req(pe_mem_action_read || action_write || action_scrub_read || action_scrub_write),
+      .write(action_write || action_scrub_write),
+      .addr(action_write ? ActionRamWidth'(action_head_addr)
+          : (action_scrub_read || action_scrub_write) ? action_scrub_addr
+          : ActionRamWidth'(pe_mem_action_addr)),
+      .wdata(action_scrub_write ? action_scrub_wdata : action_write_code),
       .rdata(action_rdata),
       .clear_start(clear_start_q),
       .clear_done(action_clear_done)
@@ -483,11 +663,21 @@ module arl_level_mem #(
   logic action_decode_corrected;
   logic action_decode_uncorrectable;
 
+  logic [ActionRamWidth-1:0] action_addr_q1;
+  logic action_update_q1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       action_read_q1 <= 1'b0;
     end else begin
       action_read_q1 <= pe_mem_action_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pe_mem_action_read) begin
+      action_addr_q1   <= ActionRamWidth'(pe_mem_action_addr);
+      action_update_q1 <= level_mem_action_access.update;
     end
   end
 
@@ -516,17 +706,58 @@ module arl_level_mem #(
   // ECC events
   // ---------------------------------------------------------------------------------------------
 
+  function automatic ecc_source_e read_source(logic update);
+    return update ? EccSourceUpdate : EccSourceLookup;
+  endfunction
+
+  ecc_event_t node_event;
+  ecc_event_t length_event;
+  ecc_event_t pointer_event;
+  ecc_event_t action_event;
+
+  assign node_event = ecc_event_of(
+      node_decode_valid && node_decode_corrected,
+      node_decode_valid && node_decode_uncorrectable,
+      read_source(node_decode_update),
+      {LevelUnit, MemNode},
+      TableWriteAddrWidth'(node_decode_addr)
+  );
+  assign length_event = ecc_event_of(
+      child_decode_valid && length_decode_corrected,
+      child_decode_valid && length_decode_uncorrectable,
+      read_source(child_decode_update),
+      {LevelUnit, MemLength},
+      TableWriteAddrWidth'(child_decode_addr)
+  );
+  assign pointer_event = ecc_event_of(
+      child_decode_valid && pointer_decode_corrected,
+      child_decode_valid && pointer_decode_uncorrectable,
+      read_source(child_decode_update),
+      {LevelUnit, MemPointer},
+      TableWriteAddrWidth'(child_decode_addr)
+  );
+  assign action_event = ecc_event_of(
+      action_read_q1 && action_decode_corrected,
+      action_read_q1 && action_decode_uncorrectable,
+      read_source(action_update_q1),
+      {LevelUnit, MemAction},
+      TableWriteAddrWidth'(action_addr_q1)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_event <= '0;
     end else begin
-      ecc_event.corrected <= (node_decode_valid && node_decode_corrected)
-          || (child_decode_valid && (length_decode_corrected || pointer_decode_corrected))
-          || (action_read_q1 && action_decode_corrected);
-      ecc_event.uncorrectable <= (node_decode_valid && node_decode_uncorrectable)
-          || (child_decode_valid && (length_decode_uncorrectable || pointer_decode_uncorrectable))
-          || (action_read_q1 && action_decode_uncorrectable);
+      ecc_event <= ecc_event_merge(
+          ecc_event_merge(node_event, length_event),
+          ecc_event_merge(pointer_event, action_event)
+      );
     end
   end
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(node_scrub_event, length_scrub_event),
+      ecc_event_merge(pointer_scrub_event, action_scrub_event)
+  );
 
 endmodule

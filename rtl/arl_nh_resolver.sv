@@ -21,7 +21,8 @@ module arl_nh_resolver
     output logic           [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
     input  table_write_t                            cp_table_write,
     output logic                                    init_done,
-    output ecc_event_t                              ecc_event
+    output ecc_event_t                              ecc_event,
+    output ecc_event_t                              scrub_event
 );
 
   localparam int unsigned CountWidth = EcmpMemberWidth + 1;
@@ -197,6 +198,22 @@ module arl_nh_resolver
     end
   end
 
+  // Access slots of the scrub ports, one per resolver cycle
+  localparam int unsigned AccessStages = 8;
+
+  access_slot_t [AccessStages-1:1] access_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_q <= '0;
+    end else begin
+      access_q[1] <= access_slot_of(prev_slot.kind, prev_slot.key[ScrubTargetWidth-1:0]);
+      for (int unsigned stage = 2; stage < AccessStages; stage++) begin
+        access_q[stage] <= access_q[stage-1];
+      end
+    end
+  end
+
   // Action merge and decode
   logic [ActionWidth-1:0] final_action_s2;
   logic final_error_s2;
@@ -239,6 +256,24 @@ module arl_nh_resolver
     end
   end
 
+  // Scrub ports, at the access point of each table
+  logic [TableCount-1:0] scrub_read;
+  logic [TableCount-1:0] scrub_write;
+  logic [TableCount-1:0] scrub_access;
+  ecc_event_t [TableCount-1:0] table_scrub_event;
+  logic [EcmpGroupWidth-1:0] count_scrub_addr;
+  logic [EcmpGroupWidth-1:0] threshold_low_scrub_addr;
+  logic [EcmpGroupWidth-1:0] threshold_high_scrub_addr;
+  logic [MemberAddrWidth-1:0] member_scrub_addr;
+  logic [NextHopIndexWidth-1:0] next_hop_scrub_addr;
+  logic [CountCodeWidth-1:0] count_scrub_wdata;
+  logic [ThresholdCodeWidth-1:0] threshold_low_scrub_wdata;
+  logic [ThresholdCodeWidth-1:0] threshold_high_scrub_wdata;
+  logic [MemberCodeWidth-1:0] member_scrub_wdata;
+  logic [NextHopCodeWidth-1:0] next_hop_scrub_wdata;
+
+  assign scrub_access = scrub_read | scrub_write;
+
   // Group read
   logic table_write_s2;
   logic [CountCodeWidth-1:0] count_wcode;
@@ -277,21 +312,71 @@ module arl_nh_resolver
       .code(threshold_high_wcode)
   );
 
+  // The held words need no owner check here, so their outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (CountWidth),
+      .Depth  (EcmpGroups),
+      .TableId({UnitResolver, MemEcmpGroup})
+  ) u_count_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access_q[2]),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (head_apply[TableGroupCount]),
+      .touch_addr    (head_addr[TableGroupCount][EcmpGroupWidth-1:0]),
+      .port_mem_read (scrub_read[TableGroupCount]),
+      .port_mem_write(scrub_write[TableGroupCount]),
+      .port_mem_addr (count_scrub_addr),
+      .port_mem_wdata(count_scrub_wdata),
+      .mem_port_rdata(count_rcode_s3),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (table_scrub_event[TableGroupCount])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(CountCodeWidth),
       .Depth(EcmpGroups)
   ) u_count_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableGroupCount]),
-      .write(head_apply[TableGroupCount]),
+      .req(work_s2.ecmp || head_apply[TableGroupCount] || scrub_access[TableGroupCount]),
+      .write(head_apply[TableGroupCount] || scrub_write[TableGroupCount]),
       .addr       (head_apply[TableGroupCount]
-          ? head_addr[TableGroupCount][EcmpGroupWidth-1:0] : work_s2.group),
-      .wdata(count_wcode),
+          ? head_addr[TableGroupCount][EcmpGroupWidth-1:0]
+          : scrub_access[TableGroupCount] ? count_scrub_addr : work_s2.group),
+      .wdata(scrub_write[TableGroupCount] ? count_scrub_wdata : count_wcode),
       .rdata(count_rcode_s3),
       .clear_start(clear_start),
       .clear_done(clear_done[TableGroupCount])
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (ThresholdWordWidth),
+      .Depth  (EcmpGroups),
+      .TableId({UnitResolver, MemEcmpThresholdLow})
+  ) u_threshold_low_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access_q[2]),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (head_apply[TableThresholdLow]),
+      .touch_addr    (head_addr[TableThresholdLow][EcmpGroupWidth-1:0]),
+      .port_mem_read (scrub_read[TableThresholdLow]),
+      .port_mem_write(scrub_write[TableThresholdLow]),
+      .port_mem_addr (threshold_low_scrub_addr),
+      .port_mem_wdata(threshold_low_scrub_wdata),
+      .mem_port_rdata(threshold_low_rcode_s3),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (table_scrub_event[TableThresholdLow])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(ThresholdCodeWidth),
@@ -299,15 +384,40 @@ module arl_nh_resolver
   ) u_threshold_low_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableThresholdLow]),
-      .write(head_apply[TableThresholdLow]),
+      .req(work_s2.ecmp || head_apply[TableThresholdLow] || scrub_access[TableThresholdLow]),
+      .write(head_apply[TableThresholdLow] || scrub_write[TableThresholdLow]),
       .addr       (head_apply[TableThresholdLow]
-          ? head_addr[TableThresholdLow][EcmpGroupWidth-1:0] : work_s2.group),
-      .wdata(threshold_low_wcode),
+          ? head_addr[TableThresholdLow][EcmpGroupWidth-1:0]
+          : scrub_access[TableThresholdLow] ? threshold_low_scrub_addr : work_s2.group),
+      .wdata(scrub_write[TableThresholdLow] ? threshold_low_scrub_wdata : threshold_low_wcode),
       .rdata(threshold_low_rcode_s3),
       .clear_start(clear_start),
       .clear_done(clear_done[TableThresholdLow])
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (ThresholdWordWidth),
+      .Depth  (EcmpGroups),
+      .TableId({UnitResolver, MemEcmpThresholdHigh})
+  ) u_threshold_high_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access_q[2]),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (head_apply[TableThresholdHigh]),
+      .touch_addr    (head_addr[TableThresholdHigh][EcmpGroupWidth-1:0]),
+      .port_mem_read (scrub_read[TableThresholdHigh]),
+      .port_mem_write(scrub_write[TableThresholdHigh]),
+      .port_mem_addr (threshold_high_scrub_addr),
+      .port_mem_wdata(threshold_high_scrub_wdata),
+      .mem_port_rdata(threshold_high_rcode_s3),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (table_scrub_event[TableThresholdHigh])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(ThresholdCodeWidth),
@@ -315,11 +425,12 @@ module arl_nh_resolver
   ) u_threshold_high_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableThresholdHigh]),
-      .write(head_apply[TableThresholdHigh]),
+      .req(work_s2.ecmp || head_apply[TableThresholdHigh] || scrub_access[TableThresholdHigh]),
+      .write(head_apply[TableThresholdHigh] || scrub_write[TableThresholdHigh]),
       .addr       (head_apply[TableThresholdHigh]
-          ? head_addr[TableThresholdHigh][EcmpGroupWidth-1:0] : work_s2.group),
-      .wdata(threshold_high_wcode),
+          ? head_addr[TableThresholdHigh][EcmpGroupWidth-1:0]
+          : scrub_access[TableThresholdHigh] ? threshold_high_scrub_addr : work_s2.group),
+      .wdata(scrub_write[TableThresholdHigh] ? threshold_high_scrub_wdata : threshold_high_wcode),
       .rdata(threshold_high_rcode_s3),
       .clear_start(clear_start),
       .clear_done(clear_done[TableThresholdHigh])
@@ -465,28 +576,60 @@ module arl_nh_resolver
       .code(member_wcode)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (NextHopIndexWidth),
+      .Depth  (MemberEntries),
+      .TableId({UnitResolver, MemEcmpMember})
+  ) u_member_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access_q[5]),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (head_apply[TableMember]),
+      .touch_addr    (head_addr[TableMember][MemberAddrWidth-1:0]),
+      .port_mem_read (scrub_read[TableMember]),
+      .port_mem_write(scrub_write[TableMember]),
+      .port_mem_addr (member_scrub_addr),
+      .port_mem_wdata(member_scrub_wdata),
+      .mem_port_rdata(member_rcode_s6),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (table_scrub_event[TableMember])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(MemberCodeWidth),
       .Depth(MemberEntries)
   ) u_member_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s5.ecmp || head_apply[TableMember]),
-      .write(head_apply[TableMember]),
-      .addr(head_apply[TableMember] ? head_addr[TableMember][MemberAddrWidth-1:0] : member_addr_s5),
-      .wdata(member_wcode),
+      .req(work_s5.ecmp || head_apply[TableMember] || scrub_access[TableMember]),
+      .write(head_apply[TableMember] || scrub_write[TableMember]),
+      .addr(head_apply[TableMember] ? head_addr[TableMember][MemberAddrWidth-1:0]
+          : scrub_access[TableMember] ? member_scrub_addr : member_addr_s5),
+      .wdata(scrub_write[TableMember] ? member_scrub_wdata : member_wcode),
       .rdata(member_rcode_s6),
       .clear_start(clear_start),
       .clear_done(clear_done[TableMember])
   );
 
   work_t work_s6;
+  logic [MemberAddrWidth-1:0] member_addr_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_s6 <= '0;
     end else begin
       work_s6 <= work_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (work_s5.ecmp) begin
+      member_addr_s6 <= member_addr_s5;
     end
   end
 
@@ -545,17 +688,42 @@ module arl_nh_resolver
       .code(next_hop_wcode)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (NextHopWidth),
+      .Depth  (NextHops),
+      .TableId({UnitResolver, MemNextHop})
+  ) u_next_hop_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access_q[7]),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   (head_apply[TableNextHop]),
+      .touch_addr    (head_addr[TableNextHop][NextHopIndexWidth-1:0]),
+      .port_mem_read (scrub_read[TableNextHop]),
+      .port_mem_write(scrub_write[TableNextHop]),
+      .port_mem_addr (next_hop_scrub_addr),
+      .port_mem_wdata(next_hop_scrub_wdata),
+      .mem_port_rdata(next_hop_rcode_s8),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (table_scrub_event[TableNextHop])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   arl_sram_sp #(
       .Width(NextHopCodeWidth),
       .Depth(NextHops)
   ) u_next_hop_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s7.next_hop_read || head_apply[TableNextHop]),
-      .write(head_apply[TableNextHop]),
+      .req(work_s7.next_hop_read || head_apply[TableNextHop] || scrub_access[TableNextHop]),
+      .write(head_apply[TableNextHop] || scrub_write[TableNextHop]),
       .addr       (head_apply[TableNextHop]
-          ? head_addr[TableNextHop][NextHopIndexWidth-1:0] : work_s7.next_hop_index),
-      .wdata(next_hop_wcode),
+          ? head_addr[TableNextHop][NextHopIndexWidth-1:0]
+          : scrub_access[TableNextHop] ? next_hop_scrub_addr : work_s7.next_hop_index),
+      .wdata(scrub_write[TableNextHop] ? next_hop_scrub_wdata : next_hop_wcode),
       .rdata(next_hop_rcode_s8),
       .clear_start(clear_start),
       .clear_done(clear_done[TableNextHop])
@@ -622,15 +790,61 @@ module arl_nh_resolver
   end
 
   // ECC events
+  logic [7:0] group_table_s3;
+  ecc_event_t group_event_s3;
+  ecc_event_t member_event_s6;
+  ecc_event_t next_hop_event_s8;
+
+  always_comb begin
+    if (group_uncorrectable_s3[0] || (!(|group_uncorrectable_s3) && group_corrected_s3[0])) begin
+      group_table_s3 = {UnitResolver, MemEcmpGroup};
+    end else if (group_uncorrectable_s3[1]
+        || (!(|group_uncorrectable_s3) && group_corrected_s3[1])) begin
+      group_table_s3 = {UnitResolver, MemEcmpThresholdLow};
+    end else begin
+      group_table_s3 = {UnitResolver, MemEcmpThresholdHigh};
+    end
+  end
+
+  assign group_event_s3 = ecc_event_of(
+      group_read_corrected_s3,
+      group_read_uncorrectable_s3,
+      EccSourceLookup,
+      group_table_s3,
+      TableWriteAddrWidth'(work_s3.group)
+  );
+  assign member_event_s6 = ecc_event_of(
+      member_corrected_s6,
+      member_uncorrectable_s6,
+      EccSourceLookup,
+      {UnitResolver, MemEcmpMember},
+      TableWriteAddrWidth'(member_addr_s6)
+  );
+  assign next_hop_event_s8 = ecc_event_of(
+      next_hop_corrected_s8,
+      next_hop_uncorrectable_s8,
+      EccSourceLookup,
+      {UnitResolver, MemNextHop},
+      TableWriteAddrWidth'(work_s8.next_hop_index)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_event <= '0;
     end else begin
-      ecc_event.corrected <= group_read_corrected_s3 || member_corrected_s6
-          || next_hop_corrected_s8;
-      ecc_event.uncorrectable <= group_read_uncorrectable_s3 || member_uncorrectable_s6
-          || next_hop_uncorrectable_s8;
+      ecc_event <= ecc_event_merge(
+          ecc_event_merge(group_event_s3, member_event_s6),
+          next_hop_event_s8
+      );
     end
   end
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(
+          ecc_event_merge(table_scrub_event[TableGroupCount], table_scrub_event[TableThresholdLow]),
+          ecc_event_merge(table_scrub_event[TableThresholdHigh], table_scrub_event[TableMember])
+      ),
+      table_scrub_event[TableNextHop]
+  );
 
 endmodule

@@ -280,10 +280,81 @@ package arl_pkg;
   } token_request_t;
 
   // Error and correction events from every read port
+  typedef enum logic [1:0] {
+    EccSourceLookup = 2'd0,
+    EccSourceUpdate = 2'd1,
+    EccSourceScrub  = 2'd2
+  } ecc_source_e;
+
   typedef struct packed {
     logic corrected;
     logic uncorrectable;
+    ecc_source_e source;
+    table_id_t table_id;
+    logic [TableWriteAddrWidth-1:0] addr;
   } ecc_event_t;
+
+  // Scrub slot target, carried in key[31:0] of a scrub slot. A scrub slot with no table leaves
+  // every memory free for a write-back.
+  localparam logic [7:0] ScrubTableNone = 8'hFF;
+
+  typedef struct packed {
+    table_id_t table_id;
+    logic [TableWriteAddrWidth-1:0] addr;
+  } scrub_target_t;
+
+  localparam int unsigned ScrubTargetWidth = $bits(scrub_target_t);
+
+  // What the slot at a memory's access point means to that memory
+  typedef struct packed {
+    logic free;
+    logic update;
+    scrub_target_t target;
+  } access_slot_t;
+
+  function automatic access_slot_t access_slot_of(slot_kind_e kind,
+                                                  logic [ScrubTargetWidth-1:0] key_low);
+    access_slot_t access;
+    access.free = (kind == SlotIdle) || (kind == SlotScrub);
+    access.update = (kind == SlotTokenLow) || (kind == SlotTokenHigh);
+    access.target = (kind == SlotScrub) ? scrub_target_t'(key_low)
+        : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)});
+    return access;
+  endfunction
+
+  // Event of one read, with the location only when something was found
+  function automatic ecc_event_t ecc_event_of(logic corrected, logic uncorrectable,
+                                              ecc_source_e source, logic [7:0] table_id,
+                                              logic [TableWriteAddrWidth-1:0] addr);
+    ecc_event_t event_out;
+    event_out = '0;
+    if (corrected || uncorrectable) begin
+      event_out.corrected = corrected;
+      event_out.uncorrectable = uncorrectable;
+      event_out.source = source;
+      event_out.table_id = table_id_t'(table_id);
+      event_out.addr = addr;
+    end
+    return event_out;
+  endfunction
+
+  // Two events of one unit in one cycle: both kinds are kept, and the location is the
+  // uncorrectable one's, else the first one's
+  function automatic ecc_event_t ecc_event_merge(ecc_event_t first, ecc_event_t second);
+    ecc_event_t merged;
+    logic first_any;
+    first_any = first.corrected || first.uncorrectable;
+    merged = (!first_any || (second.uncorrectable && !first.uncorrectable)) ? second : first;
+    merged.corrected = first.corrected || second.corrected;
+    merged.uncorrectable = first.uncorrectable || second.uncorrectable;
+    return merged;
+  endfunction
+
+  // Scrubber progress for the registers
+  typedef struct packed {
+    logic [31:0] passes;
+    scrub_target_t position;
+  } scrub_status_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

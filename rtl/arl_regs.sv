@@ -37,8 +37,12 @@ module arl_regs
     input  ctrl_status_t cp_regs_status,
     input  logic         all_init_done,
 
-    // Front end
+    // Front end and scrubber
     output logic [7:0] regs_fe_scrub_interval,
+    output logic regs_fe_scrub_idle,
+    input scrub_status_t scrubber_regs_status,
+    output logic regs_scrubber_seek,
+    output scrub_target_t regs_scrubber_seek_target,
 
     // ECC events, one per unit
     input ecc_event_t [EccSources-1:0] ecc_event,
@@ -105,6 +109,7 @@ module arl_regs
   logic [      IrqCauses-1:0] irq_enable_q;
   logic [    BudgetWidth-1:0] tw_budget_q;
   logic [                7:0] scrub_interval_q;
+  logic                       scrub_idle_q;
   logic [  HostAddrWidth-1:0] cmd_base_q;
   logic [ RingIndexWidth-1:0] cmd_size_q;
   logic [ RingIndexWidth-1:0] cmd_prod_q;
@@ -159,6 +164,7 @@ module arl_regs
       irq_enable_q        <= '0;
       tw_budget_q         <= BudgetMax;
       scrub_interval_q    <= '0;
+      scrub_idle_q        <= 1'b0;
       cmd_base_q          <= '0;
       cmd_size_q          <= '0;
       cmd_prod_q          <= '0;
@@ -180,6 +186,9 @@ module arl_regs
         tw_budget_q <= clamp_budget(s_axil_wdata[BudgetWidth-1:0]);
       end
       if (write_hits(RegScrubInterval) && s_axil_wstrb[0]) scrub_interval_q <= s_axil_wdata[7:0];
+      if (write_hits(RegScrubInterval) && s_axil_wstrb[1]) begin
+        scrub_idle_q <= s_axil_wdata[ScrubIdleBit];
+      end
 
       // Rings
       if (write_hits(RegCmdBaseLo)) begin
@@ -239,6 +248,39 @@ module arl_regs
     end
   end
 
+  // ECC error log
+  localparam int unsigned LogIndexWidth = $clog2(ErrorLogEntries);
+  localparam int unsigned LogCountWidth = $clog2(ErrorLogEntries + 1);
+
+  logic                     log_read_hit;
+  logic [LogIndexWidth-1:0] log_read_index;
+  ecc_event_t               log_read_entry;
+  logic [             31:0] log_read_word;
+  logic [LogCountWidth-1:0] log_count;
+  logic                     log_overflow;
+
+  assign log_read_hit = (s_axil_araddr >= RegErrorLogFirst)
+      && (s_axil_araddr < RegErrorLogFirst + RegAddrWidth'(8 * ErrorLogEntries));
+  assign log_read_index = s_axil_araddr[3+:LogIndexWidth];
+  assign log_read_word = s_axil_araddr[2] ? 32'(log_read_entry.addr)
+      : {(log_read_entry.corrected || log_read_entry.uncorrectable), 15'd0,
+         log_read_entry.table_id, 2'd0, log_read_entry.source, 3'd0,
+         log_read_entry.uncorrectable};
+
+  arl_error_log #(
+      .Sources(EccSources),
+      .Entries(ErrorLogEntries)
+  ) u_error_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ecc_event (ecc_event),
+      .clear     (write_hits(RegErrorLogStatus)),
+      .read_index(log_read_index),
+      .read_entry(log_read_entry),
+      .count     (log_count),
+      .overflow  (log_overflow)
+  );
+
   // Read channel
   logic        rvalid_q;
   logic [31:0] rdata_q;
@@ -267,7 +309,7 @@ module arl_regs
       RegIrqStatus: read_value = 32'(irq_status_q);
       RegIrqEnable: read_value = 32'(irq_enable_q);
       RegTwBudget: read_value = 32'(tw_budget_q);
-      RegScrubInterval: read_value = 32'(scrub_interval_q);
+      RegScrubInterval: read_value = {23'd0, scrub_idle_q, scrub_interval_q};
       RegCmdBaseLo: read_value = cmd_base_q[31:0];
       RegCmdBaseHi: read_value = cmd_base_q[63:32];
       RegCmdSize: read_value = cmd_size_q;
@@ -283,7 +325,10 @@ module arl_regs
       RegErrAddrHi: read_value = err_addr_q[63:32];
       RegEccCorrected: read_value = ecc_corrected_q;
       RegEccUncorrectable: read_value = ecc_uncorrectable_q;
-      default: read_value = '0;
+      RegScrubPasses: read_value = scrubber_regs_status.passes;
+      RegScrubPosition: read_value = scrubber_regs_status.position;
+      RegErrorLogStatus: read_value = {23'd0, log_overflow, 4'd0, 4'(log_count)};
+      default: read_value = log_read_hit ? log_read_word : '0;
     endcase
   end
 
@@ -317,6 +362,11 @@ module arl_regs
   assign unused_ok = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0], write_mask[31:10],
                        write_mask[7:IrqCauses]};
   assign regs_fe_scrub_interval = scrub_interval_q;
+  assign regs_fe_scrub_idle = scrub_idle_q;
+  assign regs_scrubber_seek = write_hits(RegScrubPosition);
+  assign regs_scrubber_seek_target = apply_strobe(
+      scrubber_regs_status.position, s_axil_wdata, s_axil_wstrb
+  );
   assign irq = irq_q;
 
 endmodule

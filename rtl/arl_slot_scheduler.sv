@@ -22,6 +22,7 @@ module arl_slot_scheduler
     input  logic             cp_fe_tw_valid,
     output logic             fe_cp_tw_grant,
     input  logic       [7:0] regs_fe_scrub_interval,
+    input  logic             regs_fe_scrub_idle,
     input  logic             fifo_fe_credit_return,
     output slot_kind_e       scheduler_fe_kind
 );
@@ -50,8 +51,9 @@ module arl_slot_scheduler
   assign fe_cp_tw_grant = plan_q == SlotTableWrite;
 
   assign lookup_launch = req_ready && req_valid;
+  // A lookup cycle that no request takes goes to the scrubber when idle scrubbing is on
   assign scheduler_fe_kind = (plan_q != SlotLookup) ? plan_q
-      : (lookup_launch ? SlotLookup : SlotIdle);
+      : (lookup_launch ? SlotLookup : (regs_fe_scrub_idle ? SlotScrub : SlotIdle));
 
   // A request granted in this cycle drops its valid only after this edge
   assign token_waiting = walker_fe_token_valid && !fe_walker_token_grant;

@@ -16,8 +16,11 @@ module arl_spare_mem
     input  spare_action_req_t  [SpareLevels-1:0] level_mem_action_req,
     output spare_action_resp_t [SpareLevels-1:0] mem_level_action_resp,
     input  table_write_t                         cp_table_write,
+    input  access_slot_t       [SpareLevels-1:0] level_mem_node_access,
+    input  access_slot_t       [SpareLevels-1:0] level_mem_action_access,
     output logic                                 init_done,
-    output ecc_event_t                           ecc_event
+    output ecc_event_t                           ecc_event,
+    output ecc_event_t                           scrub_event
 );
 
   localparam logic [7:0] NodeTableId = {UnitSpare, MemSpareNode};
@@ -277,6 +280,16 @@ module arl_spare_mem
     end
   end
 
+  // Scrub accesses, one port per level for the pages that the level owns
+  logic [SpareLevels-1:0] scrub_node_read;
+  logic [SpareLevels-1:0] scrub_node_write;
+  logic [SpareLevels-1:0][SpareNodeWidth-1:0] scrub_node_addr;
+  logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] scrub_node_wdata;
+  logic [SpareLevels-1:0] scrub_action_read;
+  logic [SpareLevels-1:0] scrub_action_write;
+  logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] scrub_action_addr;
+  logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] scrub_action_wdata;
+
   // Pages
   logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
   logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages];
@@ -292,6 +305,8 @@ module arl_spare_mem
     logic [LevelIndexWidth-1:0] action_writer;
     logic [SpareRowWidth-1:0] node_row;
     logic [SpareActionRowWidth-1:0] action_row;
+    logic node_scrub;
+    logic action_scrub;
 
     assign owned = owner_q[page].valid && (owner_q[page].level != '0);
     assign reader = owned ? owner_q[page].level - LevelIndexWidth'(1) : '0;
@@ -321,10 +336,18 @@ module arl_spare_mem
       end
     end
 
+    // Scrub access of the reader's port, which never meets a read or write of the page
+    assign node_scrub = (scrub_node_read[reader] || scrub_node_write[reader])
+        && (scrub_node_addr[reader][SpareNodeWidth-1-:SparePageWidth] == page);
+    assign action_scrub = (scrub_action_read[reader] || scrub_action_write[reader])
+        && (scrub_action_addr[reader][SpareActionAddrWidth-1-:SparePageWidth] == page);
+
     assign node_row = page_node_write[page] ? node_write[node_writer].node[SpareRowWidth-1:0]
+        : node_scrub ? scrub_node_addr[reader][SpareRowWidth-1:0]
         : level_mem_node_req[reader].node[SpareRowWidth-1:0];
     assign action_row = page_action_write[page]
         ? action_write[action_writer].addr[SpareActionRowWidth-1:0]
+        : action_scrub ? scrub_action_addr[reader][SpareActionRowWidth-1:0]
         : level_mem_action_req[reader].addr[SpareActionRowWidth-1:0];
 
     arl_sram_sp #(
@@ -334,10 +357,11 @@ module arl_spare_mem
     ) u_node_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_node_read[page] || page_node_write[page]),
-        .write      (page_node_write[page]),
+        .req        (page_node_read[page] || page_node_write[page] || node_scrub),
+        .write      (page_node_write[page] || (node_scrub && scrub_node_write[reader])),
         .addr       (node_row),
-        .wdata      (node_write[node_writer].code),
+        .wdata      (page_node_write[page] ? node_write[node_writer].code
+            : scrub_node_wdata[reader]),
         .rdata      (page_node_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_node_clear_done[page])
@@ -349,14 +373,125 @@ module arl_spare_mem
     ) u_action_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_action_read[page] || page_action_write[page]),
-        .write      (page_action_write[page]),
+        .req        (page_action_read[page] || page_action_write[page] || action_scrub),
+        .write      (page_action_write[page] || (action_scrub && scrub_action_write[reader])),
         .addr       (action_row),
-        .wdata      (action_write[action_writer].code),
+        .wdata      (page_action_write[page] ? action_write[action_writer].code
+            : scrub_action_wdata[reader]),
         .rdata      (page_action_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_action_clear_done[page])
     );
+  end
+
+  // A level scrubs a page that it owns, and level 1 also the pages without an owner. A page that
+  // is being written by a table-write slot is left to that write.
+  function automatic logic scrubs_page(input int unsigned level,
+                                       input logic [SparePageWidth-1:0] page,
+                                       input spare_owner_t [SparePages-1:0] owner_table);
+    spare_owner_t owner;
+    owner = owner_table[page];
+    if (owner.valid && (owner.level != '0)) begin
+      return int'(owner.level) == level + 1;
+    end
+    return level == 0;
+  endfunction
+
+  ecc_event_t [SpareLevels-1:0] node_scrub_event;
+  ecc_event_t [SpareLevels-1:0] action_scrub_event;
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_scrub
+    logic [SparePageWidth-1:0] node_read_page;
+    logic [SparePageWidth-1:0] action_read_page;
+    // Only the page of a held word matters for the owner check
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SpareNodeWidth-1:0] node_held_addr;
+    logic [SpareActionAddrWidth-1:0] action_held_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SparePageWidth-1:0] node_rdata_page_q;
+    logic [SparePageWidth-1:0] action_rdata_page_q;
+    logic [SpareLevels-1:0][SpareNodeWidth-1:0] node_touch_addr;
+    logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] action_touch_addr;
+    logic node_read_allowed;
+    logic node_write_allowed;
+    logic action_read_allowed;
+    logic action_write_allowed;
+
+    assign node_read_page = level_mem_node_access[level].target.addr[SpareNodeWidth-1-:SparePageWidth];
+    assign action_read_page =
+        level_mem_action_access[level].target.addr[SpareActionAddrWidth-1-:SparePageWidth];
+
+    for (genvar writer = 0; writer < SpareLevels; writer++) begin : gen_touch
+      assign node_touch_addr[writer]   = node_write[writer].node;
+      assign action_touch_addr[writer] = action_write[writer].addr;
+    end
+
+    assign node_read_allowed = scrubs_page(level, node_read_page, owner_q)
+        && !page_node_write[node_read_page];
+    assign node_write_allowed = scrubs_page(level, node_held_addr[SpareNodeWidth-1-:SparePageWidth], owner_q)
+        && !page_node_write[node_held_addr[SpareNodeWidth-1-:SparePageWidth]];
+    assign action_read_allowed = scrubs_page(level, action_read_page, owner_q)
+        && !page_action_write[action_read_page];
+    assign action_write_allowed = scrubs_page(
+        level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
+    ) && !page_action_write[action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]];
+
+    always_ff @(posedge clk) begin
+      if (scrub_node_read[level]) begin
+        node_rdata_page_q <= scrub_node_addr[level][SpareNodeWidth-1-:SparePageWidth];
+      end
+      if (scrub_action_read[level]) begin
+        action_rdata_page_q <= scrub_action_addr[level][SpareActionAddrWidth-1-:SparePageWidth];
+      end
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    arl_scrub_port #(
+        .Width  (SpareNodeWordWidth),
+        .Depth  (SpareNodes),
+        .TableId(NodeTableId),
+        .Touches(SpareLevels)
+    ) u_node_scrub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (level_mem_node_access[level]),
+        .read_allowed  (node_read_allowed),
+        .write_allowed (node_write_allowed),
+        .touch_valid   (node_write_valid),
+        .touch_addr    (node_touch_addr),
+        .port_mem_read (scrub_node_read[level]),
+        .port_mem_write(scrub_node_write[level]),
+        .port_mem_addr (scrub_node_addr[level]),
+        .port_mem_wdata(scrub_node_wdata[level]),
+        .mem_port_rdata(page_node_rdata[node_rdata_page_q]),
+        .held_valid    (),
+        .held_addr     (node_held_addr),
+        .scrub_event   (node_scrub_event[level])
+    );
+
+    arl_scrub_port #(
+        .Width  (ActionWidth),
+        .Depth  (SpareNodes * SpareBlockNodes),
+        .TableId(ActionTableId),
+        .Touches(SpareLevels)
+    ) u_action_scrub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (level_mem_action_access[level]),
+        .read_allowed  (action_read_allowed),
+        .write_allowed (action_write_allowed),
+        .touch_valid   (action_write_valid),
+        .touch_addr    (action_touch_addr),
+        .port_mem_read (scrub_action_read[level]),
+        .port_mem_write(scrub_action_write[level]),
+        .port_mem_addr (scrub_action_addr[level]),
+        .port_mem_wdata(scrub_action_wdata[level]),
+        .mem_port_rdata(page_action_rdata[action_rdata_page_q]),
+        .held_valid    (),
+        .held_addr     (action_held_addr),
+        .scrub_event   (action_scrub_event[level])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // Level read paths
@@ -364,6 +499,8 @@ module arl_spare_mem
   logic [SpareLevels-1:0] node_uncorrectable_s2;
   logic [SpareLevels-1:0] action_corrected_s6;
   logic [SpareLevels-1:0] action_uncorrectable_s6;
+  ecc_event_t [SpareLevels-1:0] node_event_s2;
+  ecc_event_t [SpareLevels-1:0] action_event_s6;
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level
     localparam spare_owner_t OwnEntry = '{valid: 1'b1, level: LevelIndexWidth'(level + 1)};
@@ -421,6 +558,31 @@ module arl_spare_mem
     assign node_corrected_s2[level] = node_read_s2 && node_owner_ok_s2 && node_dec_corrected_s2;
     assign node_uncorrectable_s2[level] = node_read_s2 && node_owner_ok_s2
         && node_dec_uncorrectable_s2;
+
+    // Event location
+    logic [SpareNodeWidth-1:0] node_addr_s1;
+    logic [SpareNodeWidth-1:0] node_addr_s2;
+    logic node_update_s1;
+    logic node_update_s2;
+
+    always_ff @(posedge clk) begin
+      if (level_mem_node_req[level].valid) begin
+        node_addr_s1   <= level_mem_node_req[level].node;
+        node_update_s1 <= level_mem_node_access[level].update;
+      end
+      if (node_read_s1) begin
+        node_addr_s2   <= node_addr_s1;
+        node_update_s2 <= node_update_s1;
+      end
+    end
+
+    assign node_event_s2[level] = ecc_event_of(
+        node_corrected_s2[level],
+        node_uncorrectable_s2[level],
+        node_update_s2 ? EccSourceUpdate : EccSourceLookup,
+        NodeTableId,
+        TableWriteAddrWidth'(node_addr_s2)
+    );
 
     logic node_owner_ok_s3;
     logic node_uncorrectable_s3;
@@ -494,6 +656,24 @@ module arl_spare_mem
     assign action_uncorrectable_s6[level] = action_read_s6 && action_owner_ok_s6
         && action_dec_uncorrectable_s6;
 
+    logic [SpareActionAddrWidth-1:0] action_addr_s6;
+    logic action_update_s6;
+
+    always_ff @(posedge clk) begin
+      if (level_mem_action_req[level].valid) begin
+        action_addr_s6   <= level_mem_action_req[level].addr;
+        action_update_s6 <= level_mem_action_access[level].update;
+      end
+    end
+
+    assign action_event_s6[level] = ecc_event_of(
+        action_corrected_s6[level],
+        action_uncorrectable_s6[level],
+        action_update_s6 ? EccSourceUpdate : EccSourceLookup,
+        ActionTableId,
+        TableWriteAddrWidth'(action_addr_s6)
+    );
+
     // A read that lost its page to the owner check returns no data and is flagged like an
     // uncorrectable one, without an ECC event.
     assign mem_level_action_resp[level] = '{
@@ -507,9 +687,22 @@ module arl_spare_mem
     if (!rst_n) begin
       ecc_event <= '0;
     end else begin
-      ecc_event.corrected <= (|node_corrected_s2) || (|action_corrected_s6);
-      ecc_event.uncorrectable <= (|node_uncorrectable_s2) || (|action_uncorrectable_s6);
+      ecc_event <= ecc_event_merge(
+          ecc_event_merge(
+              ecc_event_merge(node_event_s2[0], node_event_s2[1]),
+              ecc_event_merge(node_event_s2[2], action_event_s6[0])
+          ),
+          ecc_event_merge(action_event_s6[1], action_event_s6[2])
+      );
     end
   end
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(
+          ecc_event_merge(node_scrub_event[0], node_scrub_event[1]),
+          ecc_event_merge(node_scrub_event[2], action_scrub_event[0])
+      ),
+      ecc_event_merge(action_scrub_event[1], action_scrub_event[2])
+  );
 
 endmodule

@@ -7,6 +7,7 @@ rtl/arl_sram_sp.sv
 rtl/arl_sram_1r1w.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv
@@ -24,5 +25,7 @@ rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
+rtl/arl_scrubber.sv
 rtl/arl_top.sv

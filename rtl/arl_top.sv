@@ -113,6 +113,39 @@ module arl_top
   ecc_event_t [Units-1:0] unit_ecc_event;
   logic [7:0] regs_fe_scrub_interval;
 
+  // Scrubber
+  logic regs_fe_scrub_idle;
+  scrub_target_t scrubber_fe_target;
+  logic fe_scrubber_take;
+  scrub_status_t scrubber_regs_status;
+  logic regs_scrubber_seek;
+  scrub_target_t regs_scrubber_seek_target;
+  ecc_event_t [Units-1:0] unit_scrub_event;
+  access_slot_t [SpareLevels-1:0] spare_node_access;
+  access_slot_t [SpareLevels-1:0] spare_action_access;
+
+  arl_scrubber u_scrubber (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .fe_scrubber_take         (fe_scrubber_take),
+      .regs_scrubber_seek       (regs_scrubber_seek),
+      .regs_scrubber_seek_target(regs_scrubber_seek_target),
+      .scrubber_fe_target  (scrubber_fe_target),
+      .scrubber_regs_status(scrubber_regs_status)
+  );
+
+  // The spare pool sees each spare level's slot at that level's node and action access points
+  for (genvar spare = 0; spare < SpareLevels; spare++) begin : g_spare_access
+    assign spare_node_access[spare] = access_slot_of(
+        spare_slot[spare].kind, spare_slot[spare].key[ScrubTargetWidth-1:0]
+    );
+    assign spare_action_access[spare] = access_slot_of(
+        spare_slot[spare+1].kind, spare_slot[spare+1].key[ScrubTargetWidth-1:0]
+    );
+  end
+
+  assign unit_scrub_event[FixedLevels+3] = '0;
+
   arl_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
@@ -144,13 +177,17 @@ module arl_top
       .walker_fe_write_valid (1'b0),
       .fe_walker_write_grant (),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (regs_fe_scrub_idle),
+      .scrubber_fe_target    (scrubber_fe_target),
+      .fe_scrubber_take      (fe_scrubber_take),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .all_init_done         (all_init_done),
       .cp_table_write        (cp_table_write),
       .next_slot             (fe_level_slot),
       .next_action           (fe_level_action),
       .init_done             (unit_init_done[0]),
-      .ecc_event             (unit_ecc_event[0])
+      .ecc_event             (unit_ecc_event[0]),
+      .scrub_event           (unit_scrub_event[0])
   );
 
   assign fixed_slot[0]   = fe_level_slot;
@@ -173,6 +210,7 @@ module arl_top
         .cp_table_write(cp_table_write),
         .init_done     (unit_init_done[1+level]),
         .ecc_event     (unit_ecc_event[1+level]),
+        .scrub_event   (unit_scrub_event[1+level]),
         .pe_walk_info  ()
     );
   end
@@ -212,8 +250,11 @@ module arl_top
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
+      .level_mem_node_access  (spare_node_access),
+      .level_mem_action_access(spare_action_access),
       .init_done            (unit_init_done[FixedLevels+1]),
-      .ecc_event            (unit_ecc_event[FixedLevels+1])
+      .ecc_event            (unit_ecc_event[FixedLevels+1]),
+      .scrub_event          (unit_scrub_event[FixedLevels+1])
   );
 
   // Final action and next hop
@@ -228,7 +269,8 @@ module arl_top
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
       .cp_table_write           (cp_table_write),
       .init_done                (unit_init_done[FixedLevels+2]),
-      .ecc_event                (unit_ecc_event[FixedLevels+2])
+      .ecc_event                (unit_ecc_event[FixedLevels+2]),
+      .scrub_event              (unit_scrub_event[FixedLevels+2])
   );
 
   arl_result_fifo u_result_fifo (
@@ -260,7 +302,7 @@ module arl_top
   assign unit_ecc_event[FixedLevels+3] = '0;
 
   arl_regs #(
-      .EccSources(Units)
+      .EccSources(2 * Units)
   ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
@@ -286,7 +328,11 @@ module arl_top
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
-      .ecc_event             (unit_ecc_event),
+      .regs_fe_scrub_idle    (regs_fe_scrub_idle),
+      .scrubber_regs_status  (scrubber_regs_status),
+      .regs_scrubber_seek    (regs_scrubber_seek),
+      .regs_scrubber_seek_target(regs_scrubber_seek_target),
+      .ecc_event             ({unit_scrub_event, unit_ecc_event}),
       .irq                   (irq)
   );
 

@@ -165,6 +165,10 @@ module arl_tb_cmd_proc;
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (),
+      .scrubber_regs_status  ('0),
+      .regs_scrubber_seek    (),
+      .regs_scrubber_seek_target(),
       .ecc_event             (ecc_event),
       .irq                   (irq)
   );

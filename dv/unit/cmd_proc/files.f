@@ -5,6 +5,7 @@ rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
 dv/checkers/arl_axi_manager_checker.sv
 dv/checkers/arl_cmd_proc_checker.sv

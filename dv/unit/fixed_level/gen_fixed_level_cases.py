@@ -54,6 +54,7 @@ SLOT = [
     ("matched", 1),
     ("default_hit", 1),
     ("error", 1),
+    ("top", 1),
 ]
 
 ACTION = [("valid", 1), ("action", 20), ("error", 1)]
@@ -226,6 +227,7 @@ class LevelModel:
             "matched": self.rng.randrange(2),
             "default_hit": self.rng.randrange(2),
             "error": int(self.rng.randrange(20) == 0),
+            "top": 0,
         }
 
     def read_slot(self, addr, kind=None, key=None, match_len=None):

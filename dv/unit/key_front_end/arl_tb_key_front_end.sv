@@ -84,13 +84,17 @@ module arl_tb_key_front_end;
       .walker_fe_write_valid (walker_fe_write_valid),
       .fe_walker_write_grant (fe_walker_write_grant),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (1'b0),
+      .scrubber_fe_target    (scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})),
+      .fe_scrubber_take      (),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .all_init_done         (all_init_done),
       .cp_table_write        (cp_table_write),
       .next_slot             (next_slot),
       .next_action           (next_action),
       .init_done             (init_done),
-      .ecc_event             (ecc_event)
+      .ecc_event             (ecc_event),
+      .scrub_event           ()
   );
 
   // Test controls, set by the phase sequence

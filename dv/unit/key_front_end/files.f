@@ -3,6 +3,7 @@ rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv

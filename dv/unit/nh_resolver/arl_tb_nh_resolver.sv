@@ -40,7 +40,8 @@ module arl_tb_nh_resolver;
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
       .cp_table_write           (cp_table_write),
       .init_done                (init_done),
-      .ecc_event                (ecc_event)
+      .ecc_event                (ecc_event),
+      .scrub_event              ()
   );
 
   // Failure reporting

@@ -45,6 +45,10 @@ module arl_tb_regs;
   ctrl_status_t cp_regs_status;
   logic all_init_done;
   logic [7:0] regs_fe_scrub_interval;
+  logic scrub_idle;
+  scrub_status_t scrub_status;
+  logic scrub_seek;
+  scrub_target_t scrub_seek_target;
   ecc_event_t [EccSources-1:0] ecc_event;
   logic irq;
 
@@ -75,6 +79,10 @@ module arl_tb_regs;
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (scrub_idle),
+      .scrubber_regs_status  (scrub_status),
+      .regs_scrubber_seek    (scrub_seek),
+      .regs_scrubber_seek_target(scrub_seek_target),
       .ecc_event             (ecc_event),
       .irq                   (irq)
   );
@@ -181,6 +189,70 @@ module arl_tb_regs;
     end
   end
 
+  // Error log model: newest entry first, as the interface specification describes
+  ecc_event_t log_model[$];
+  bit log_overflow_model;
+  logic drive_log = 1'b0;
+  int unsigned log_events_per_cycle = 1;
+  int unsigned log_multi_cycles;
+
+  function automatic ecc_event_t random_event();
+    ecc_event_t event_value;
+    event_value = '0;
+    event_value.uncorrectable = ($urandom % 3) == 0;
+    event_value.corrected = !event_value.uncorrectable || (($urandom % 4) == 0);
+    event_value.source = ecc_source_e'($urandom % 3);
+    event_value.table_id = table_id_t'(8'($urandom));
+    event_value.addr = 24'($urandom);
+    return event_value;
+  endfunction
+
+  always @(negedge clk) begin
+    if (drive_log) begin
+      int unsigned count;
+      int picked;
+      count = $urandom % (log_events_per_cycle + 1);
+      picked = -1;
+      ecc_event = '0;
+      for (int n = 0; n < count; n++) begin
+        ecc_event[$urandom % EccSources] = random_event();
+      end
+      count = 0;
+      for (int unit = 0; unit < EccSources; unit++) begin
+        if (ecc_event[unit].corrected || ecc_event[unit].uncorrectable) begin
+          count++;
+          if (picked < 0 || (ecc_event[unit].uncorrectable && !ecc_event[picked].uncorrectable)) begin
+            picked = unit;
+          end
+        end
+      end
+      if (count != 0) begin
+        if (count > 1 || log_model.size() == ErrorLogEntries) log_overflow_model = 1'b1;
+        if (count > 1) log_multi_cycles++;
+        log_model.push_front(ecc_event[picked]);
+        if (log_model.size() > ErrorLogEntries) void'(log_model.pop_back());
+      end
+    end
+  end
+
+  task automatic check_log(input string what);
+    logic [31:0] info;
+    logic [31:0] addr;
+    ecc_event_t expected;
+    expect_read(RegErrorLogStatus, {23'd0, log_overflow_model, 4'd0, 4'(log_model.size())},
+                {what, " ELOG_STATUS"});
+    for (int n = 0; n < ErrorLogEntries; n++) begin
+      reg_read(RegErrorLogFirst + 16'(8 * n), info);
+      reg_read(RegErrorLogFirst + 16'(8 * n + 4), addr);
+      expected = (n < log_model.size()) ? log_model[n] : '0;
+      if (info !== {(n < log_model.size()), 15'd0, 8'(expected.table_id), 2'd0, 2'(expected.source),
+                    3'd0, expected.uncorrectable}
+          || addr !== 32'(expected.addr)) begin
+        fail($sformatf("%s entry %0d: %h %h, expected %p", what, n, info, addr, expected));
+      end
+    end
+  endtask
+
   task automatic pulse_status(input logic completion, input logic error, input logic [2:0] source,
                               input logic [1:0] resp, input logic [63:0] addr);
     @(negedge clk);
@@ -206,6 +278,7 @@ module arl_tb_regs;
     s_axil_wstrb = '0;
     cp_regs_status = '0;
     all_init_done = 1'b0;
+    scrub_status = '0;
     ecc_event = '0;
 
     // Nothing is accepted while in reset, even with every valid high
@@ -245,7 +318,7 @@ module arl_tb_regs;
         '{RegCplSize, 32'hFFFF_FFFF, 0},
         '{RegCplCons, 32'hFFFF_FFFF, 0},
         '{RegIrqEnable, 32'h7, 0},
-        '{RegScrubInterval, 32'hFF, 0}
+        '{RegScrubInterval, 32'h1FF, 0}
     };
     for (int n = 0; n < 200; n++) begin
       int unsigned index;
@@ -360,6 +433,58 @@ module arl_tb_regs;
     expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE kept");
     reg_write(RegEccUncorrectable, 0);
     expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
+
+    // Error log: a clear, a few events one at a time, then bursts that overflow it
+    reg_write(RegErrorLogStatus, 0);
+    log_model.delete();
+    log_overflow_model = 1'b0;
+    check_log("cleared log");
+    log_events_per_cycle = 1;
+    drive_log = 1'b1;
+    while (log_model.size() < 5) @(negedge clk);
+    drive_log = 1'b0;
+    repeat (4) @(negedge clk);
+    check_log("five events");
+    log_events_per_cycle = 1;
+    drive_log = 1'b1;
+    repeat (40) @(negedge clk);
+    drive_log = 1'b0;
+    repeat (4) @(negedge clk);
+    check_log("full log");
+    log_events_per_cycle = 4;
+    drive_log = 1'b1;
+    repeat (60) @(negedge clk);
+    drive_log = 1'b0;
+    repeat (4) @(negedge clk);
+    check_log("bursts");
+    if (!log_overflow_model || log_multi_cycles == 0) fail("error log stimulus never overflowed");
+    reg_write(RegErrorLogStatus, 0);
+    log_model.delete();
+    log_overflow_model = 1'b0;
+    check_log("cleared again");
+
+    // Scrub idle bit, pass count, position and seek
+    reg_write(RegScrubInterval, 32'h100, 4'h2);
+    repeat (2) @(negedge clk);
+    if (scrub_idle !== 1'b1) fail("idle scrubbing not enabled by SCRUB_INTERVAL[8]");
+    scrub_status = '{passes: 32'h0001_2345, position: '{table_id: table_id_t'(8'h63), addr: 24'h03_0201}};
+    expect_read(RegScrubPasses, 32'h0001_2345, "SCRUB_PASSES");
+    expect_read(RegScrubPosition, 32'h6303_0201, "SCRUB_POSITION");
+    fork
+      reg_write(RegScrubPosition, 32'h8200_FFF0, 4'hB);
+      begin
+        int unsigned waited = 0;
+        do begin
+          @(negedge clk);
+          #4;
+          waited++;
+        end while (!scrub_seek && waited < 50);
+        if (!scrub_seek) fail("no seek pulse for a SCRUB_POSITION write");
+        else if (scrub_seek_target !== scrub_target_t'(32'h8203_FFF0)) begin
+          fail($sformatf("seek to %h, expected 8203fff0", scrub_seek_target));
+        end
+      end
+    join
 
     if (failures == 0) begin
       $display("TEST PASSED regs");

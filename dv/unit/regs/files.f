@@ -1,5 +1,6 @@
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
 dv/checkers/arl_regs_checker.sv
 dv/unit/regs/arl_tb_regs.sv

@@ -68,8 +68,11 @@ module arl_tb_spare_level;
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
+      .level_mem_node_access  ('0),
+      .level_mem_action_access('0),
       .init_done            (init_done),
-      .ecc_event            (ecc_event)
+      .ecc_event            (ecc_event),
+      .scrub_event          ()
   );
 
   // Failure reporting

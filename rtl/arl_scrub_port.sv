@@ -1,0 +1,183 @@
+// Scrub port of one memory
+//
+// A scrub slot that names this table reads one word at the memory's access point. The word is
+// registered, corrected and re-encoded over the next three cycles, and a corrected word is held
+// until a later free slot passes the access point, where it is written back. Any write or new
+// pending entry that touches the held address after the read drops the write-back, so an older
+// word never lands over a newer one. Only one word is held, and a correction found while one is
+// held is reported but not written back.
+module arl_scrub_port #(
+    parameter  int unsigned Width     = 64,
+    parameter  int unsigned Depth     = 1024,
+    parameter  logic [7:0]  TableId   = 8'h00,
+    parameter  int unsigned Touches   = 1,
+    localparam int unsigned CodeWidth = arl_pkg::ecc_code_width(Width),
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    // Slot at the access point, and the owner's leave for this cycle. The update flag and the
+    // address bits above the depth are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  arl_pkg::access_slot_t                      access,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       read_allowed,
+    input  logic                                       write_allowed,
+    // Writes and new pending entries of the owner
+    input  logic                  [  Touches-1:0]      touch_valid,
+    input  logic                  [  Touches-1:0][AddrWidth-1:0] touch_addr,
+    // Memory side, read data one cycle after the read
+    output logic                                       port_mem_read,
+    output logic                                       port_mem_write,
+    output logic                  [AddrWidth-1:0]      port_mem_addr,
+    output logic                  [CodeWidth-1:0]      port_mem_wdata,
+    input  logic                  [CodeWidth-1:0]      mem_port_rdata,
+    // Held word, for the owner's write check and the checker
+    output logic                                       held_valid,
+    output logic                  [AddrWidth-1:0]      held_addr,
+    output arl_pkg::ecc_event_t                        scrub_event
+);
+
+  import arl_pkg::*;
+
+  function automatic logic touched(input logic [Touches-1:0] valid,
+                                   input logic [Touches-1:0][AddrWidth-1:0] addr,
+                                   input logic [AddrWidth-1:0] word);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned index = 0; index < Touches; index++) begin
+      hit = hit || (valid[index] && (addr[index] == word));
+    end
+    return hit;
+  endfunction
+
+  // Read at the access point
+  logic                 read_s0;
+  logic                 write_s0;
+  logic [AddrWidth-1:0] read_addr_s0;
+
+  assign read_addr_s0 = AddrWidth'(access.target.addr);
+  assign read_s0 = access.free && (access.target.table_id == table_id_t'(TableId)) && read_allowed;
+  assign write_s0 = held_valid && access.free && !read_s0 && write_allowed
+      && !touched(touch_valid, touch_addr, held_addr);
+
+  assign port_mem_read  = read_s0;
+  assign port_mem_write = write_s0;
+  assign port_mem_addr  = write_s0 ? held_addr : read_addr_s0;
+
+  // Read data register
+  logic                 read_s1_q;
+  logic                 read_s2_q;
+  logic                 read_s3_q;
+  logic                 dirty_s1_q;
+  logic                 dirty_s2_q;
+  logic                 dirty_s3_q;
+  logic [AddrWidth-1:0] addr_s1_q;
+  logic [AddrWidth-1:0] addr_s2_q;
+  logic [AddrWidth-1:0] addr_s3_q;
+  logic [CodeWidth-1:0] code_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1_q  <= 1'b0;
+      read_s2_q  <= 1'b0;
+      read_s3_q  <= 1'b0;
+      dirty_s1_q <= 1'b0;
+      dirty_s2_q <= 1'b0;
+      dirty_s3_q <= 1'b0;
+    end else begin
+      read_s1_q  <= read_s0;
+      read_s2_q  <= read_s1_q;
+      read_s3_q  <= read_s2_q;
+      dirty_s1_q <= read_s0 && touched(touch_valid, touch_addr, read_addr_s0);
+      dirty_s2_q <= read_s1_q && (dirty_s1_q || touched(touch_valid, touch_addr, addr_s1_q));
+      dirty_s3_q <= read_s2_q && (dirty_s2_q || touched(touch_valid, touch_addr, addr_s2_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s0) begin
+      addr_s1_q <= read_addr_s0;
+    end
+    if (read_s1_q) begin
+      addr_s2_q <= addr_s1_q;
+      code_s2_q <= mem_port_rdata;
+    end
+    if (read_s2_q) begin
+      addr_s3_q <= addr_s2_q;
+    end
+  end
+
+  // Correction
+  logic [Width-1:0] data_s2;
+  logic             corrected_s2;
+  logic             uncorrectable_s2;
+  logic [Width-1:0] data_s3_q;
+  logic             fix_s3_q;
+
+  arl_secded_dec #(
+      .DataWidth(Width)
+  ) u_dec (
+      .code         (code_s2_q),
+      .data         (data_s2),
+      .corrected    (corrected_s2),
+      .uncorrectable(uncorrectable_s2)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_s3_q    <= 1'b0;
+      scrub_event <= '0;
+    end else begin
+      fix_s3_q <= read_s2_q && corrected_s2 && !uncorrectable_s2;
+      scrub_event <= ecc_event_of(
+          read_s2_q && corrected_s2,
+          read_s2_q && uncorrectable_s2,
+          EccSourceScrub,
+          TableId,
+          TableWriteAddrWidth'(addr_s2_q)
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s2_q && corrected_s2) begin
+      data_s3_q <= data_s2;
+    end
+  end
+
+  // Held word
+  logic [CodeWidth-1:0] data_code_s3;
+  logic                 hold_s3;
+  logic [CodeWidth-1:0] held_code_q;
+
+  arl_secded_enc #(
+      .DataWidth(Width)
+  ) u_enc (
+      .data(data_s3_q),
+      .code(data_code_s3)
+  );
+
+  assign hold_s3 = read_s3_q && fix_s3_q && !held_valid
+      && !(dirty_s3_q || touched(touch_valid, touch_addr, addr_s3_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (hold_s3) begin
+      held_valid <= 1'b1;
+    end else if (write_s0 || touched(touch_valid, touch_addr, held_addr)) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_s3) begin
+      held_addr   <= addr_s3_q;
+      held_code_q <= data_code_s3;
+    end
+  end
+
+  assign port_mem_wdata = held_code_q;
+
+endmodule
