@@ -13,6 +13,8 @@ module arl_tb_fixed_level;
   logic leaf_done;
   int unsigned inner_failures;
   int unsigned leaf_failures;
+  logic scrub_done;
+  int unsigned scrub_failures;
 
   arl_tb_fixed_level_run #(
       .Level      (1),
@@ -42,6 +44,15 @@ module arl_tb_fixed_level;
       .failures(leaf_failures)
   );
 
+  arl_tb_fixed_level_scrub #(
+      .Level(2)
+  ) u_scrub (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (scrub_done),
+      .failures(scrub_failures)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -51,9 +62,10 @@ module arl_tb_fixed_level;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    wait (inner_done && leaf_done);
-    if (inner_failures + leaf_failures != 0) begin
-      $fatal(1, "TEST FAILED fixed_level: %0d mismatches", inner_failures + leaf_failures);
+    wait (inner_done && leaf_done && scrub_done);
+    if (inner_failures + leaf_failures + scrub_failures != 0) begin
+      $fatal(1, "TEST FAILED fixed_level: %0d mismatches",
+             inner_failures + leaf_failures + scrub_failures);
     end
     $display("TEST PASSED fixed_level");
     $finish;

@@ -9,5 +9,7 @@ rtl/arl_fixed_pe.sv
 rtl/arl_level_mem.sv
 rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
+dv/checkers/arl_scrubber_checker.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
+dv/unit/fixed_level/arl_tb_fixed_level_scrub.sv
 dv/unit/fixed_level/arl_tb_fixed_level.sv
