@@ -96,7 +96,7 @@ covers it. A test marked planned does not exist yet.
      - The scrubber reads a word's pending entry and writes it back in an idle slot before write slot A. A lookup then sees the new leaf word with the old action word, and a failed update leaves the word behind, pointing into a block that went back to the allocator.
      - high
      - The scrubber reads memory only. A write-back is dropped when a write slot, a table write or a new pending entry touched the word after the read.
-     - Model run pipeline_scrub_writes_pending fails with the original rule, and pipeline passes. Planned: top-level test with the scrub interval at 1 during adds and deletes, lookups at full rate.
+     - Model run pipeline_scrub_writes_pending fails with the original rule, and pipeline passes. The scrubber unit test checks the scrub port against a model with random writes and pending-entry touches, the fixed_level unit test checks a write-back and a write-back dropped after a table write in each of the four memories, and the bound arl_scrubber_checker flags any write-back after a touch of its word. Planned: top-level test with the scrub interval at 1 during adds and deletes, lookups at full rate.
    * - g
      - Software writes CTRL.resume as soon as it sees a failed completion. A delete or a release still in the ring then runs, although the command before it never took effect.
      - high

@@ -324,6 +324,13 @@ Offset Name              Access           Reset        Contents
 0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
 0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
 0x074  ECC_UNCORRECTABLE RO, write clears 0            Uncorrectable ECC events
+0x100  SCRUB_PASSES      RO               0            Completed scrub passes
+0x104  SCRUB_POSITION    RW               0            Next word the scrubber reads
+0x110  ELOG_STATUS       RO, write clears 0            Error log fill and overflow
+0x140  ELOG_INFO(n)      RO               0            Error log entry n, kind, source and table,
+                                                       at 0x140 + 8n for n from 0 to 7
+0x144  ELOG_ADDR(n)      RO               0            Error log entry n, word address, at
+                                                       0x144 + 8n
 ====== ================= ================ ============ =========================================
 
 PARAMS
@@ -386,6 +393,10 @@ value in use. A new value applies to the next grant.
 
 SCRUB_INTERVAL[7:0] reserves one slot in every N for the scrubber when N is not zero. The
 reserved slot takes the place of a lookup, so lookup throughput drops by 1/N.
+SCRUB_INTERVAL[8] (idle) gives the scrubber every cycle that was planned for a lookup but in which
+no request transferred, either because ``req_valid`` was low or because no result credit was
+left. These cycles cost the requester nothing. Both fields reset to 0, so the scrubber is off
+until software turns it on.
 
 Ring registers
 --------------
@@ -416,9 +427,80 @@ ECC counters
 ------------
 
 ECC_CORRECTED and ECC_UNCORRECTABLE count read events from every unit of the block, one per unit
-and cycle in which a correction or an uncorrectable error was seen. They saturate at 0xFFFFFFFF.
+and cycle in which a correction or an uncorrectable error was seen. The scrub reads of a unit are
+counted apart from its lookup and update reads, so a unit can add one event of each in a cycle. They saturate at 0xFFFFFFFF.
 Any write to a counter clears it, whatever the data and strobes, and events that arrive in the
 cycle of the write are counted after the clear.
+
+
+Scrubber
+--------
+
+The scrubber reads every SECDED word of the block in the order of the table below, each table
+from address 0 to its last word, and then starts again. A word with a correctable error is
+written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
+it ends with status error as before. The page owner table has no SECDED and is not scrubbed.
+
+======= ================================ ========================================
+Order   Tables                           Words
+======= ================================ ========================================
+1       0x00 root and default            8,192
+2 to 25 fixed level L from 0 to 5, node, FixedNodeDepth[L] for node, length and
+        length, pointer and action       pointer, FixedActionDepth[L] for action
+        (table ids 0x10 to 0x63)
+26      0x70 spare node                  65,536
+27      0x71 spare action                524,288
+28      0x80 ECMP member count           4,096
+29      0x83 thresholds 0-31             4,096
+30      0x84 thresholds 32-63            4,096
+31      0x81 ECMP member                 262,144
+32      0x82 next hop                    65,536
+======= ================================ ========================================
+
+Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
+for a write-back, so a pass of the shipped build takes about 13 million scrub slots (24 ms at
+533 MHz with every slot given to the scrubber).
+
+SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
+[31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
+there, after the byte strobes are applied to the current value. A table id that is not in the
+order above leaves the position unchanged, and an address beyond the table's last word starts the
+table at address 0. Software can use this to scrub a region at once, for example after a
+correctable event in the log.
+
+ECC error log
+-------------
+
+The error log keeps the eight newest ECC events with the table, the word address, the kind and
+the source. Each cycle at most one event is logged: the uncorrectable one of the lowest-numbered
+unit if there is any, otherwise the corrected one of the lowest-numbered unit. Entry 0 is the
+newest. The counters above still count every event.
+
+====== ========== =========================================================================
+Bits   Field      Meaning
+====== ========== =========================================================================
+[3:0]  count      ELOG_STATUS: number of valid entries, 0 to 8
+[8]    overflow   ELOG_STATUS: an event was lost since the last clear, because several
+                  arrived in one cycle or because a new event pushed out the oldest entry
+====== ========== =========================================================================
+
+Any write to ELOG_STATUS empties the log and clears overflow, whatever the data and strobes. An
+event that arrives in the cycle of the write is logged after the clear.
+
+====== ============= =====================================================================
+Bits   Field         Meaning
+====== ============= =====================================================================
+[0]    uncorrectable ELOG_INFO: 1 for an uncorrectable event, 0 for a corrected one
+[5:4]  source        ELOG_INFO: 0 lookup, 1 update read pass, 2 scrubber
+[15:8] table         ELOG_INFO: table id of the word (see `Tables`_)
+[31]   valid         ELOG_INFO: the entry holds an event (n below count)
+[23:0] address       ELOG_ADDR: word address within the table
+====== ============= =====================================================================
+
+An invalid entry reads 0. When a word of an ECMP group errs, the table is the one of the three
+group tables (0x80, 0x83, 0x84) whose word erred, the uncorrectable one first. For example, a
+lookup that corrects one bit in level 3's action at address 0x1234 gives ELOG_INFO = 0x80004300
+and ELOG_ADDR = 0x00001234.
 
 
 Command and completion rings
@@ -979,9 +1061,9 @@ ECC
 ---
 
 Every RAM word is protected by SECDED in granules of up to 64 data bits with 8 check bits each.
-A correctable error is corrected on the fly, counted in ECC_CORRECTED, and changes nothing else.
-The stored word is not rewritten except by the scrubber. An uncorrectable error is counted in
-ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
+A correctable error is corrected on the fly, counted in ECC_CORRECTED, logged in the error log,
+and changes nothing else. The stored word is not rewritten except by the scrubber. An
+uncorrectable error is counted in ECC_UNCORRECTABLE, logged, and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
 latency, with status error. On an update read, the update is aborted before any write and
 completes with ECC abort.
 
@@ -1016,6 +1098,5 @@ These parts of the block are specified but not yet present in this build:
 * The spare memory allocator. A commit checks its release count and release address but does
   not fetch the release list, so no block is released and no release entry is checked.
   Completions carry no block reports (C[127:64] stays zero).
-* The scrubber. SCRUB_INTERVAL still reserves its slots, which then pass empty.
-* Statistics. The per-VRF lookup and default-hit counters, the spare occupancy high-water mark
-  and the error log of corrected addresses have no registers yet.
+* Statistics. The per-VRF lookup and default-hit counters and the spare occupancy high-water mark
+  have no registers yet.

@@ -61,14 +61,15 @@ every slot that does not read the root table.
 ======= ================ =====================================================================
 Code    Kind             Use of each memory it passes
 ======= ================ =====================================================================
-0       idle             None. Free for a scrub access.
+0       idle             None. Free for a scrub write-back.
 1       lookup           One read where next_level names this level, none where it passes by
 2       token low        Like a lookup, with the update's low bound as the key
 3       token high       Like a lookup, one cycle behind its low bound, with the high bound
 4       write A          Writes the level's first pending token write, if any
 5       write B          Writes the level's second pending token write, if any
 6       table write      Writes the buffered table write with the slot's seq, if any
-7       scrub            Reads one word for the scrubber, or writes a corrected word back
+7       scrub            Reads the word that key[31:0] names, if it is in this memory. Free
+                         for a scrub write-back in every other memory.
 ======= ================ =====================================================================
 
 Scheduler
@@ -87,7 +88,7 @@ The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this pr
 The scheduler plans each cycle one cycle ahead, and the grants and ``req_ready`` come straight
 from the plan register, so ``req_ready`` never depends on ``req_valid``. A scrub slot that loses
 to a higher kind stays due until a cycle is left to it. A cycle planned for a lookup becomes
-idle when no request transfers in it.
+idle when no request transfers in it, or a scrub slot when SCRUB_INTERVAL.idle is set.
 
 The front end starts with 80 credits (ResultFifoDepth), takes one per launched lookup and gets one
 back per result that transfers on the result port. The result FIFO returns the credit through a
@@ -167,7 +168,11 @@ Module                       Contents
 ``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
                              commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
-``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
+``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters,
+                             ECC error log (``arl_error_log``)
+``arl_scrubber``             Scrub walk over every SECDED table, pass count and position
+``arl_scrub_port``           One per memory in its owner: scrub read, correction and
+                             write-back at the memory's access point
 ============================ ==================================================================
 
 The units are connected by these paths:
@@ -189,6 +194,10 @@ Path                             From, to                    Contents
 ``init_done``                    every memory owner to top   Clear finished. The top ANDs them into
                                                              ``all_init_done``.
 ``ecc_event``                    every memory owner to regs  Corrected and uncorrectable pulses
+                                                             with table, address and source
+``scrub_event``                  every memory owner to regs  The same for the owner's scrub reads
+``scrubber_fe_target``           scrubber to front end       Target of the next scrub slot, taken
+                                                             with ``fe_scrubber_take``
 ``level_mem_*``, ``mem_level_*`` spare level to spare mem    Node and action read requests and
                                                              responses, with the table-write marker
 ================================ =========================== =====================================
@@ -311,6 +320,53 @@ the allocator's cancel. On retry it runs the same command again once the allocat
 block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
+
+Scrubber
+--------
+
+The scrubber (``arl_scrubber``) only names targets. It holds the next table and word address of
+its walk, and the front end copies that target into key[31:0] of every scrub slot it launches, as
+a ``scrub_target_t`` with the table id in [31:24] (the ids of the table-write bus) and the word
+address in [23:0]. Every read slot is followed by a scrub slot whose table id is 0xFF, which names
+no memory. The walk advances when a scrub slot is launched (``fe_scrubber_take``), so a reserved
+scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it.
+
+The reads and writes happen in the memory owners. Each SECDED RAM has an ``arl_scrub_port`` at
+its access point, the same point where a table-write slot writes it, so a scrub slot has the
+memory to itself exactly as a table-write slot does. The owner turns the slot at that point into
+an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and the port:
+
+#. reads the word when the slot is a scrub slot naming its table;
+#. registers the code in the next cycle, corrects it in the one after, and reports the scrub
+   event with table, address and source scrub;
+#. holds a corrected word, re-encoded, in one register;
+#. writes it back in the next free slot that does not read this memory, which at the latest is
+   the empty scrub slot after the next read.
+
+Every write the owner makes to the memory (table write now, write slots of an update later) and
+every new pending entry of an update is a "touch" with its word address. A touch of the address
+from the read cycle on marks the read in flight, and a touch of the held word drops it. A marked
+read is not held. This is the rule of the update semantics that a write-back never puts an older
+word over a newer one. The level controllers feed their new pending entries into the port's
+``touch_valid``/``touch_addr`` vector, which has one lane per writer.
+
+Only one word is held per memory. A second correction that finishes while a word is held is
+reported and counted but not written back, and the next pass finds it again. With the empty slot
+after every read, this only happens when two corrected words are read within two scrub slots.
+
+The spare pool has three ports per RAM kind, one per spare level, because a page may only be
+accessed at the access point of the level that owns it. Port L reads a word whose page level L
+owns (level 1 also takes the pages without an owner) and writes back only while that is still
+true, so a page that changes owner between the read and the write-back loses the write-back. A
+page with a table write in the same cycle is left to the write. The read data comes back through
+the same 64-way page mux as a lookup's.
+
+The resolver delays the access slot to its three access points (third cycle for the group
+tables, sixth for the member table, eighth for the next-hop table) with a small shift register
+rather than carrying the target in its stage registers.
+
+The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, 20 sources
+in all. It registers one pick per cycle and writes it over the oldest of eight entries.
 
 Memories
 ========

@@ -69,6 +69,7 @@
 #define ARL_TW_BUDGET_MIN       1u
 #define ARL_TW_BUDGET_MAX       4u
 #define ARL_SCRUB_INTERVAL_MASK 0x000000FFu
+#define ARL_SCRUB_INTERVAL_IDLE (1u << 8)
 
 /* ERR_STATUS */
 #define ARL_ERR_RING_FETCH (1u << 0)
@@ -350,5 +351,34 @@ static inline void arl_field_set(uint8_t *bytes, unsigned lsb, unsigned width, u
         }
     }
 }
+
+/* Scrubber and ECC error log */
+#define ARL_REG_SCRUB_PASSES      0x100u
+#define ARL_REG_SCRUB_POSITION    0x104u
+#define ARL_REG_ELOG_STATUS       0x110u
+#define ARL_REG_ELOG_INFO(n)      (0x140u + 8u * (n))
+#define ARL_REG_ELOG_ADDR(n)      (0x144u + 8u * (n))
+#define ARL_ELOG_ENTRIES          8u
+
+#define ARL_SCRUB_POSITION_ADDR_MASK   0x00FFFFFFu
+#define ARL_SCRUB_POSITION_TABLE_SHIFT 24u
+#define ARL_SCRUB_POSITION_TABLE_MASK  0xFF000000u
+#define ARL_SCRUB_POSITION(table, addr) \
+    ((((uint32_t)(table)) << ARL_SCRUB_POSITION_TABLE_SHIFT) | ((addr) & ARL_SCRUB_POSITION_ADDR_MASK))
+
+#define ARL_ELOG_STATUS_COUNT_MASK 0x0000000Fu
+#define ARL_ELOG_STATUS_OVERFLOW   (1u << 8)
+
+#define ARL_ELOG_INFO_UNCORRECTABLE (1u << 0)
+#define ARL_ELOG_INFO_SOURCE_SHIFT  4u
+#define ARL_ELOG_INFO_SOURCE_MASK   0x00000030u
+#define ARL_ELOG_INFO_TABLE_SHIFT   8u
+#define ARL_ELOG_INFO_TABLE_MASK    0x0000FF00u
+#define ARL_ELOG_INFO_VALID         (1u << 31)
+#define ARL_ELOG_ADDR_MASK          0x00FFFFFFu
+
+#define ARL_ELOG_SOURCE_LOOKUP 0u
+#define ARL_ELOG_SOURCE_UPDATE 1u
+#define ARL_ELOG_SOURCE_SCRUB  2u
 
 #endif /* ARL_LPM_H */

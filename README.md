@@ -31,8 +31,9 @@ word while lookups run at full rate.
   occupancy bits.
 - Next hop, drop, trap and ECMP actions: 4,096 groups of up to 64 weighted members chosen by the
   flow hash, 65,536 next-hop records.
-- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected and
-  counted, uncorrectable ones flag the lookup result.
+- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected,
+  counted and logged with their address, uncorrectable ones flag the lookup result, and a
+  background scrubber writes corrected words back.
 - Command ring over a 128-bit AXI4 manager: bulk load, commit (hitless, with a table-write slot
   ordered against lookups), fence, completion ring and interrupt; AXI4-Lite registers.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
@@ -117,9 +118,10 @@ or a weakness found by a probe or by reasoning.
 - Spare memory allocator not built. A commit range-checks its release list but does not fetch it,
   and completions carry no block reports. The owner-tag, grace and page-return rules stand in
   `doc/update_rules.rst` and the Murphi models only.
-- Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
-- Per-VRF lookup and default-hit counters, the spare occupancy high-water mark and the error log
-  of corrected addresses are not built.
+- Per-VRF lookup and default-hit counters and the spare occupancy high-water mark are not built.
+- The scrubber holds one corrected word per memory, so a second correction found while one waits
+  is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
+  scrub slots, and no top-level test runs the scrubber yet.
 - Coverage and formal proofs of the block's properties (ordering, allocator conservation, fixed
   latency) are not set up yet. The concurrent assertions in `dv/checkers/` run in simulation only.
 - Timing is known for the two compare engines synthesized alone. The read path of levels 0 to 3
