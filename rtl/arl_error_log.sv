@@ -13,14 +13,14 @@ module arl_error_log
     localparam int unsigned IndexWidth = $clog2(Entries),
     localparam int unsigned CountWidth = $clog2(Entries + 1)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  ecc_event_t [   Sources-1:0]         ecc_event,
-    input  logic                                clear,
-    input  logic       [IndexWidth-1:0]         read_index,
-    output ecc_event_t                          read_entry,
-    output logic       [CountWidth-1:0]         count,
-    output logic                                overflow
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ecc_event_t [   Sources-1:0] ecc_event,
+    input  logic                        clear,
+    input  logic       [IndexWidth-1:0] read_index,
+    output ecc_event_t                  read_entry,
+    output logic       [CountWidth-1:0] count,
+    output logic                        overflow
 );
 
   localparam int unsigned SourceCountWidth = $clog2(Sources + 1);
@@ -91,7 +91,7 @@ module arl_error_log
     if (!rst_n) begin
       entry_q <= '0;
     end else if (pick_valid_q) begin
-      entry_q[clear ? '0 : head_q] <= pick_q;
+      entry_q[clear?'0 : head_q] <= pick_q;
     end
   end
 

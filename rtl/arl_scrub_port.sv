@@ -7,35 +7,35 @@
 // word never lands over a newer one. Only one word is held, and a correction found while one is
 // held is reported but not written back.
 module arl_scrub_port #(
-    parameter  int unsigned Width     = 64,
-    parameter  int unsigned Depth     = 1024,
-    parameter  logic [7:0]  TableId   = 8'h00,
-    parameter  int unsigned Touches   = 1,
-    localparam int unsigned CodeWidth = arl_pkg::ecc_code_width(Width),
-    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned       Width     = 64,
+    parameter  int unsigned       Depth     = 1024,
+    parameter  logic        [7:0] TableId   = 8'h00,
+    parameter  int unsigned       Touches   = 1,
+    localparam int unsigned       CodeWidth = arl_pkg::ecc_code_width(Width),
+    localparam int unsigned       AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // Slot at the access point, and the owner's leave for this cycle. The update flag and the
     // address bits above the depth are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  arl_pkg::access_slot_t                      access,
+    input  arl_pkg::access_slot_t                                access,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                       read_allowed,
-    input  logic                                       write_allowed,
+    input  logic                                                 read_allowed,
+    input  logic                                                 write_allowed,
     // Writes and new pending entries of the owner
-    input  logic                  [  Touches-1:0]      touch_valid,
+    input  logic                  [  Touches-1:0]                touch_valid,
     input  logic                  [  Touches-1:0][AddrWidth-1:0] touch_addr,
     // Memory side, read data one cycle after the read
-    output logic                                       port_mem_read,
-    output logic                                       port_mem_write,
-    output logic                  [AddrWidth-1:0]      port_mem_addr,
-    output logic                  [CodeWidth-1:0]      port_mem_wdata,
-    input  logic                  [CodeWidth-1:0]      mem_port_rdata,
+    output logic                                                 port_mem_read,
+    output logic                                                 port_mem_write,
+    output logic                  [AddrWidth-1:0]                port_mem_addr,
+    output logic                  [CodeWidth-1:0]                port_mem_wdata,
+    input  logic                  [CodeWidth-1:0]                mem_port_rdata,
     // Held word, for the owner's write check and the checker
-    output logic                                       held_valid,
-    output logic                  [AddrWidth-1:0]      held_addr,
-    output arl_pkg::ecc_event_t                        scrub_event
+    output logic                                                 held_valid,
+    output logic                  [AddrWidth-1:0]                held_addr,
+    output arl_pkg::ecc_event_t                                  scrub_event
 );
 
   import arl_pkg::*;
@@ -58,12 +58,13 @@ module arl_scrub_port #(
 
   assign read_addr_s0 = AddrWidth'(access.target.addr);
   assign read_s0 = access.free && (access.target.table_id == table_id_t'(TableId)) && read_allowed;
-  assign write_s0 = held_valid && access.free && !read_s0 && write_allowed
-      && !touched(touch_valid, touch_addr, held_addr);
+  assign write_s0 = held_valid && access.free && !read_s0 && write_allowed && !touched(
+      touch_valid, touch_addr, held_addr
+  );
 
-  assign port_mem_read  = read_s0;
+  assign port_mem_read = read_s0;
   assign port_mem_write = write_s0;
-  assign port_mem_addr  = write_s0 ? held_addr : read_addr_s0;
+  assign port_mem_addr = write_s0 ? held_addr : read_addr_s0;
 
   // Read data register
   logic                 read_s1_q;
@@ -158,8 +159,9 @@ module arl_scrub_port #(
       .code(data_code_s3)
   );
 
-  assign hold_s3 = read_s3_q && fix_s3_q && !held_valid
-      && !(dirty_s3_q || touched(touch_valid, touch_addr, addr_s3_q));
+  assign hold_s3 = read_s3_q && fix_s3_q && !held_valid && !(dirty_s3_q || touched(
+      touch_valid, touch_addr, addr_s3_q
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

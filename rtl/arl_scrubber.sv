@@ -84,14 +84,14 @@ module arl_scrubber
   localparam walk_entry_t [Tables-1:0] Walk = walk_table();
 
   // Position and pass count
-  logic                       gap_q;
-  logic [TableIndexWidth-1:0] table_q;
-  logic [      AddrWidth-1:0] addr_q;
-  logic [               31:0] passes_q;
-  walk_entry_t                entry;
-  logic                       table_last;
-  logic                       walk_last;
-  logic                       step;
+  logic                              gap_q;
+  logic        [TableIndexWidth-1:0] table_q;
+  logic        [      AddrWidth-1:0] addr_q;
+  logic        [               31:0] passes_q;
+  walk_entry_t                       entry;
+  logic                              table_last;
+  logic                              walk_last;
+  logic                              step;
 
   assign entry = Walk[table_q];
   assign table_last = addr_q == entry.last_addr;
@@ -150,7 +150,7 @@ module arl_scrubber
     scrubber_fe_target.addr = gap_q ? '0 : addr_q;
   end
 
-  assign scrubber_regs_status.passes = passes_q;
+  assign scrubber_regs_status.passes   = passes_q;
   assign scrubber_regs_status.position = '{table_id: table_id_t'(entry.table_id), addr: addr_q};
 
 endmodule

@@ -8,18 +8,18 @@ module arl_scrubber_checker
     parameter int unsigned Touches = 1,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input access_slot_t                            access,
-    input logic                                    read_allowed,
-    input logic                                    write_allowed,
-    input logic         [Touches-1:0]              touch_valid,
-    input logic         [Touches-1:0][AddrWidth-1:0] touch_addr,
-    input logic                                    port_mem_read,
-    input logic                                    port_mem_write,
-    input logic         [AddrWidth-1:0]            port_mem_addr,
-    input logic                                    held_valid,
-    input ecc_event_t                              scrub_event
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input access_slot_t                                access,
+    input logic                                        read_allowed,
+    input logic                                        write_allowed,
+    input logic         [  Touches-1:0]                touch_valid,
+    input logic         [  Touches-1:0][AddrWidth-1:0] touch_addr,
+    input logic                                        port_mem_read,
+    input logic                                        port_mem_write,
+    input logic         [AddrWidth-1:0]                port_mem_addr,
+    input logic                                        held_valid,
+    input ecc_event_t                                  scrub_event
 );
 
   // Access rules
