@@ -1,4 +1,6 @@
 // Assertions for the scrub write-back of arl_scrub_port
+// The shadow of read words is testbench state, updated in place at the clock
+/* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 module arl_scrubber_checker
   import arl_pkg::*;
@@ -81,3 +83,4 @@ module arl_scrubber_checker
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */

@@ -10,7 +10,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -19,6 +19,7 @@ rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
 mutant.sv
@@ -62,6 +63,8 @@ module arl_miter
     input token_request_t                walker_fe_token,
     input logic                          walker_fe_write_valid,
     input logic [                   7:0] regs_fe_scrub_interval,
+    input logic                          regs_fe_scrub_idle,
+    input scrub_target_t                 scrubber_fe_target,
     input logic                          fifo_fe_credit_return,
     input logic                          all_init_done,
     input table_write_t                  cp_table_write,
@@ -78,6 +81,8 @@ module arl_miter
     action_result_t next_action;
     logic           init_done;
     ecc_event_t     ecc_event;
+    logic           fe_scrubber_take;
+    ecc_event_t     scrub_event;
   } outputs_t;
 
   outputs_t gold;
@@ -86,8 +91,8 @@ module arl_miter
   arl_key_front_end u_gold (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .fifo_fe_credit_return, .all_init_done,
-      .cp_table_write,
+      .walker_fe_write_valid, .regs_fe_scrub_interval, .regs_fe_scrub_idle, .scrubber_fe_target,
+      .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gold.req_ready),
       .fe_cp_tw_grant       (gold.fe_cp_tw_grant),
       .fe_walker_token_grant(gold.fe_walker_token_grant),
@@ -95,14 +100,16 @@ module arl_miter
       .next_slot            (gold.next_slot),
       .next_action          (gold.next_action),
       .init_done            (gold.init_done),
-      .ecc_event            (gold.ecc_event)
+      .ecc_event            (gold.ecc_event),
+      .fe_scrubber_take     (gold.fe_scrubber_take),
+      .scrub_event          (gold.scrub_event)
   );
 
   arl_key_front_end_mutant u_gate (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .fifo_fe_credit_return, .all_init_done,
-      .cp_table_write,
+      .walker_fe_write_valid, .regs_fe_scrub_interval, .regs_fe_scrub_idle, .scrubber_fe_target,
+      .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gate.req_ready),
       .fe_cp_tw_grant       (gate.fe_cp_tw_grant),
       .fe_walker_token_grant(gate.fe_walker_token_grant),
@@ -110,7 +117,9 @@ module arl_miter
       .next_slot            (gate.next_slot),
       .next_action          (gate.next_action),
       .init_done            (gate.init_done),
-      .ecc_event            (gate.ecc_event)
+      .ecc_event            (gate.ecc_event),
+      .fe_scrubber_take     (gate.fe_scrubber_take),
+      .scrub_event          (gate.scrub_event)
   );
 
   // Start in reset
@@ -159,6 +168,35 @@ module arl_miter
     if (u_gold.kind_s1_q != SlotIdle) assert (u_gold.request_s1_q == u_gate.request_s1_q);
     if (u_gold.kind_s2_q != SlotIdle) assert (u_gold.request_s2_q == u_gate.request_s2_q);
     if (u_gold.kind_s3_q != SlotIdle) assert (u_gold.request_s3_q == u_gate.request_s3_q);
+  end
+
+  // Root scrub port, payload wherever its stage holds a read or a word
+  always_comb begin
+    assert (u_gold.u_root_scrub.read_s1_q == u_gate.u_root_scrub.read_s1_q);
+    assert (u_gold.u_root_scrub.read_s2_q == u_gate.u_root_scrub.read_s2_q);
+    assert (u_gold.u_root_scrub.read_s3_q == u_gate.u_root_scrub.read_s3_q);
+    assert (u_gold.u_root_scrub.dirty_s1_q == u_gate.u_root_scrub.dirty_s1_q);
+    assert (u_gold.u_root_scrub.dirty_s2_q == u_gate.u_root_scrub.dirty_s2_q);
+    assert (u_gold.u_root_scrub.dirty_s3_q == u_gate.u_root_scrub.dirty_s3_q);
+    assert (u_gold.u_root_scrub.fix_s3_q == u_gate.u_root_scrub.fix_s3_q);
+    assert (u_gold.u_root_scrub.held_valid == u_gate.u_root_scrub.held_valid);
+    if (u_gold.u_root_scrub.read_s1_q) begin
+      assert (u_gold.u_root_scrub.addr_s1_q == u_gate.u_root_scrub.addr_s1_q);
+    end
+    if (u_gold.u_root_scrub.read_s2_q) begin
+      assert (u_gold.u_root_scrub.addr_s2_q == u_gate.u_root_scrub.addr_s2_q);
+      assert (u_gold.u_root_scrub.code_s2_q == u_gate.u_root_scrub.code_s2_q);
+    end
+    if (u_gold.u_root_scrub.read_s3_q) begin
+      assert (u_gold.u_root_scrub.addr_s3_q == u_gate.u_root_scrub.addr_s3_q);
+    end
+    if (u_gold.u_root_scrub.read_s3_q && u_gold.u_root_scrub.fix_s3_q) begin
+      assert (u_gold.u_root_scrub.data_s3_q == u_gate.u_root_scrub.data_s3_q);
+    end
+    if (u_gold.u_root_scrub.held_valid) begin
+      assert (u_gold.u_root_scrub.held_addr == u_gate.u_root_scrub.held_addr);
+      assert (u_gold.u_root_scrub.held_code_q == u_gate.u_root_scrub.held_code_q);
+    end
   end
 
   // The register the mutant changes, where stage 4 reads it
