@@ -12,6 +12,7 @@ rtl/arl_secded_dec.sv
 rtl/arl_spare_alloc_fifo.sv
 rtl/arl_spare_alloc_blocks.sv
 rtl/arl_spare_alloc.sv
+rtl/arl_scrub_port.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv
@@ -35,5 +36,7 @@ rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
 rtl/arl_update_walker.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
+rtl/arl_scrubber.sv
 rtl/arl_top.sv

@@ -189,6 +189,10 @@ module arl_tb_cmd_proc;
       .regs_stats_request    (regs_stats_request),
       .stats_regs_snapshot   (stats_regs_snapshot),
       .alloc_regs_stats      (alloc_regs_stats),
+      .regs_fe_scrub_idle    (),
+      .scrubber_regs_status  ('0),
+      .regs_scrubber_seek    (),
+      .regs_scrubber_seek_target(),
       .ecc_event             (ecc_event),
       .irq                   (irq)
   );

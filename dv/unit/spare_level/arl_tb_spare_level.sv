@@ -94,8 +94,11 @@ module arl_tb_spare_level;
       .cp_table_write       (cp_table_write),
       .level_mem_pending    (level_mem_pending),
       .alloc_mem_owner_write(owner_write),
+      .level_mem_node_access  ('0),
+      .level_mem_action_access('0),
       .init_done            (init_done),
-      .ecc_event            (ecc_event)
+      .ecc_event            (ecc_event),
+      .scrub_event          ()
   );
 
   // Failure reporting

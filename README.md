@@ -35,6 +35,9 @@ word while lookups run at full rate.
   counted, uncorrectable ones flag the lookup result.
 - Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
   snapshots, and ECMP groups whose count and thresholds change in one commit.
+- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected,
+  counted and logged with their address, uncorrectable ones flag the lookup result, and a
+  background scrubber writes corrected words back.
 - Command ring over a 128-bit AXI4 manager: bulk load, commit (hitless, with a table-write slot
   ordered against lookups), fence, completion ring and interrupt; AXI4-Lite registers.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
@@ -125,6 +128,10 @@ or a weakness found by a probe or by reasoning.
 - Under lookups in every slot with SCRUB_INTERVAL at 0, a statistics snapshot that follows another
   one waits for the first slot that is not a lookup, because counting then needs every read cycle
   of the statistics table.
+- Per-VRF lookup and default-hit counters and the spare occupancy high-water mark are not built.
+- The scrubber holds one corrected word per memory, so a second correction found while one waits
+  is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
+  scrub slots, and no top-level test runs the scrubber yet.
 - Coverage and formal proofs of the block's properties (ordering, allocator conservation, fixed
   latency) are not set up yet. The concurrent assertions in `dv/checkers/` run in simulation only.
 - Timing is known for the two compare engines synthesized alone. The read path of levels 0 to 3
