@@ -91,8 +91,11 @@ module arl_spare_alloc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only the kind of each internal event is passed on
+  /* verilator lint_off UNUSEDSIGNAL */
   ecc_event_t [SpareLevels-1:0] fifo_ecc_event;
   ecc_event_t blocks_ecc_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign push_entry = '{
           block: blocks_fifo_push.block,
@@ -432,16 +435,15 @@ module arl_spare_alloc
           free_pages: free_pages_q
       };
 
+  // One event per cycle at most, so the allocator reports kind only, without a location
   assign ecc_event = '{
-          corrected: blocks_ecc_event.corrected || (|fifo_ecc_event),
-          uncorrectable:
-          blocks_ecc_event.uncorrectable
-          ||
-          fifo_ecc_event[0].uncorrectable
-          ||
-          fifo_ecc_event[1].uncorrectable
-          ||
-          fifo_ecc_event[2].uncorrectable
+          source: EccSourceUpdate,
+          table_id: '0,
+          addr: '0,
+          corrected: blocks_ecc_event.corrected || fifo_ecc_event[0].corrected
+              || fifo_ecc_event[1].corrected || fifo_ecc_event[2].corrected,
+          uncorrectable: blocks_ecc_event.uncorrectable || fifo_ecc_event[0].uncorrectable
+              || fifo_ecc_event[1].uncorrectable || fifo_ecc_event[2].uncorrectable
       };
 
 endmodule

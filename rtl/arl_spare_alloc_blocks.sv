@@ -508,6 +508,9 @@ module arl_spare_alloc_blocks
   );
 
   assign ecc_event = '{
+          source: EccSourceUpdate,
+          table_id: '0,
+          addr: '0,
           corrected:
           (
           release_q.valid || lookup_pending_q

@@ -164,6 +164,9 @@ module arl_spare_alloc_fifo
 
   // Corrections are counted as the entry enters the head buffer
   assign ecc_event = '{
+          source: EccSourceUpdate,
+          table_id: '0,
+          addr: '0,
           corrected: read_pending_q && read_corrected,
           uncorrectable: read_pending_q && read_uncorrectable
       };

@@ -83,6 +83,7 @@ module arl_top
 );
 
   localparam int unsigned Units = FixedLevels + 5;
+  localparam int unsigned AllocUnit = FixedLevels + 3;
 
   logic rst_n_sync;
 
@@ -111,7 +112,6 @@ module arl_top
   // Init and errors
   logic [Units-1:0] unit_init_done;
   logic all_init_done;
-  logic alloc_init_done;
   ecc_event_t [Units-1:0] unit_ecc_event;
   logic [7:0] regs_fe_scrub_interval;
 
@@ -154,7 +154,7 @@ module arl_top
       .rst_n_out(rst_n_sync)
   );
 
-  assign all_init_done = &unit_init_done && alloc_init_done;
+  assign all_init_done = &unit_init_done;
 
   // Update path: walker head, token broadcast and walk statuses
   logic walker_fe_token_valid;
@@ -177,22 +177,15 @@ module arl_top
   alloc_release_t cp_alloc_release;
   alloc_release_result_t alloc_cp_release_result;
   alloc_report_t alloc_cp_report;
+  walk_status_t [FixedLevels-1:0] fixed_walk_status;
+  walk_status_t [SpareLevels-1:0] spare_walk_status;
+  alloc_response_t [SpareLevels-1:0] alloc_walk_response;
+  walk_amend_t [SpareLevels:0] spare_walk_amend;
+  owner_write_t alloc_mem_owner_write;
 
-  // The walk stages and the allocator are not in this build yet. Their statuses and answers are
-  // tied to zero, and the head's outputs to them are collected below.
-  assign stage_walker_status[WalkStages:1] = '0;
-  assign alloc_walker_retry_ready = 1'b0;
-  assign alloc_cp_release_result = '0;
-  assign alloc_cp_report = '0;
-
-  logic unused_update_path;
-  assign unused_update_path = ^{
-    walker_walk_bound,
-    walker_alloc_settle,
-    walker_alloc_cancel,
-    walker_alloc_grace_end,
-    cp_alloc_release
-  };
+  // Statuses: front end, fixed levels 0 to 5, spare levels 1 to 3
+  assign stage_walker_status[FixedLevels:1] = fixed_walk_status;
+  assign stage_walker_status[WalkStages:FixedLevels+1] = spare_walk_status;
 
   arl_update_walker u_update_walker (
       .clk                     (clk),
@@ -257,28 +250,25 @@ module arl_top
   assign fixed_slot[0]   = fe_level_slot;
   assign fixed_action[0] = fe_level_action;
 
-  // Update walk through the fixed levels
-  // The walker head is not part of this build, so its token, control and first bound state are
-  // tied off, and the statuses, block requests and frees of the fixed levels are not read yet.
-  arl_walk_pkg::walk_token_t walker_walk_token;
-  arl_walk_pkg::walk_control_t walker_walk_control;
-  arl_walk_pkg::walk_bound_t [1:0] walker_walk_bound;
+  // Update walk through the fixed levels. Only level 5 asks for blocks and takes amendments from
+  // spare level 1, so the other levels' block and amendment ports are tied off or left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  arl_walk_pkg::walk_bound_t [FixedLevels:0][1:0] fixed_walk_bound;
-  arl_walk_pkg::walk_status_t [FixedLevels-1:0] fixed_walk_status;
-  arl_walk_pkg::alloc_request_t [FixedLevels-1:0] fixed_walk_alloc_request;
-  arl_walk_pkg::alloc_free_t [FixedLevels-1:0] fixed_walk_alloc_free;
-  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_prev_walk_amend;
+  walk_bound_t [FixedLevels:0][1:0] fixed_walk_bound;
+  alloc_request_t [FixedLevels-1:0] fixed_walk_alloc_request;
+  alloc_free_t [FixedLevels-1:0] fixed_walk_alloc_free;
+  walk_amend_t [FixedLevels-1:0] fixed_prev_walk_amend;
   /* verilator lint_on UNUSEDSIGNAL */
-  arl_walk_pkg::alloc_response_t [FixedLevels-1:0] fixed_alloc_walk_response;
-  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_next_walk_amend;
+  alloc_response_t [FixedLevels-1:0] fixed_alloc_walk_response;
+  walk_amend_t [FixedLevels-1:0] fixed_next_walk_amend;
 
-  assign walker_walk_token = '0;
-  assign walker_walk_control = '0;
-  assign walker_walk_bound = '0;
   assign fixed_walk_bound[0] = walker_walk_bound;
-  assign fixed_alloc_walk_response = '0;
-  assign fixed_next_walk_amend = '0;
+
+  always_comb begin
+    fixed_alloc_walk_response = '0;
+    fixed_next_walk_amend = '0;
+    fixed_alloc_walk_response[FixedLevels-1] = alloc_walk_response[0];
+    fixed_next_walk_amend[FixedLevels-1] = spare_walk_amend[0];
+  end
 
   // Fixed trie levels
   for (genvar level = 0; level < FixedLevels; level++) begin : g_fixed
@@ -315,28 +305,22 @@ module arl_top
   assign spare_slot[0]   = fixed_slot[FixedLevels];
   assign spare_action[0] = fixed_action[FixedLevels];
 
-  // Spare walk stages, chained from fixed level 5 down to spare level 3. The walker head, the
-  // fixed level 5 walk stage and the allocator are tied off here until they join the build.
-  arl_walk_pkg::walk_token_t walker_walk_token;
-  arl_walk_pkg::walk_control_t walker_walk_control;
-  arl_walk_pkg::alloc_response_t [SpareLevels-1:0] spare_alloc_response;
-  // Read by the walker head, fixed level 5 and the allocator once they are connected
+  // Spare walk stages, chained from fixed level 5 down to spare level 3. Spare levels 1 and 2 ask
+  // for child blocks, and spare level 3 has no level below.
   /* verilator lint_off UNUSEDSIGNAL */
-  arl_walk_pkg::walk_bound_t [SpareLevels:0][1:0] spare_walk_bound;
-  arl_walk_pkg::walk_amend_t [SpareLevels:0] spare_walk_amend;
-  arl_walk_pkg::walk_status_t [SpareLevels-1:0] spare_walk_status;
-  arl_walk_pkg::alloc_request_t [SpareLevels-1:0] spare_alloc_request;
-  arl_walk_pkg::alloc_free_t [SpareLevels-1:0] spare_alloc_free;
+  walk_bound_t [SpareLevels:0][1:0] spare_walk_bound;
+  alloc_request_t [SpareLevels-1:0] spare_alloc_request;
+  alloc_free_t [SpareLevels-1:0] spare_alloc_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  arl_walk_pkg::owner_write_t alloc_mem_owner_write;
+  alloc_response_t [SpareLevels-1:0] spare_alloc_response;
   arl_spare_pkg::spare_pending_load_t [SpareLevels-1:0] level_mem_pending;
 
-  assign walker_walk_token = '0;
-  assign walker_walk_control = '0;
-  assign spare_walk_bound[0] = '0;
+  assign spare_walk_bound[0] = fixed_walk_bound[FixedLevels];
   assign spare_walk_amend[SpareLevels] = '0;
-  assign spare_alloc_response = '0;
-  assign alloc_mem_owner_write = '0;
+  always_comb begin
+    spare_alloc_response = '0;
+    spare_alloc_response[1:0] = alloc_walk_response[2:1];
+  end
 
   // Spare levels and their shared pool
   arl_spare_pkg::spare_node_req_t [SpareLevels-1:0] level_mem_node_req;
@@ -423,31 +407,17 @@ module arl_top
   assign res_action   = res_result.action;
   assign res_next_hop = res_result.next_hop;
 
-  // Spare block allocator
-  // The walk stages, the walker head and the commit release path are not merged yet, so the
-  // allocator's inputs from them are tied off and its outputs are not read.
-  arl_walk_pkg::alloc_request_t [SpareLevels-1:0] walk_alloc_request;
-  arl_walk_pkg::alloc_free_t [SpareLevels-1:0] walk_alloc_free;
-  logic walker_alloc_settle;
-  logic walker_alloc_cancel;
-  logic walker_alloc_grace_end;
-  arl_walk_pkg::alloc_release_t cp_alloc_release;
-  /* verilator lint_off UNUSEDSIGNAL */
-  arl_walk_pkg::alloc_response_t [SpareLevels-1:0] alloc_walk_response;
-  logic alloc_walker_retry_ready;
-  arl_walk_pkg::alloc_release_result_t alloc_cp_release_result;
-  arl_walk_pkg::alloc_report_t alloc_cp_report;
-  arl_walk_pkg::owner_write_t alloc_mem_owner_write;
-  arl_walk_pkg::alloc_stats_t alloc_regs_stats;
-  ecc_event_t alloc_ecc_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Spare block allocator: requests and frees from fixed level 5 and spare levels 1 and 2
+  alloc_request_t [SpareLevels-1:0] walk_alloc_request;
+  alloc_free_t [SpareLevels-1:0] walk_alloc_free;
+  alloc_stats_t alloc_regs_stats;
 
-  assign walk_alloc_request = '0;
-  assign walk_alloc_free = '0;
-  assign walker_alloc_settle = 1'b0;
-  assign walker_alloc_cancel = 1'b0;
-  assign walker_alloc_grace_end = 1'b0;
-  assign cp_alloc_release = '0;
+  assign walk_alloc_request = {
+    spare_alloc_request[1], spare_alloc_request[0], fixed_walk_alloc_request[FixedLevels-1]
+  };
+  assign walk_alloc_free = {
+    spare_alloc_free[1], spare_alloc_free[0], fixed_walk_alloc_free[FixedLevels-1]
+  };
 
   arl_spare_alloc u_spare_alloc (
       .clk                     (clk),
@@ -464,8 +434,8 @@ module arl_top
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
-      .init_done               (alloc_init_done),
-      .ecc_event               (alloc_ecc_event)
+      .init_done               (unit_init_done[AllocUnit]),
+      .ecc_event               (unit_ecc_event[AllocUnit])
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
@@ -475,7 +445,6 @@ module arl_top
 
   arl_stats_pkg::stats_request_t regs_stats_request;
   arl_stats_pkg::stats_snapshot_t stats_regs_snapshot;
-  arl_walk_pkg::alloc_stats_t alloc_regs_stats;
 
   arl_vrf_stats u_vrf_stats (
       .clk                (clk),
@@ -487,17 +456,12 @@ module arl_top
       .ecc_event          (unit_ecc_event[StatsUnit])
   );
 
-  // The spare allocator is not part of this build yet, so the occupancy registers read zero
-  assign alloc_regs_stats = '0;
 
   // Control path
   arl_ctrl_pkg::ctrl_config_t regs_cp_config;
   arl_ctrl_pkg::ctrl_status_t cp_regs_status;
   logic regs_cp_resume;
 
-  // The control path owns no table memory
-  assign unit_init_done[FixedLevels+3] = 1'b1;
-  assign unit_ecc_event[FixedLevels+3] = '0;
 
   arl_regs #(
       .EccSources(2 * Units)
