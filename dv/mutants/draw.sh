@@ -13,7 +13,14 @@ work=${BUILD:-build}/mutants/draw
 rm -rf "$work"
 mkdir -p "$work"
 
-python3 dv/mutants/mutants.py candidates >"$work/candidates.tsv"
+# DRAW_FILES limits a later draw to the named RTL files, so a new unit's share comes from its own lines
+python3 dv/mutants/mutants.py candidates >"$work/all_candidates.tsv"
+if [ -n "${DRAW_FILES:-}" ]; then
+  awk -F'\t' -v files=" ${DRAW_FILES} " 'index(files, " " $1 " ")' "$work/all_candidates.tsv" \
+    >"$work/candidates.tsv"
+else
+  cp "$work/all_candidates.tsv" "$work/candidates.tsv"
+fi
 for class in control datapath; do
   awk -F'\t' -v class="$class" '$4 == class' "$work/candidates.tsv" |
     shuf --random-source=<(yes) >"$work/order_$class.tsv"
