@@ -31,7 +31,7 @@ specification. This document covers how the block is built inside.
 Slots
 =====
 
-A slot is the packed struct ``slot_t``, 235 bits, and travels with an ``action_result_t`` that
+A slot is the packed struct ``slot_t``, 236 bits, and travels with an ``action_result_t`` that
 runs two cycles behind it.
 
 ================ ===== ===============================================================
@@ -42,8 +42,7 @@ seq              4     Table-write sequence number in a table-write slot, 0 in e
                        other kind
 vrf, family      13    From the request
 key              128   Request address, or the bound of an update token
-hash             16    From the request. A token high slot carries its top-of-space
-                       flag (hb = 2^W) in bit 0 and zeros above.
+hash             16    From the request, 0 in token slots
 tag              16    From the request, 0 in token slots
 next_level       4     Level id of the next read: 0..5 fixed, 6..8 spare levels 1..3,
                        15 none
@@ -53,6 +52,7 @@ match_action     20    Remembered action, filled in two cycles late (see below)
 matched          1     A route or the default route matched
 default_hit      1     Only the default route matched so far
 error            1     An uncorrectable read hit this slot
+top              1     Token high slot whose bound is the top of space (hb = 2^W)
 ================ ===== ===============================================================
 
 The front end zeroes every field that a slot kind does not use, and it sets next_level to 15 in
@@ -61,14 +61,15 @@ every slot that does not read the root table.
 ======= ================ =====================================================================
 Code    Kind             Use of each memory it passes
 ======= ================ =====================================================================
-0       idle             None. Free for a scrub access.
+0       idle             None. Free for a scrub write-back.
 1       lookup           One read where next_level names this level, none where it passes by
 2       token low        Like a lookup, with the update's low bound as the key
 3       token high       Like a lookup, one cycle behind its low bound, with the high bound
 4       write A          Writes the level's first pending token write, if any
 5       write B          Writes the level's second pending token write, if any
 6       table write      Writes the buffered table write with the slot's seq, if any
-7       scrub            Reads one word for the scrubber, or writes a corrected word back
+7       scrub            Reads the word that key[31:0] names, if it is in this memory. Free
+                         for a scrub write-back in every other memory.
 ======= ================ =====================================================================
 
 Scheduler
@@ -87,7 +88,7 @@ The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this pr
 The scheduler plans each cycle one cycle ahead, and the grants and ``req_ready`` come straight
 from the plan register, so ``req_ready`` never depends on ``req_valid``. A scrub slot that loses
 to a higher kind stays due until a cycle is left to it. A cycle planned for a lookup becomes
-idle when no request transfers in it.
+idle when no request transfers in it, or a scrub slot when SCRUB_INTERVAL.idle is set.
 
 The front end starts with 80 credits (ResultFifoDepth), takes one per launched lookup and gets one
 back per result that transfers on the result port. The result FIFO returns the credit through a
@@ -164,10 +165,21 @@ Module                       Contents
                              spare levels, per-level queues of spare table writes
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
+``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
+                             checks, bulk load, commit and releases (``arl_cmd_exec``),
+                             completions and block reports (``arl_cmd_complete``)
+``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
+``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
+                             counted from the slot entering the resolver
 ``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
                              commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
-``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
+``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters,
+                             statistics snapshot and spare occupancy registers, ECC error
+                             log (``arl_error_log``)
+``arl_scrubber``             Scrub walk over every SECDED table, pass count and position
+``arl_scrub_port``           One per memory in its owner: scrub read, correction and
+                             write-back at the memory's access point
 ============================ ==================================================================
 
 The units are connected by these paths:
@@ -189,6 +201,10 @@ Path                             From, to                    Contents
 ``init_done``                    every memory owner to top   Clear finished. The top ANDs them into
                                                              ``all_init_done``.
 ``ecc_event``                    every memory owner to regs  Corrected and uncorrectable pulses
+                                                             with table, address and source
+``scrub_event``                  every memory owner to regs  The same for the owner's scrub reads
+``scrubber_fe_target``           scrubber to front end       Target of the next scrub slot, taken
+                                                             with ``fe_scrubber_take``
 ``level_mem_*``, ``mem_level_*`` spare level to spare mem    Node and action read requests and
                                                              responses, with the table-write marker
 ================================ =========================== =====================================
@@ -364,6 +380,224 @@ pointer words, the action address and value, and at level 5 the leaf word. Write
 applies its entry at each memory's access point, the same cycle in which a table-write slot would
 write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
 clear both entries.
+Walker head
+-----------
+
+The head takes one add or delete at a time from the command executor and answers with the
+completion status. In the cycle after it takes the command it computes both bounds in key space,
+where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
+address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
+head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
+``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
+255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+
+The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
+runs like this, counted from the cycle C in which the executor hands over the command:
+
+=============================== ============ =================================================
+Event                           Cycle        Note
+=============================== ============ =================================================
+bounds registered               C+1
+``walk_control.start``          C+2          token broadcast valid from here
+token request                   C+3          scheduler grants in C+4 at the earliest
+token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
+statuses sampled                H+8          VerdictDelay
+settle, or drop and cancel      H+9          a failed pass completes here
+write request                   H+10         held until write slot A is granted (G_w)
+grace end and completion        G_w+62       write B has left the resolver
+=============================== ============ =================================================
+
+This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
+and the executor starts the next command in the cycle after the completion. On retry the head
+pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
+which the allocator has not seen yet) and starts again with the same token.
+
+The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
+uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
+slot A rewrites that entry's default fields at the root table's access point.
+
+Command side
+------------
+
+The executor hands an add or delete to the walker only when the previous command has issued its
+last slot, and it holds the command until the walker's status comes back, so no table-write slot
+can fall between a token and its write pair. A status other than done starts skipping.
+
+A commit with a release list reads the list twice through its own prefetch queue (16-byte
+entries, third AXI read ID). The first read checks every entry while the targets are checked,
+and the target is posted only when both are clean. The executor then waits until every granted
+table-write slot is done, reads the list again and sends one release per cycle to the allocator.
+It finishes two cycles after the last answer, which leaves room for the report of a refusal.
+
+The completion queue holds ring entries rather than completions. Reports of the running command
+are written behind a place kept for its completion, and the completion is filled in with the
+report count when the command finishes. The writer then treats the group like any other run of
+entries, and a report becomes ready as soon as the completion before it is.
+Spare allocator
+---------------
+
+``arl_spare_alloc`` keeps the spare pool's pages and blocks. It holds three parts: the page
+table and request logic (``arl_spare_alloc``), one recycle FIFO per spare level
+(``arl_spare_alloc_fifo``), and the block state RAM with the pass lists
+(``arl_spare_alloc_blocks``). The allocator serves the walk stages, the walker head and the
+command processor over these ports, in addition to the ones of the update path above:
+
+============================ ==== ========================== ============================================
+Port                         Dir  Type                       Use
+============================ ==== ========================== ============================================
+``walk_alloc_request``       in   ``alloc_request_t [2:0]``  [0] fixed level 5, [1] spare level 1,
+                                                             [2] spare level 2, at most one per cycle
+``alloc_walk_response``      out  ``alloc_response_t [2:0]`` Answer on the same index, exactly two
+                                                             cycles after the request
+``walk_alloc_free``          in   ``alloc_free_t [2:0]``     Tentative frees, any number per cycle
+``walker_alloc_settle``      in   pulse                      Pass done
+``walker_alloc_cancel``      in   pulse                      Pass failed
+``walker_alloc_grace_end``   in   pulse                      Frees of the oldest settled pass leave grace
+``alloc_walker_retry_ready`` out  level                      No block in grace or on its way to a FIFO,
+                                                             and no stale drain running
+``cp_alloc_release``         in   ``alloc_release_t``        Release list entry, one per cycle at most
+``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
+``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
+``alloc_mem_owner_write``    out  ``owner_write_t``          Page taken by a level, or returned
+``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
+                                                             high-water marks, pages in the pool
+``init_done``                out  level                      State RAM cleared, ANDed into
+                                                             ``all_init_done``
+``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs
+============================ ==== ========================== ============================================
+
+A request is registered, decided in the next cycle and answered from a register, so the answer
+is on the port two cycles after the request. The decision looks at the level's FIFO head, the
+level's current page and the pool, in that order. A new page is the lowest-numbered page in the
+pool, and its blocks are handed out from block 0 upward, so a given request sequence always
+yields the same blocks. Taking a page writes its owner entry on ``alloc_mem_owner_write`` in the
+cycle of the answer. A page goes back to the pool in a cycle without a decision, once its live
+count is zero and it is not its level's current page, so a take and a return never need the
+owner-write port in the same cycle.
+
+Each recycle FIFO is a ring buffer of 8,192 entries (block and page generation) in a RAM with
+SECDED, fronted by a three-entry flop buffer that always holds the head. A push into an empty
+FIFO goes straight into the buffer. Reads from the RAM run one entry ahead of the pops, so a
+drain can pop an entry every cycle. A stale answer starts the drain of that level, which pops
+stale heads until the head is current or the FIFO is empty. An entry that reads back
+uncorrectable is dropped like a stale one, so its block is lost until the next reset.
+
+The state RAM holds one word per block: an owned flag and the owner tag, 57 bits and 65 with
+SECDED. Tentative grants and blocks in grace are stored as not owned, because the lists hold
+them, and a release of such a block must be refused anyway. The lists are flops:
+
+=================== ======= =============================================================
+List                Entries Contents
+=================== ======= =============================================================
+grant list          6       Block, level and tag of each tentative grant
+free list           6       Block and tag of each tentative free, with the state word read
+                            back for it
+grace banks         2 x 6   Frees of a settled pass until its grace end
+=================== ======= =============================================================
+
+Settle marks every grant for a state write and copies the accepted frees into the next grace
+bank. One list operation then runs per cycle, in this order: a grant is written as owned and
+reported, a free is written as not owned and reported, a block of an ended grace bank is pushed
+into its FIFO, a cancelled grant is pushed into its FIFO. A settle therefore needs at most 12
+cycles for its reports. Two grace banks are there because the next pass can settle one cycle
+before the previous pass's grace end. The walker must follow every settle with exactly one
+grace end, in order, and must not settle a third pass while two are in grace.
+
+A release reads the state RAM in its own cycle, compares the word in the next one and answers
+from a register. An accepted release writes the block as not owned and pushes it into the FIFO of
+its level in the compare cycle, and a refused one puts a report out. The release path takes the
+write port, the push and the report port in that cycle, so the list operations wait for it. A
+read of a word that is written in the same cycle takes the written word, so two releases of one
+block in consecutive cycles accept only the first.
+
+The lists must be settled or cancelled only after the state reads of their frees have returned,
+which takes two cycles after a free and is met by the walker's VerdictDelay. The three RAMs are
+8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128 cycles after
+reset.
+Per-VRF statistics
+------------------
+
+``arl_vrf_stats`` taps the slot entering the resolver (``spare_slot[SpareLevels]`` in the top),
+where the walk has ended and ``default_hit`` is final. Both counters of a VRF are one 128-bit
+word (144 bits with SECDED), so a lookup costs one read-modify-write whatever it matched. The
+word is kept in two one-port copies with a flop per VRF (``copy_current_q``, reset to copy 0)
+naming the copy that holds its current word. Each cycle reads the current copy of one VRF and
+writes the word of an earlier operation into the other copy, then points that VRF's flop at the
+copy it wrote. The two accesses of a cycle therefore always go to different copies, which the
+checker asserts.
+
+One operation enters per cycle and passes four registered stages:
+
+===== ===================== ===============================================================
+Stage Register              Work
+===== ===================== ===============================================================
+pick  ``op_r``              Choose a lookup count, a parked count or a snapshot, merge
+                            counts of one VRF
+R     ``op_d``              Read the current copy (flop select of 4,096, RAM address)
+D     ``op_a``              SECDED decode, forwarding match against the three ops ahead
+A     ``write_word_w``      Select the newest word, add both counts, clear for a snapshot
+                            with clear, load the snapshot register
+W                           Encode and write into the copy not read in this cycle
+===== ===================== ===============================================================
+
+An operation reads in R and writes three cycles later, so the three operations ahead of it may
+still be writing its VRF when it reads. Stage D compares its VRF with the operation in A, the one
+in W and the one written in the previous cycle, and stage A takes the youngest matching word
+(``write_word_w`` or one of the two ``history_word_q`` entries) instead of the RAM word. A
+snapshot is an operation like a count, with no increment, so forwarding keeps it exact and its
+clear is seen by the counts behind it.
+
+The pick stage owns the coalescing buffer (``park_q``). A pending snapshot takes the cycle when
+the buffer is empty, when no lookup arrives, or when the parked count is of its VRF, and an
+arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
+when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
+most two per counter, hence the 2-bit increments.
+Scrubber
+--------
+
+The scrubber (``arl_scrubber``) only names targets. It holds the next table and word address of
+its walk, and the front end copies that target into key[31:0] of every scrub slot it launches, as
+a ``scrub_target_t`` with the table id in [31:24] (the ids of the table-write bus) and the word
+address in [23:0]. Every read slot is followed by a scrub slot whose table id is 0xFF, which names
+no memory. The walk advances when a scrub slot is launched (``fe_scrubber_take``), so a reserved
+scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it.
+
+The reads and writes happen in the memory owners. Each SECDED RAM has an ``arl_scrub_port`` at
+its access point, the same point where a table-write slot writes it, so a scrub slot has the
+memory to itself exactly as a table-write slot does. The owner turns the slot at that point into
+an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and the port:
+
+#. reads the word when the slot is a scrub slot naming its table;
+#. registers the code in the next cycle, corrects it in the one after, and reports the scrub
+   event with table, address and source scrub;
+#. holds a corrected word, re-encoded, in one register;
+#. writes it back in the next free slot that does not read this memory, which at the latest is
+   the empty scrub slot after the next read.
+
+Every write the owner makes to the memory (table write now, write slots of an update later) and
+every new pending entry of an update is a "touch" with its word address. A touch of the address
+from the read cycle on marks the read in flight, and a touch of the held word drops it. A marked
+read is not held. This is the rule of the update semantics that a write-back never puts an older
+word over a newer one. The level controllers feed their new pending entries into the port's
+``touch_valid``/``touch_addr`` vector, which has one lane per writer.
+
+Only one word is held per memory. A second correction that finishes while a word is held is
+reported and counted but not written back, and the next pass finds it again. With the empty slot
+after every read, this only happens when two corrected words are read within two scrub slots.
+
+The spare pool has three ports per RAM kind, one per spare level, because a page may only be
+accessed at the access point of the level that owns it. Port L reads a word whose page level L
+owns (level 1 also takes the pages without an owner) and writes back only while that is still
+true, so a page that changes owner between the read and the write-back loses the write-back. A
+page with a table write in the same cycle is left to the write. The read data comes back through
+the same 64-way page mux as a lookup's.
+
+The resolver delays the access slot to its three access points (third cycle for the group
+tables, sixth for the member table, eighth for the next-hop table) with a small shift register
+rather than carrying the target in its stage registers.
+
+The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, 20 sources
+in all. It registers one pick per cycle and writes it over the oldest of eight entries.
 
 The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
 meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
@@ -408,13 +642,14 @@ ECMP thresholds 0-31   4,096   2048x39 2     15   30     2.36
 ECMP thresholds 32-63  4,096   2048x39 2     15   30     2.36
 ECMP member            262,144 2048x39 128   1    128    6.29
 next hop               65,536  2048x39 32    2    64     2.62
+VRF statistics, copy   4,096   2048x39 2     4    8      0.59
 ====================== ======= ======= ===== ==== ====== =====
 
 The page owner table (64 entries of 3 bits) is held in flops with reset and has no SECDED.
 
-Summed over every level and all 64 pages, this build has 11,087 macros and 787 Mbit of coded
-SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool and 14 Mbit in
-the resolver. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
+Summed over every level and all 64 pages, this build has 11,103 macros and 788 Mbit of coded
+SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool, 14 Mbit in the
+resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
 us, because every write replaces a whole word.
 
 The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its

@@ -6,6 +6,7 @@
 
 module arl_top
   import arl_pkg::*;
+  import arl_walk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -81,7 +82,8 @@ module arl_top
     output logic irq
 );
 
-  localparam int unsigned Units = FixedLevels + 4;
+  localparam int unsigned Units = FixedLevels + 5;
+  localparam int unsigned AllocUnit = FixedLevels + 3;
 
   logic rst_n_sync;
 
@@ -113,6 +115,39 @@ module arl_top
   ecc_event_t [Units-1:0] unit_ecc_event;
   logic [7:0] regs_fe_scrub_interval;
 
+  // Scrubber
+  logic regs_fe_scrub_idle;
+  scrub_target_t scrubber_fe_target;
+  logic fe_scrubber_take;
+  scrub_status_t scrubber_regs_status;
+  logic regs_scrubber_seek;
+  scrub_target_t regs_scrubber_seek_target;
+  ecc_event_t [Units-1:0] unit_scrub_event;
+  access_slot_t [SpareLevels-1:0] spare_node_access;
+  access_slot_t [SpareLevels-1:0] spare_action_access;
+
+  arl_scrubber u_scrubber (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .fe_scrubber_take         (fe_scrubber_take),
+      .regs_scrubber_seek       (regs_scrubber_seek),
+      .regs_scrubber_seek_target(regs_scrubber_seek_target),
+      .scrubber_fe_target  (scrubber_fe_target),
+      .scrubber_regs_status(scrubber_regs_status)
+  );
+
+  // The spare pool sees each spare level's slot at that level's node and action access points
+  for (genvar spare = 0; spare < SpareLevels; spare++) begin : g_spare_access
+    assign spare_node_access[spare] = access_slot_of(
+        spare_slot[spare].kind, spare_slot[spare].key[ScrubTargetWidth-1:0]
+    );
+    assign spare_action_access[spare] = access_slot_of(
+        spare_slot[spare+1].kind, spare_slot[spare+1].key[ScrubTargetWidth-1:0]
+    );
+  end
+
+  assign unit_scrub_event[FixedLevels+3] = '0;
+
   arl_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
@@ -121,9 +156,61 @@ module arl_top
 
   assign all_init_done = &unit_init_done;
 
+  // Update path: walker head, token broadcast and walk statuses
+  logic walker_fe_token_valid;
+  token_request_t walker_fe_token;
+  logic fe_walker_token_grant;
+  logic walker_fe_write_valid;
+  logic fe_walker_write_grant;
+  walk_token_t walker_walk_token;
+  walk_control_t walker_walk_control;
+  walk_bound_t [1:0] walker_walk_bound;
+  walk_status_t [WalkStages:0] stage_walker_status;
+  logic cp_walker_valid;
+  walk_command_t cp_walker_command;
+  logic walker_cp_done;
+  logic [7:0] walker_cp_status;
+  logic walker_alloc_settle;
+  logic walker_alloc_cancel;
+  logic walker_alloc_grace_end;
+  logic alloc_walker_retry_ready;
+  alloc_release_t cp_alloc_release;
+  alloc_release_result_t alloc_cp_release_result;
+  alloc_report_t alloc_cp_report;
+  walk_status_t [FixedLevels-1:0] fixed_walk_status;
+  walk_status_t [SpareLevels-1:0] spare_walk_status;
+  alloc_response_t [SpareLevels-1:0] alloc_walk_response;
+  walk_amend_t [SpareLevels:0] spare_walk_amend;
+  owner_write_t alloc_mem_owner_write;
+
+  // Statuses: front end, fixed levels 0 to 5, spare levels 1 to 3
+  assign stage_walker_status[FixedLevels:1] = fixed_walk_status;
+  assign stage_walker_status[WalkStages:FixedLevels+1] = spare_walk_status;
+
+  arl_update_walker u_update_walker (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .cp_walker_valid         (cp_walker_valid),
+      .cp_walker_command       (cp_walker_command),
+      .walker_cp_done          (walker_cp_done),
+      .walker_cp_status        (walker_cp_status),
+      .walker_fe_token_valid   (walker_fe_token_valid),
+      .walker_fe_token         (walker_fe_token),
+      .fe_walker_token_grant   (fe_walker_token_grant),
+      .walker_fe_write_valid   (walker_fe_write_valid),
+      .fe_walker_write_grant   (fe_walker_write_grant),
+      .spare_walker_slot_kind  (spare_slot[SpareLevels].kind),
+      .stage_walker_status     (stage_walker_status),
+      .walker_walk_token       (walker_walk_token),
+      .walker_walk_control     (walker_walk_control),
+      .walker_walk_bound       (walker_walk_bound),
+      .walker_alloc_settle     (walker_alloc_settle),
+      .walker_alloc_cancel     (walker_alloc_cancel),
+      .walker_alloc_grace_end  (walker_alloc_grace_end),
+      .alloc_walker_retry_ready(alloc_walker_retry_ready)
+  );
+
   // Front end
-  // The update walker is not part of this build, so its request inputs are tied off and the
-  // grant and walk-info outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   arl_key_front_end u_key_front_end (
       .clk                   (clk),
@@ -138,46 +225,50 @@ module arl_top
       .cp_fe_tw_valid        (cp_fe_tw_valid),
       .cp_fe_tw_seq          (cp_fe_tw_seq),
       .fe_cp_tw_grant        (fe_cp_tw_grant),
-      .walker_fe_token_valid (1'b0),
-      .walker_fe_token       ('0),
-      .fe_walker_token_grant (),
-      .walker_fe_write_valid (1'b0),
-      .fe_walker_write_grant (),
+      .walker_fe_token_valid (walker_fe_token_valid),
+      .walker_fe_token       (walker_fe_token),
+      .fe_walker_token_grant (fe_walker_token_grant),
+      .walker_fe_write_valid (walker_fe_write_valid),
+      .fe_walker_write_grant (fe_walker_write_grant),
+      .walker_walk_token     (walker_walk_token),
+      .walker_walk_control   (walker_walk_control),
+      .walk_status           (stage_walker_status[0]),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
+      .regs_fe_scrub_idle    (regs_fe_scrub_idle),
+      .scrubber_fe_target    (scrubber_fe_target),
+      .fe_scrubber_take      (fe_scrubber_take),
       .fifo_fe_credit_return (fifo_fe_credit_return),
       .all_init_done         (all_init_done),
       .cp_table_write        (cp_table_write),
       .next_slot             (fe_level_slot),
       .next_action           (fe_level_action),
       .init_done             (unit_init_done[0]),
-      .ecc_event             (unit_ecc_event[0])
+      .ecc_event             (unit_ecc_event[0]),
+      .scrub_event           (unit_scrub_event[0])
   );
 
   assign fixed_slot[0]   = fe_level_slot;
   assign fixed_action[0] = fe_level_action;
 
-  // Update walk through the fixed levels
-  // The walker head is not part of this build, so its token, control and first bound state are
-  // tied off, and the statuses, block requests and frees of the fixed levels are not read yet.
-  arl_walk_pkg::walk_token_t walker_walk_token;
-  arl_walk_pkg::walk_control_t walker_walk_control;
-  arl_walk_pkg::walk_bound_t [1:0] walker_walk_bound;
+  // Update walk through the fixed levels. Only level 5 asks for blocks and takes amendments from
+  // spare level 1, so the other levels' block and amendment ports are tied off or left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  arl_walk_pkg::walk_bound_t [FixedLevels:0][1:0] fixed_walk_bound;
-  arl_walk_pkg::walk_status_t [FixedLevels-1:0] fixed_walk_status;
-  arl_walk_pkg::alloc_request_t [FixedLevels-1:0] fixed_walk_alloc_request;
-  arl_walk_pkg::alloc_free_t [FixedLevels-1:0] fixed_walk_alloc_free;
-  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_prev_walk_amend;
+  walk_bound_t [FixedLevels:0][1:0] fixed_walk_bound;
+  alloc_request_t [FixedLevels-1:0] fixed_walk_alloc_request;
+  alloc_free_t [FixedLevels-1:0] fixed_walk_alloc_free;
+  walk_amend_t [FixedLevels-1:0] fixed_prev_walk_amend;
   /* verilator lint_on UNUSEDSIGNAL */
-  arl_walk_pkg::alloc_response_t [FixedLevels-1:0] fixed_alloc_walk_response;
-  arl_walk_pkg::walk_amend_t [FixedLevels-1:0] fixed_next_walk_amend;
+  alloc_response_t [FixedLevels-1:0] fixed_alloc_walk_response;
+  walk_amend_t [FixedLevels-1:0] fixed_next_walk_amend;
 
-  assign walker_walk_token = '0;
-  assign walker_walk_control = '0;
-  assign walker_walk_bound = '0;
   assign fixed_walk_bound[0] = walker_walk_bound;
-  assign fixed_alloc_walk_response = '0;
-  assign fixed_next_walk_amend = '0;
+
+  always_comb begin
+    fixed_alloc_walk_response = '0;
+    fixed_next_walk_amend = '0;
+    fixed_alloc_walk_response[FixedLevels-1] = alloc_walk_response[0];
+    fixed_next_walk_amend[FixedLevels-1] = spare_walk_amend[0];
+  end
 
   // Fixed trie levels
   for (genvar level = 0; level < FixedLevels; level++) begin : g_fixed
@@ -196,6 +287,7 @@ module arl_top
         .cp_table_write     (cp_table_write),
         .init_done          (unit_init_done[1+level]),
         .ecc_event          (unit_ecc_event[1+level]),
+        .scrub_event        (unit_scrub_event[1+level]),
         .pe_walk_info       (),
         .walker_walk_token  (walker_walk_token),
         .walker_walk_control(walker_walk_control),
@@ -212,6 +304,23 @@ module arl_top
 
   assign spare_slot[0]   = fixed_slot[FixedLevels];
   assign spare_action[0] = fixed_action[FixedLevels];
+
+  // Spare walk stages, chained from fixed level 5 down to spare level 3. Spare levels 1 and 2 ask
+  // for child blocks, and spare level 3 has no level below.
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_bound_t [SpareLevels:0][1:0] spare_walk_bound;
+  alloc_request_t [SpareLevels-1:0] spare_alloc_request;
+  alloc_free_t [SpareLevels-1:0] spare_alloc_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  alloc_response_t [SpareLevels-1:0] spare_alloc_response;
+  arl_spare_pkg::spare_pending_load_t [SpareLevels-1:0] level_mem_pending;
+
+  assign spare_walk_bound[0] = fixed_walk_bound[FixedLevels];
+  assign spare_walk_amend[SpareLevels] = '0;
+  always_comb begin
+    spare_alloc_response = '0;
+    spare_alloc_response[1:0] = alloc_walk_response[2:1];
+  end
 
   // Spare levels and their shared pool
   arl_spare_pkg::spare_node_req_t [SpareLevels-1:0] level_mem_node_req;
@@ -233,7 +342,18 @@ module arl_top
         .mem_level_node_resp  (mem_level_node_resp[spare]),
         .level_mem_action_req (level_mem_action_req[spare]),
         .mem_level_action_resp(mem_level_action_resp[spare]),
-        .pe_walk_info         ()
+        .pe_walk_info         (),
+        .walker_walk_token    (walker_walk_token),
+        .walker_walk_control  (walker_walk_control),
+        .prev_walk_bound      (spare_walk_bound[spare]),
+        .next_walk_bound      (spare_walk_bound[spare+1]),
+        .walk_status          (spare_walk_status[spare]),
+        .walk_alloc_request   (spare_alloc_request[spare]),
+        .alloc_walk_response  (spare_alloc_response[spare]),
+        .walk_alloc_free      (spare_alloc_free[spare]),
+        .next_walk_amend      (spare_walk_amend[spare+1]),
+        .prev_walk_amend      (spare_walk_amend[spare]),
+        .level_mem_pending    (level_mem_pending[spare])
     );
   end
 
@@ -245,8 +365,13 @@ module arl_top
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
+      .level_mem_pending    (level_mem_pending),
+      .alloc_mem_owner_write(alloc_mem_owner_write),
+      .level_mem_node_access  (spare_node_access),
+      .level_mem_action_access(spare_action_access),
       .init_done            (unit_init_done[FixedLevels+1]),
-      .ecc_event            (unit_ecc_event[FixedLevels+1])
+      .ecc_event            (unit_ecc_event[FixedLevels+1]),
+      .scrub_event          (unit_scrub_event[FixedLevels+1])
   );
 
   // Final action and next hop
@@ -261,7 +386,8 @@ module arl_top
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
       .cp_table_write           (cp_table_write),
       .init_done                (unit_init_done[FixedLevels+2]),
-      .ecc_event                (unit_ecc_event[FixedLevels+2])
+      .ecc_event                (unit_ecc_event[FixedLevels+2]),
+      .scrub_event              (unit_scrub_event[FixedLevels+2])
   );
 
   arl_result_fifo u_result_fifo (
@@ -281,19 +407,64 @@ module arl_top
   assign res_action   = res_result.action;
   assign res_next_hop = res_result.next_hop;
 
+  // Spare block allocator: requests and frees from fixed level 5 and spare levels 1 and 2
+  alloc_request_t [SpareLevels-1:0] walk_alloc_request;
+  alloc_free_t [SpareLevels-1:0] walk_alloc_free;
+  alloc_stats_t alloc_regs_stats;
+
+  assign walk_alloc_request = {
+    spare_alloc_request[1], spare_alloc_request[0], fixed_walk_alloc_request[FixedLevels-1]
+  };
+  assign walk_alloc_free = {
+    spare_alloc_free[1], spare_alloc_free[0], fixed_walk_alloc_free[FixedLevels-1]
+  };
+
+  arl_spare_alloc u_spare_alloc (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .walk_alloc_request      (walk_alloc_request),
+      .alloc_walk_response     (alloc_walk_response),
+      .walk_alloc_free         (walk_alloc_free),
+      .walker_alloc_settle     (walker_alloc_settle),
+      .walker_alloc_cancel     (walker_alloc_cancel),
+      .walker_alloc_grace_end  (walker_alloc_grace_end),
+      .alloc_walker_retry_ready(alloc_walker_retry_ready),
+      .cp_alloc_release        (cp_alloc_release),
+      .alloc_cp_release_result (alloc_cp_release_result),
+      .alloc_cp_report         (alloc_cp_report),
+      .alloc_mem_owner_write   (alloc_mem_owner_write),
+      .alloc_regs_stats        (alloc_regs_stats),
+      .init_done               (unit_init_done[AllocUnit]),
+      .ecc_event               (unit_ecc_event[AllocUnit])
+  );
+
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Per-VRF statistics, counted from the slot entering the resolver
+  localparam int unsigned StatsUnit = FixedLevels + 4;
+
+  arl_stats_pkg::stats_request_t regs_stats_request;
+  arl_stats_pkg::stats_snapshot_t stats_regs_snapshot;
+
+  arl_vrf_stats u_vrf_stats (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .tap_slot           (spare_slot[SpareLevels]),
+      .regs_stats_request (regs_stats_request),
+      .stats_regs_snapshot(stats_regs_snapshot),
+      .init_done          (unit_init_done[StatsUnit]),
+      .ecc_event          (unit_ecc_event[StatsUnit])
+  );
+
 
   // Control path
   arl_ctrl_pkg::ctrl_config_t regs_cp_config;
   arl_ctrl_pkg::ctrl_status_t cp_regs_status;
   logic regs_cp_resume;
 
-  // The control path owns no table memory
-  assign unit_init_done[FixedLevels+3] = 1'b1;
-  assign unit_ecc_event[FixedLevels+3] = '0;
 
   arl_regs #(
-      .EccSources(Units)
+      .EccSources(2 * Units)
   ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
@@ -319,7 +490,14 @@ module arl_top
       .cp_regs_status        (cp_regs_status),
       .all_init_done         (all_init_done),
       .regs_fe_scrub_interval(regs_fe_scrub_interval),
-      .ecc_event             (unit_ecc_event),
+      .regs_stats_request    (regs_stats_request),
+      .stats_regs_snapshot   (stats_regs_snapshot),
+      .alloc_regs_stats      (alloc_regs_stats),
+      .regs_fe_scrub_idle    (regs_fe_scrub_idle),
+      .scrubber_regs_status  (scrubber_regs_status),
+      .regs_scrubber_seek    (regs_scrubber_seek),
+      .regs_scrubber_seek_target(regs_scrubber_seek_target),
+      .ecc_event             ({unit_scrub_event, unit_ecc_event}),
       .irq                   (irq)
   );
 
@@ -336,6 +514,13 @@ module arl_top
       .fe_cp_tw_grant           (fe_cp_tw_grant),
       .resolver_cp_tw_done_valid(resolver_cp_tw_done_valid),
       .resolver_cp_tw_done_seq  (resolver_cp_tw_done_seq),
+      .cp_walker_valid          (cp_walker_valid),
+      .cp_walker_command        (cp_walker_command),
+      .walker_cp_done           (walker_cp_done),
+      .walker_cp_status         (walker_cp_status),
+      .cp_alloc_release         (cp_alloc_release),
+      .alloc_cp_release_result  (alloc_cp_release_result),
+      .alloc_cp_report          (alloc_cp_report),
       .m_axi_awid               (m_axi_awid),
       .m_axi_awaddr             (m_axi_awaddr),
       .m_axi_awlen              (m_axi_awlen),

@@ -69,6 +69,7 @@
 #define ARL_TW_BUDGET_MIN       1u
 #define ARL_TW_BUDGET_MAX       4u
 #define ARL_SCRUB_INTERVAL_MASK 0x000000FFu
+#define ARL_SCRUB_INTERVAL_IDLE (1u << 8)
 
 /* ERR_STATUS */
 #define ARL_ERR_RING_FETCH (1u << 0)
@@ -135,6 +136,9 @@
 #define ARL_CPL_STATUS_WIDTH 8u
 #define ARL_CPL_OPCODE_LSB   40u
 #define ARL_CPL_OPCODE_WIDTH 8u
+#define ARL_CPL_REPORT_COUNT_LSB   48u
+#define ARL_CPL_REPORT_COUNT_WIDTH 16u
+#define ARL_CPL_REPORTS_LOST_BIT   64u
 
 /* Completion status codes */
 #define ARL_CPL_DONE           0x00u
@@ -166,6 +170,15 @@
 #define ARL_REL_POSITION_WIDTH  2u
 #define ARL_REL_GRANT_SEQ_LSB   64u
 #define ARL_REL_GRANT_SEQ_WIDTH 32u
+
+/* Block report entry, 16 bytes in the completion ring after its completion. The block and
+   owner tag fields are those of the release list entry. */
+#define ARL_REPORT_ENTRY_BYTES  16u
+#define ARL_REPORT_KIND_LSB     96u
+#define ARL_REPORT_KIND_WIDTH   8u
+#define ARL_REPORT_GRANT        1u
+#define ARL_REPORT_FREE         2u
+#define ARL_REPORT_REFUSED      3u
 
 /* Result status on res_status */
 #define ARL_RES_FORWARD 0u
@@ -322,6 +335,26 @@
 #define ARL_NEXT_HOP_INDEX_WIDTH    16u
 #define ARL_NEXT_HOP_RECORD_WIDTH   32u
 
+/* Per-VRF statistics snapshot registers */
+#define ARL_REG_STATS_CTRL        0x200u
+#define ARL_REG_STATS_LOOKUPS_LO  0x204u
+#define ARL_REG_STATS_LOOKUPS_HI  0x208u
+#define ARL_REG_STATS_DEFAULT_LO  0x20Cu
+#define ARL_REG_STATS_DEFAULT_HI  0x210u
+#define ARL_STATS_CTRL_VRF_MASK   0x00000FFFu
+#define ARL_STATS_CTRL_CLEAR      (1u << 16)
+#define ARL_STATS_CTRL_ERROR      (1u << 30)
+#define ARL_STATS_CTRL_BUSY       (1u << 31)
+
+/* Spare occupancy registers; a write resets the high-water mark to the current count */
+#define ARL_REG_SPARE_LEVEL(level) (0x240u + 4u * ((level) - 1u))
+#define ARL_REG_SPARE_TOTAL        0x24Cu
+#define ARL_REG_SPARE_FREE_PAGES   0x250u
+#define ARL_SPARE_BLOCKS_MASK      0x00003FFFu
+#define ARL_SPARE_HIGH_WATER_SHIFT 16u
+#define ARL_SPARE_HIGH_WATER_MASK  0x3FFF0000u
+#define ARL_SPARE_FREE_PAGES_MASK  0x0000007Fu
+
 /* Field access on little-endian host structures (byte j holds bits [8j+7:8j]) */
 static inline uint64_t arl_field_get(const uint8_t *bytes, unsigned lsb, unsigned width)
 {
@@ -350,5 +383,34 @@ static inline void arl_field_set(uint8_t *bytes, unsigned lsb, unsigned width, u
         }
     }
 }
+
+/* Scrubber and ECC error log */
+#define ARL_REG_SCRUB_PASSES      0x100u
+#define ARL_REG_SCRUB_POSITION    0x104u
+#define ARL_REG_ELOG_STATUS       0x110u
+#define ARL_REG_ELOG_INFO(n)      (0x140u + 8u * (n))
+#define ARL_REG_ELOG_ADDR(n)      (0x144u + 8u * (n))
+#define ARL_ELOG_ENTRIES          8u
+
+#define ARL_SCRUB_POSITION_ADDR_MASK   0x00FFFFFFu
+#define ARL_SCRUB_POSITION_TABLE_SHIFT 24u
+#define ARL_SCRUB_POSITION_TABLE_MASK  0xFF000000u
+#define ARL_SCRUB_POSITION(table, addr) \
+    ((((uint32_t)(table)) << ARL_SCRUB_POSITION_TABLE_SHIFT) | ((addr) & ARL_SCRUB_POSITION_ADDR_MASK))
+
+#define ARL_ELOG_STATUS_COUNT_MASK 0x0000000Fu
+#define ARL_ELOG_STATUS_OVERFLOW   (1u << 8)
+
+#define ARL_ELOG_INFO_UNCORRECTABLE (1u << 0)
+#define ARL_ELOG_INFO_SOURCE_SHIFT  4u
+#define ARL_ELOG_INFO_SOURCE_MASK   0x00000030u
+#define ARL_ELOG_INFO_TABLE_SHIFT   8u
+#define ARL_ELOG_INFO_TABLE_MASK    0x0000FF00u
+#define ARL_ELOG_INFO_VALID         (1u << 31)
+#define ARL_ELOG_ADDR_MASK          0x00FFFFFFu
+
+#define ARL_ELOG_SOURCE_LOOKUP 0u
+#define ARL_ELOG_SOURCE_UPDATE 1u
+#define ARL_ELOG_SOURCE_SCRUB  2u
 
 #endif /* ARL_LPM_H */

@@ -18,6 +18,8 @@ module arl_tb_fixed_level;
   logic leaf_walk_done;
   int unsigned inner_walk_failures;
   int unsigned leaf_walk_failures;
+  logic scrub_done;
+  int unsigned scrub_failures;
 
   arl_tb_fixed_level_run #(
       .Level      (1),
@@ -75,6 +77,15 @@ module arl_tb_fixed_level;
       .failures(leaf_walk_failures)
   );
 
+  arl_tb_fixed_level_scrub #(
+      .Level(2)
+  ) u_scrub (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (scrub_done),
+      .failures(scrub_failures)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -84,10 +95,12 @@ module arl_tb_fixed_level;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    wait (inner_done && leaf_done && inner_walk_done && leaf_walk_done);
-    if (inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures != 0) begin
+    wait (inner_done && leaf_done && inner_walk_done && leaf_walk_done && scrub_done);
+    if (inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures + scrub_failures
+        != 0) begin
       $fatal(1, "TEST FAILED fixed_level: %0d mismatches",
-             inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures);
+             inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures
+             + scrub_failures);
     end
     $display("TEST PASSED fixed_level");
     $finish;

@@ -4,6 +4,7 @@ rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_fixed_pe.sv
 rtl/arl_level_mem.sv
@@ -12,6 +13,8 @@ rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
 dv/checkers/arl_walk_stage_checker.sv
+dv/checkers/arl_scrubber_checker.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
 dv/unit/fixed_level/arl_tb_fixed_level_walk.sv
+dv/unit/fixed_level/arl_tb_fixed_level_scrub.sv
 dv/unit/fixed_level/arl_tb_fixed_level.sv

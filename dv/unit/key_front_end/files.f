@@ -1,8 +1,10 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
