@@ -312,6 +312,48 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Spare walk stage
+~~~~~~~~~~~~~~~~
+
+``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
+response in the PE's compare cycle) and the low slot's walk info. It judges the pair in the cycle
+J in which the token high slot is on the level's ``next_slot``, and it samples ``prev_walk_bound``
+in that cycle, so the level above must have it settled by then. Two ``arl_spare_node_edit``
+instances do the work: edit A takes the low bound's node (with the high bound when both share it)
+and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
+edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
+and is written whole.
+
+===== =========================================================================================
+Cycle Step
+===== =========================================================================================
+J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
+J+1   Counters, insertion (high bound first), occupancy bits of created nodes; request of edit A
+J+2   Update set, storing rule, first free action slot; request of edit B
+J+3   Removal of bounds whose counter fell to zero; answer to request A
+J+4   Answer to request B; entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
+J+5   Entries loaded into the spare memory
+===== =========================================================================================
+
+A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
+number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
+stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
+no amendment and no free, because the pass will be dropped anyway.
+
+``prev_walk_amend`` is set from J+4 until the next start. The stage above acts on each bit once, in
+the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
+its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
+first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
+the last free is sent at J+12. That is seven cycles after the token high slot is on spare level
+3's ``next_slot``, one cycle ahead of the verdict.
+
+The spare memory holds the entries of every level raw and encodes them when a write slot applies
+them. A node entry is written at the level's node access point (``level_mem_node_req`` with
+``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
+drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
+edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
+kept.
+
 Memories
 ========
 

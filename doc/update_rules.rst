@@ -129,7 +129,9 @@ and are never removed by a delete.
 
 A delete decrements the counter of each of its spare bounds. At zero the bound
 is removed if its node has no child block, and the two child entries it
-separated merge (by then they are equal). Otherwise the bound stays with a
+separated merge (by then they are equal, and the left one is kept). A delete
+that finds a counter already at zero completes with bad command, and so does a
+replace whose bound is not stored. Otherwise the bound stays with a
 zero count until software rebuilds that range. A node left with no bounds
 clears its bit in the parent's occupancy mask. When the mask becomes zero, the
 parent's pointer is cleared and the block is freed. This is the one case in

@@ -380,11 +380,13 @@ module arl_spare_walk
   entry_state_t entry_b_q;
   spare_edit_result_t [1:0] result_q;
   logic finish_e4;
+  logic ends_e4;
   spare_node_t image_a_e4;
   spare_node_t image_b_e4;
   spare_edit_result_t [1:0] result_e4;
 
   assign finish_e4 = stage_q[4] && edit_a_valid_e4;
+  assign ends_e4 = failed || answer_rebuild || answer_retry;
 
   always_comb begin
     image_a_e4 = edit_a_image_e4;
@@ -457,15 +459,15 @@ module arl_spare_walk
       entry_b_q.action_valid <= active_q[HighBound] && !shared_q && edit_b_action_valid_e4;
       entry_b_q.action_slot <= edit_b_action_slot_e4;
       result_q <= result_e4;
-      prev_walk_amend.low <= active_q[LowBound] && edit_a_emptied_e4;
-      prev_walk_amend.high <= active_q[HighBound]
+      prev_walk_amend.low <= !ends_e4 && active_q[LowBound] && edit_a_emptied_e4;
+      prev_walk_amend.high <= !ends_e4 && active_q[HighBound]
           && (shared_q ? edit_a_emptied_e4 : edit_b_emptied_e4);
       for (int unsigned bound = 0; bound < 2; bound++) begin
         logic [SpareBlockWidth-1:0] child_block;
         logic ends;
         child_block = (bound == LowBound || shared_q) ? image_a_e4.child_block
             : image_b_e4.child_block;
-        ends = !active_q[bound] || failed || answer_rebuild || answer_retry;
+        ends = !active_q[bound] || ends_e4;
         next_walk_bound[bound].present <= active_q[bound];
         next_walk_bound[bound].path <= ends ? PathEnd : result_e4[bound].read ? PathRead
             : result_e4[bound].create ? PathCreate : PathEnd;
@@ -524,7 +526,7 @@ module arl_spare_walk
   // Entry B's free waits one cycle behind entry A's
   always_comb begin
     walk_alloc_free = '0;
-    walk_alloc_free.valid = HasChildLevel && (free_a_q || (free_b_q && !free_a_q));
+    walk_alloc_free.valid = HasChildLevel && !failed && (free_a_q || free_b_q);
     walk_alloc_free.block = free_a_q ? free_block_a_q : free_block_b_q;
     walk_alloc_free.tag.level = ChildLevel;
     walk_alloc_free.tag.parent = NodeAddrWidth'(free_a_q ? node_a : node_b);

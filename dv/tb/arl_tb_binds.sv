@@ -48,6 +48,20 @@ bind arl_spare_mem arl_spare_mem_checker u_spare_mem_checker (
     .page_node_write    (page_node_write)
 );
 
+bind arl_spare_walk arl_spare_walk_checker #(
+    .SpareLevel(SpareLevel)
+) u_spare_walk_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .walker_walk_token  (walker_walk_token),
+    .walker_walk_control(walker_walk_control),
+    .walk_status        (walk_status),
+    .walk_alloc_request (walk_alloc_request),
+    .alloc_walk_response(alloc_walk_response),
+    .walk_alloc_free    (walk_alloc_free),
+    .walk_mem_pending   (walk_mem_pending)
+);
+
 bind arl_cmd_proc arl_cmd_proc_checker #(
     .RingDepth(RingDepth),
     .ListDepth(ListDepth)

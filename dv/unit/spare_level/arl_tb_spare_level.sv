@@ -1043,6 +1043,9 @@ module arl_tb_spare_level;
 
     idle(ChainLatency + ActionLag + 4);
 
+    // Update walk passes on the spare levels
+    walk_tests();
+
     // Results
     begin
       int unsigned first_left;
@@ -1088,6 +1091,13 @@ module arl_tb_spare_level;
     $display(
         "spare_level: %0d lookups between an owner write and its slot, %0d action owner errors",
         owner_window_lookups, action_owner_errors);
+    if (walk_commits < 10 || walk_inserts < 8 || walk_creates < 5 || walk_removals < 3
+        || walk_frees < 1) begin
+      fail($sformatf("walk cases too few: %0d commits, %0d inserts, %0d creates, %0d removals",
+                     walk_commits, walk_inserts, walk_creates, walk_removals));
+    end
+    $display("spare_level: %0d walk passes, %0d committed, %0d inserts, %0d creates, %0d removals, %0d frees",
+             walk_passes, walk_commits, walk_inserts, walk_creates, walk_removals, walk_frees);
     if (errors == 0) begin
       $display("TEST PASSED spare_level");
       $finish;

@@ -44,3 +44,17 @@ bind arl_tw_buffer arl_tw_buffer_checker u_checker (
     .head_valid (head_valid),
     .pop        (pop)
 );
+
+bind arl_spare_walk arl_spare_walk_checker #(
+    .SpareLevel(SpareLevel)
+) u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .walker_walk_token  (walker_walk_token),
+    .walker_walk_control(walker_walk_control),
+    .walk_status        (walk_status),
+    .walk_alloc_request (walk_alloc_request),
+    .alloc_walk_response(alloc_walk_response),
+    .walk_alloc_free    (walk_alloc_free),
+    .walk_mem_pending   (walk_mem_pending)
+);
