@@ -160,8 +160,11 @@ Module                       Contents
                              ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
                              and table-write buffers)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
+                             and ``arl_spare_walk`` (update walk stage, two
+                             ``arl_spare_node_edit``)
 ``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
-                             spare levels, per-level queues of spare table writes
+                             spare levels, per-level queues of spare table writes, per-level
+                             pending entries A and B of the update token
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
@@ -340,7 +343,7 @@ number. A request that gets no answer two cycles later (valid clear) counts as a
 stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
 no amendment and no free, because the pass will be dropped anyway.
 
-``prev_walk_amend`` is set from J+4 until the next start. The stage above acts on each bit once, in
+``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
 the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
 its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
 first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and

@@ -22,6 +22,8 @@ module arl_spare_walk_checker
 
   localparam bit HasChildLevel = SpareLevel < SpareLevels;
 
+  // Only the bounds and the count of a node are looked at
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic well_formed(input spare_node_t node, input logic family);
     logic ok;
     ok = node.count <= ((family == FamilyIpv6) ? 3'(SpareMaxBounds6) : 3'(SpareMaxBounds4));
@@ -40,6 +42,7 @@ module arl_spare_walk_checker
     end
     return ok;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pass bookkeeping: dropped until the next start, requests and frees since the start
   logic dropped_q;

@@ -1092,12 +1092,17 @@ module arl_tb_spare_level;
         "spare_level: %0d lookups between an owner write and its slot, %0d action owner errors",
         owner_window_lookups, action_owner_errors);
     if (walk_commits < 10 || walk_inserts < 8 || walk_creates < 5 || walk_removals < 3
-        || walk_frees < 1) begin
+        || walk_frees < 1 || walk_nodes_checked < 20 || walk_actions_checked < 10) begin
       fail($sformatf("walk cases too few: %0d commits, %0d inserts, %0d creates, %0d removals",
                      walk_commits, walk_inserts, walk_creates, walk_removals));
     end
     $display("spare_level: %0d walk passes, %0d committed, %0d inserts, %0d creates, %0d removals, %0d frees",
              walk_passes, walk_commits, walk_inserts, walk_creates, walk_removals, walk_frees);
+    $display("spare_level: %0d parked nodes and %0d parked actions compared with the model",
+             walk_nodes_checked, walk_actions_checked);
+    $display("spare_level: %0d routes stored after the random passes, %0d keys checked",
+             routes.size(), random_checked);
+    if (routes.size() < 10 || random_checked < 500) fail("random passes stored too few routes");
     if (errors == 0) begin
       $display("TEST PASSED spare_level");
       $finish;

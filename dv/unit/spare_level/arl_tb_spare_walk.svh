@@ -102,6 +102,8 @@
   int unsigned walk_creates;
   int unsigned walk_removals;
   int unsigned walk_frees;
+  int unsigned walk_nodes_checked;
+  int unsigned walk_actions_checked;
 
   function automatic logic [127:0] key_of(input logic family, input logic [127:0] key);
     return family ? key : {key[127:96], 96'h0};
@@ -747,6 +749,7 @@
         end else begin
           if (want_node) begin
             string diff;
+            walk_nodes_checked++;
             diff = image_diff(parked.data, want.image, token.family);
             if (parked.node != SpareNodeWidth'(want.node)) diff = "node number";
             if (want.created && parked.data != word_of(want.image, token.family)) begin
@@ -757,6 +760,7 @@
                              want.node, diff));
             end
           end
+          if (want_action) walk_actions_checked++;
           if (want_action && (parked.action_addr != SpareActionAddrWidth'(want.node * 8
               + want.action_slot) || parked.action != m_action_value)) begin
             fail($sformatf("%s: level %0d entry %0d action at %0d, want %0d", name, level,
@@ -1128,6 +1132,120 @@
     pass_queue.push_back(pass);
   endfunction
 
+  // Random adds and deletes on one IPv4 node, with the model tables checked against a
+  // brute-force longest match over the stored routes
+  localparam int unsigned RandomPasses = 60;
+  localparam int unsigned RandomRoot = WalkPage1 * 1024 + 32;
+
+  typedef struct {
+    logic [31:0] low;
+    logic [32:0] high;
+    int unsigned length;
+    logic [ActionWidth-1:0] action;
+  } route_t;
+
+  route_t routes[$];
+  route_t pending_route;
+  int unsigned random_checked;
+
+  function automatic pass_t random_pass();
+    pass_t pass;
+    walk_token_t token;
+    route_t route;
+    logic found_stored;
+    if (routes.size() != 0 && $urandom_range(0, 2) == 0) begin
+      int unsigned pick;
+      int covering;
+      pick = $urandom_range(0, routes.size() - 1);
+      route = routes[pick];
+      token = make_token(WalkDelete, FamilyIpv4, v4(route.low), v4(route.high[31:0]), 1'b0,
+                         route.length);
+      covering = -1;
+      foreach (routes[index]) begin
+        if (index != pick && routes[index].low <= route.low && routes[index].high >= route.high
+            && routes[index].length < route.length
+            && (covering < 0 || routes[index].length > routes[covering].length)) begin
+          covering = index;
+        end
+      end
+      if (covering >= 0) begin
+        token.replacement_valid = 1'b1;
+        token.replacement_length = LenWidth'(routes[covering].length);
+        token.replacement_action = routes[covering].action;
+      end
+    end else begin
+      do begin
+        route.length = $urandom_range(3, 20);
+        route.low = $urandom() & ~((32'd1 << (32 - route.length)) - 1);
+        route.high = {1'b0, route.low} + (33'd1 << (32 - route.length));
+        found_stored = 1'b0;
+        foreach (routes[index]) begin
+          if (routes[index].low == route.low && routes[index].length == route.length) begin
+            found_stored = 1'b1;
+          end
+        end
+      end while (found_stored || route.low == 0 || route.high[32]);
+      token = make_token(WalkAdd, FamilyIpv4, v4(route.low), v4(route.high[31:0]), 1'b0,
+                         route.length);
+      route.action = token.action;
+    end
+    pending_route = route;
+    pass = plain_pass("random", token, RandomRoot);
+    return pass;
+  endfunction
+
+  // Longest stored route of a key, and what the model tables give for it
+  function automatic void check_routes(input logic [31:0] key);
+    int best;
+    int unsigned node;
+    int unsigned table_len;
+    logic [ActionWidth-1:0] table_action;
+    best = -1;
+    foreach (routes[index]) begin
+      if (routes[index].low <= key && {1'b0, key} < routes[index].high
+          && (best < 0 || routes[index].length > routes[best].length)) begin
+        best = index;
+      end
+    end
+    node = RandomRoot;
+    table_len = 0;
+    table_action = '0;
+    for (int unsigned level = 1; level <= SpareLevels; level++) begin
+      image_t image;
+      int unsigned branch;
+      image = image_of(node_of(node), FamilyIpv4);
+      branch = 0;
+      for (int unsigned position = 0; position < image.count; position++) begin
+        if (image.bound[position][127:96] <= key) branch++;
+      end
+      if (image.length[branch] > table_len) begin
+        table_len = image.length[branch];
+        table_action = action_of(node * 8 + image.slot[branch]);
+      end
+      if (level == SpareLevels || !image.occ[branch]) break;
+      node = image.block * 8 + branch;
+    end
+    random_checked++;
+    if (best < 0 && table_len != 0) begin
+      fail($sformatf("key %h: tables give /%0d, no route covers it", key, table_len));
+    end
+    if (best >= 0 && (table_len != routes[best].length || table_action != routes[best].action))
+    begin
+      fail($sformatf("key %h: tables give /%0d %h, route is /%0d %h", key, table_len,
+                     table_action, routes[best].length, routes[best].action));
+    end
+  endfunction
+
+  function automatic void check_all_routes();
+    foreach (routes[index]) begin
+      check_routes(routes[index].low);
+      check_routes(routes[index].low - 1);
+      check_routes(routes[index].high[31:0] - 1);
+      check_routes(routes[index].high[31:0]);
+    end
+    repeat (20) check_routes($urandom());
+  endfunction
+
   task automatic walk_tests();
     walk_passes = 0;
     walk_commits = 0;
@@ -1135,6 +1253,8 @@
     walk_creates = 0;
     walk_removals = 0;
     walk_frees = 0;
+    walk_nodes_checked = 0;
+    walk_actions_checked = 0;
     plan_walk_tests();
 
     // Level 1's page through a table write, levels 2 and 3 through the allocator's owner port
@@ -1148,14 +1268,19 @@
       owner_write = '0;
       model_owner[level == 2 ? WalkPage2 : WalkPage3] = '{valid: 1'b1, level: 2'(level)};
     end
-    for (int unsigned index = 0; index < 16; index++) begin
+    for (int unsigned index = 0; index < 80; index++) begin
       alloc_blocks[0].push_back(WalkPage2 * 128 + 40 + index);
       alloc_blocks[1].push_back(WalkPage3 * 128 + 40 + index);
     end
+    random_checked = 0;
 
-    foreach (pass_queue[pass_index]) begin
+    setup_node(RandomRoot, make_node(FamilyIpv4, '{}, '{}, '{}, '{}, 0, 8'h00));
+    for (int unsigned pass_index = 0; pass_index < pass_queue.size() + RandomPasses; pass_index++)
+    begin
       pass_t pass;
-      pass = pass_queue[pass_index];
+      logic random;
+      random = pass_index >= pass_queue.size();
+      pass = random ? random_pass() : pass_queue[pass_index];
       while (setup_queue.size() != 0 && setup_queue[0].before_pass <= pass_index) begin
         table_write_t writes[$];
         setup_write_t write;
@@ -1176,6 +1301,20 @@
       end
       if (pass.expect_rebuild_last && !m_status[SpareLevels-1].rebuild) begin
         fail($sformatf("%s: the model expects no rebuild at level 3", pass.name));
+      end
+      if (random && m_status[0] == '0 && m_status[1] == '0 && m_status[2] == '0) begin
+        if (pass.token.op == WalkAdd) begin
+          routes.push_back(pending_route);
+        end else begin
+          foreach (routes[index]) begin
+            if (routes[index].low == pending_route.low
+                && routes[index].length == pending_route.length) begin
+              routes.delete(index);
+              break;
+            end
+          end
+        end
+        check_all_routes();
       end
       if (pass.flip) begin
         setup_queue.push_front('{before_pass: pass_index + 1, mem: MemSpareNode, addr: pass.root,
