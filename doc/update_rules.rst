@@ -176,7 +176,7 @@ Command                                    default_valid   default_action
 =========================================  ==============  ==========================
 add, with or without replace               1               the command's action
 delete with a valid replacement of len 0   1               the replacement's action
-any other delete                           0               unchanged
+any other delete                           0               0
 =========================================  ==============  ==========================
 
 

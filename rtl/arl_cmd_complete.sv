@@ -127,13 +127,13 @@ module arl_cmd_complete
 
   // A report is kept while the group still leaves room for its completion. Updates cannot lose one,
   // because a command starts only with ReportRoom entries free, so only refusals can be lost.
-  logic                      report_take;
-  logic                      report_lost;
-  logic [    CountWidth-1:0] group_reports;
-  logic [    CountWidth-1:0] group_size;
-  logic [      PtrWidth-1:0] report_ptr;
-  logic [ HostDataWidth-1:0] completion_entry;
-  logic [ HostDataWidth-1:0] report_entry;
+  logic                     report_take;
+  logic                     report_lost;
+  logic [   CountWidth-1:0] group_reports;
+  logic [   CountWidth-1:0] group_size;
+  logic [     PtrWidth-1:0] report_ptr;
+  logic [HostDataWidth-1:0] completion_entry;
+  logic [HostDataWidth-1:0] report_entry;
 
   assign report_take = alloc_cp_report.valid
       && ((CountWidth + 1)'(count_q) + (CountWidth + 1)'(open_q) + 2 <= (CountWidth + 1)'(Depth));

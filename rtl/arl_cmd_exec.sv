@@ -63,12 +63,12 @@ module arl_cmd_exec
     output logic                      release_entry_pop,
 
     // Update walker and allocator
-    output logic                  cp_walker_valid,
-    output walk_command_t         cp_walker_command,
-    input  logic                  walker_cp_done,
-    input  logic           [ 7:0] walker_cp_status,
-    output alloc_release_t        cp_alloc_release,
-    input  alloc_release_result_t alloc_cp_release_result,
+    output logic                        cp_walker_valid,
+    output walk_command_t               cp_walker_command,
+    input  logic                        walker_cp_done,
+    input  logic                  [7:0] walker_cp_status,
+    output alloc_release_t              cp_alloc_release,
+    input  alloc_release_result_t       alloc_cp_release_result,
 
     // Table writes and slots
     output table_write_t                          cp_table_write,
@@ -107,9 +107,7 @@ module arl_cmd_exec
     StateReleaseDrain
   } state_e;
 
-  // Cycles after the last release answer in which the allocator may still report a refusal
-  localparam int unsigned ReportLag = 2;
-  localparam int unsigned ReleaseCountWidth = $clog2(MaxReleaseEntries + 1);
+
 
   // Table depth check shared by bulk-load entries and commit targets
   function automatic logic table_address_ok(input table_id_t id,
@@ -196,25 +194,6 @@ module arl_cmd_exec
     endcase
   end
 
-  // Release entry: block and owner tag, malformed when the level is 0 or the parent lies beyond the
-  // level 5 depth (level 1 blocks) or the spare pool (levels 2 and 3)
-  alloc_release_t                       release_entry;
-  logic                                 release_malformed;
-
-  always_comb begin
-    release_entry.valid        = 1'b1;
-    release_entry.block        = release_entry_data[12:0];
-    release_entry.tag.level    = release_entry_data[17:16];
-    release_entry.tag.parent   = release_entry_data[51:32];
-    release_entry.tag.position = release_entry_data[57:56];
-    release_entry.tag.seq      = release_entry_data[95:64];
-  end
-
-  assign release_malformed = (release_entry.tag.level == '0)
-      || ((release_entry.tag.level == 2'd1)
-          && (32'(release_entry.tag.parent) >= FixedNodeDepth[FixedLevels-1]))
-      || ((release_entry.tag.level != 2'd1) && (32'(release_entry.tag.parent) >= SpareNodes));
-
   // List entry fields
   table_id_t                           list_table_id;
   logic      [TableWriteAddrWidth-1:0] list_addr;
@@ -243,12 +222,20 @@ module arl_cmd_exec
   logic        [TableWriteAddrWidth-1:0] table_write_addr_q;
   logic        [TableWriteDataWidth-1:0] table_write_data_q;
   ctrl_error_t                           error_q;
-  logic        [  ReleaseCountWidth-1:0] release_done_q;
-  logic        [  ReleaseCountWidth-1:0] release_open_q;
-  logic        [    $clog2(ReportLag+1)-1:0] release_lag_q;
-  logic                                  release_failed_q;
-  logic        [     RingIndexWidth-1:0] release_limit_q;
-  alloc_release_t                        release_q;
+
+  // Slot budget
+  logic        [        BudgetWidth-1:0] budget;
+  logic        [     SlotCountWidth-1:0] outstanding;
+  logic                                  budget_free;
+
+  always_comb begin
+    budget = regs_cp_config.tw_budget;
+    if (budget == '0) budget = BudgetWidth'(1);
+    if (budget > BudgetMax) budget = BudgetMax;
+  end
+
+  assign outstanding = grant_count_q - done_count_q;
+  assign budget_free = (outstanding < SlotCountWidth'(budget));
 
   // Add and delete for the walker
   always_comb begin
@@ -264,20 +251,6 @@ module arl_cmd_exec
     cp_walker_command.replacement_length = ring_entry_data[47:40];
     cp_walker_command.replacement_action = ring_entry_data[243:224];
   end
-
-  // Slot budget
-  logic        [        BudgetWidth-1:0] budget;
-  logic        [     SlotCountWidth-1:0] outstanding;
-  logic                                  budget_free;
-
-  always_comb begin
-    budget = regs_cp_config.tw_budget;
-    if (budget == '0) budget = BudgetWidth'(1);
-    if (budget > BudgetMax) budget = BudgetMax;
-  end
-
-  assign outstanding = grant_count_q - done_count_q;
-  assign budget_free = (outstanding < SlotCountWidth'(budget));
 
   // Commit target check over the first target_count entries of the list queue
   logic [MaxCommitTargets-1:0] target_present;
@@ -326,6 +299,12 @@ module arl_cmd_exec
             && table_address_ok(id[0], addr[0]));
   end
 
+  // Release list state
+  logic         release_malformed;
+  logic         release_last;
+  logic         release_quiet;
+  logic         release_failed;
+
   // Next-state decisions
   logic         start;
   logic         finish;
@@ -346,23 +325,24 @@ module arl_cmd_exec
   assign grant = tw_valid_q && fe_cp_tw_grant;
 
   always_comb begin
-    state_d        = state_q;
-    start          = 1'b0;
-    finish         = 1'b0;
-    finish_status  = CplDone;
-    halt_ring      = 1'b0;
-    halt_list      = 1'b0;
-    post           = 1'b0;
-    list_stop      = 1'b0;
-    list_start     = 1'b0;
-    set_skipping   = 1'b0;
-    list_entry_pop = 1'b0;
-    release_start  = 1'b0;
-    release_stop   = 1'b0;
-    release_send   = 1'b0;
-    halt_release   = 1'b0;
+    state_d           = state_q;
+    start             = 1'b0;
+    finish            = 1'b0;
+    finish_status     = CplDone;
+    halt_ring         = 1'b0;
+    halt_list         = 1'b0;
+    post              = 1'b0;
+    list_stop         = 1'b0;
+    list_start        = 1'b0;
+    set_skipping      = 1'b0;
+    list_entry_pop    = 1'b0;
+
+    release_start     = 1'b0;
+    release_stop      = 1'b0;
+    release_send      = 1'b0;
+    halt_release      = 1'b0;
     release_entry_pop = 1'b0;
-    cp_walker_valid = 1'b0;
+    cp_walker_valid   = 1'b0;
 
     case (state_q)
       StateIdle: begin
@@ -420,7 +400,7 @@ module arl_cmd_exec
           halt_list = 1'b1;
           list_stop = 1'b1;
           release_stop = 1'b1;
-          state_d   = StateIdle;
+          state_d = StateIdle;
         end else if (targets_arrived) begin
           if (targets_ok) begin
             state_d = (cmd_release_count != '0) ? StateReleaseCheck : StateCommitPost;
@@ -450,7 +430,7 @@ module arl_cmd_exec
             state_d = StateIdle;
           end else begin
             release_entry_pop = 1'b1;
-            if (32'(release_done_q) + 1 == 32'(cmd_release_count)) begin
+            if (release_last) begin
               release_start = 1'b1;
               state_d = (cmd_count != '0) ? StateCommitPost : StateReleaseWait;
             end
@@ -471,15 +451,15 @@ module arl_cmd_exec
           end else begin
             release_send = 1'b1;
             release_entry_pop = 1'b1;
-            if (32'(release_done_q) + 1 == 32'(cmd_release_count)) state_d = StateReleaseDrain;
+            if (release_last) state_d = StateReleaseDrain;
           end
         end
       end
 
       StateReleaseDrain: begin
-        if ((release_open_q == '0) && (release_lag_q == '0) && !alloc_cp_release_result.valid) begin
+        if (release_quiet) begin
           release_stop = 1'b1;
-          finish = !release_failed_q;
+          finish = !release_failed;
           state_d = StateIdle;
         end
       end
@@ -505,7 +485,7 @@ module arl_cmd_exec
       StateRequest: begin
         if (grant && request_last_q && (cmd_opcode == OpCommit) && (cmd_release_count != '0)) begin
           list_stop = 1'b1;
-          state_d = StateReleaseWait;
+          state_d   = StateReleaseWait;
         end else if (grant && request_last_q) begin
           list_stop = 1'b1;
           finish = 1'b1;
@@ -609,58 +589,29 @@ module arl_cmd_exec
     end
   end
 
-  // Release list: entries taken in this read of the list, answers still due, and the report lag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_done_q   <= '0;
-      release_open_q   <= '0;
-      release_lag_q    <= '0;
-      release_failed_q <= 1'b0;
-      release_limit_q  <= '0;
-      release_q        <= '0;
-    end else begin
-      if (release_start || release_stop) begin
-        release_done_q <= '0;
-      end else if (release_entry_pop) begin
-        release_done_q <= release_done_q + 1'b1;
-      end
-
-      if (release_send != alloc_cp_release_result.valid) begin
-        release_open_q <= release_send ? release_open_q + 1'b1 : release_open_q - 1'b1;
-      end
-
-      if (alloc_cp_release_result.valid) begin
-        release_lag_q <= ($clog2(ReportLag + 1))'(ReportLag);
-      end else if (release_lag_q != '0) begin
-        release_lag_q <= release_lag_q - 1'b1;
-      end
-
-      if (halt_release) begin
-        release_failed_q <= 1'b1;
-      end else if (state_q == StateIdle) begin
-        release_failed_q <= 1'b0;
-      end
-
-      if (release_start) begin
-        release_limit_q <= RingIndexWidth'(cmd_release_count);
-      end else if (release_stop) begin
-        release_limit_q <= '0;
-      end
-
-      release_q.valid <= release_send;
-      if (release_send) begin
-        release_q.block <= release_entry.block;
-        release_q.tag   <= release_entry.tag;
-      end
-    end
-  end
-
-  assign cp_alloc_release = release_q;
-
-  assign release_restart = release_start || release_stop;
-  assign release_base = {cmd_release_addr[HostAddrWidth-1:HostBeatShift], {HostBeatShift{1'b0}}};
-  assign release_limit = release_start ? RingIndexWidth'(cmd_release_count)
-      : (release_stop ? '0 : release_limit_q);
+  // Release list reads and releases
+  arl_cmd_release u_release (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .exec_release_start     (release_start),
+      .exec_release_stop      (release_stop),
+      .exec_release_send      (release_send),
+      .exec_release_fail      (halt_release),
+      .exec_idle              (state_q == StateIdle),
+      .cmd_release_count      (cmd_release_count),
+      .cmd_release_addr       (cmd_release_addr),
+      .release_entry_pop      (release_entry_pop),
+      .release_entry_data     (release_entry_data),
+      .release_malformed      (release_malformed),
+      .release_last           (release_last),
+      .release_quiet          (release_quiet),
+      .release_failed         (release_failed),
+      .release_restart        (release_restart),
+      .release_base           (release_base),
+      .release_limit          (release_limit),
+      .cp_alloc_release       (cp_alloc_release),
+      .alloc_cp_release_result(alloc_cp_release_result)
+  );
 
   // Table-write bus, valid for one cycle per posted word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -718,13 +669,6 @@ module arl_cmd_exec
   // Entry fields that only later commands or other units use
   logic unused_ok;
   assign unused_ok = ^{
-    release_entry_data[HostDataWidth-1:96],
-    release_entry_data[63:58],
-    release_entry_data[55:52],
-    release_entry_data[31:18],
-    release_entry_data[15:13],
-    release_entry.valid,
-    alloc_cp_release_result.accepted,
     regs_cp_config.cmd_base[5:0],
     regs_cp_config.cmd_prod,
     regs_cp_config.cpl_base,

@@ -35,13 +35,13 @@ module arl_cmd_proc
     input  logic         [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
 
     // Update walker and allocator
-    output logic                                  cp_walker_valid,
-    output walk_command_t                         cp_walker_command,
-    input  logic                                  walker_cp_done,
-    input  logic                  [          7:0] walker_cp_status,
-    output alloc_release_t                        cp_alloc_release,
-    input  alloc_release_result_t                 alloc_cp_release_result,
-    input  alloc_report_t                         alloc_cp_report,
+    output logic                        cp_walker_valid,
+    output walk_command_t               cp_walker_command,
+    input  logic                        walker_cp_done,
+    input  logic                  [7:0] walker_cp_status,
+    output alloc_release_t              cp_alloc_release,
+    input  alloc_release_result_t       alloc_cp_release_result,
+    input  alloc_report_t               alloc_cp_report,
 
     // AXI4 manager
     output logic [              3:0] m_axi_awid,
@@ -82,89 +82,89 @@ module arl_cmd_proc
   localparam logic [RingIndexWidth-1:0] ListMask = '1;
 
   // Manager clients
-  logic             [        ReadClients-1:0]                    client_axi_rd_req_valid;
-  logic             [        ReadClients-1:0]                    axi_client_rd_req_ready;
-  host_request_t    [        ReadClients-1:0]                    client_axi_rd_req;
-  logic             [        ReadClients-1:0]                    axi_client_rd_beat_valid;
-  host_read_beat_t                                               axi_client_rd_beat;
+  logic             [           ReadClients-1:0]                    client_axi_rd_req_valid;
+  logic             [           ReadClients-1:0]                    axi_client_rd_req_ready;
+  host_request_t    [           ReadClients-1:0]                    client_axi_rd_req;
+  logic             [           ReadClients-1:0]                    axi_client_rd_beat_valid;
+  host_read_beat_t                                                  axi_client_rd_beat;
 
-  logic                                                          complete_axi_wr_req_valid;
-  logic                                                          axi_complete_wr_req_ready;
-  host_request_t                                                 complete_axi_wr_req;
-  logic                                                          complete_axi_wr_data_valid;
-  logic                                                          axi_complete_wr_data_ready;
-  logic             [      HostDataWidth-1:0]                    complete_axi_wr_data;
-  logic                                                          axi_complete_wr_done_valid;
-  host_write_done_t                                              axi_complete_wr_done;
+  logic                                                             complete_axi_wr_req_valid;
+  logic                                                             axi_complete_wr_req_ready;
+  host_request_t                                                    complete_axi_wr_req;
+  logic                                                             complete_axi_wr_data_valid;
+  logic                                                             axi_complete_wr_data_ready;
+  logic             [         HostDataWidth-1:0]                    complete_axi_wr_data;
+  logic                                                             axi_complete_wr_done_valid;
+  host_write_done_t                                                 axi_complete_wr_done;
 
   // Ring prefetch
-  logic                                                          ring_run;
-  logic                                                          ring_restart;
-  logic             [      HostAddrWidth-1:0]                    ring_base;
-  logic             [     RingIndexWidth-1:0]                    ring_index;
-  logic             [     RingIndexWidth-1:0]                    ring_mask;
-  logic                                                          ring_entry_valid;
-  logic             [       CommandWidth-1:0]                    ring_entry_data;
-  logic                                                          ring_entry_error;
-  logic             [                    1:0]                    ring_entry_resp;
-  logic             [      HostAddrWidth-1:0]                    ring_entry_error_addr;
-  logic                                                          ring_entry_pop;
-  logic             [$clog2(RingDepth+1)-1:0]                    ring_entry_count;
-  logic             [      HostDataWidth-1:0]                    ring_peek_header;
-  logic                                                          ring_peek_error;
-  logic             [                    1:0]                    ring_peek_resp;
-  logic             [      HostAddrWidth-1:0]                    ring_peek_error_addr;
+  logic                                                             ring_run;
+  logic                                                             ring_restart;
+  logic             [         HostAddrWidth-1:0]                    ring_base;
+  logic             [        RingIndexWidth-1:0]                    ring_index;
+  logic             [        RingIndexWidth-1:0]                    ring_mask;
+  logic                                                             ring_entry_valid;
+  logic             [          CommandWidth-1:0]                    ring_entry_data;
+  logic                                                             ring_entry_error;
+  logic             [                       1:0]                    ring_entry_resp;
+  logic             [         HostAddrWidth-1:0]                    ring_entry_error_addr;
+  logic                                                             ring_entry_pop;
+  logic             [   $clog2(RingDepth+1)-1:0]                    ring_entry_count;
+  logic             [         HostDataWidth-1:0]                    ring_peek_header;
+  logic                                                             ring_peek_error;
+  logic             [                       1:0]                    ring_peek_resp;
+  logic             [         HostAddrWidth-1:0]                    ring_peek_error_addr;
 
   // List prefetch
-  logic                                                          list_restart;
-  logic             [      HostAddrWidth-1:0]                    list_base;
-  logic             [     RingIndexWidth-1:0]                    list_limit;
-  logic                                                          list_entry_valid;
-  logic             [     ListEntryWidth-1:0]                    list_entry_data;
-  logic                                                          list_entry_error;
-  logic             [                    1:0]                    list_entry_resp;
-  logic             [      HostAddrWidth-1:0]                    list_entry_error_addr;
-  logic                                                          list_entry_pop;
-  logic             [$clog2(ListDepth+1)-1:0]                    list_entry_count;
-  logic             [   MaxCommitTargets-1:0][HostDataWidth-1:0] list_peek_header;
-  logic             [   MaxCommitTargets-1:0]                    list_peek_error;
-  logic             [   MaxCommitTargets-1:0][              1:0] list_peek_resp;
-  logic             [   MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr;
+  logic                                                             list_restart;
+  logic             [         HostAddrWidth-1:0]                    list_base;
+  logic             [        RingIndexWidth-1:0]                    list_limit;
+  logic                                                             list_entry_valid;
+  logic             [        ListEntryWidth-1:0]                    list_entry_data;
+  logic                                                             list_entry_error;
+  logic             [                       1:0]                    list_entry_resp;
+  logic             [         HostAddrWidth-1:0]                    list_entry_error_addr;
+  logic                                                             list_entry_pop;
+  logic             [   $clog2(ListDepth+1)-1:0]                    list_entry_count;
+  logic             [      MaxCommitTargets-1:0][HostDataWidth-1:0] list_peek_header;
+  logic             [      MaxCommitTargets-1:0]                    list_peek_error;
+  logic             [      MaxCommitTargets-1:0][              1:0] list_peek_resp;
+  logic             [      MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr;
 
   // Release list prefetch
-  logic                                                          release_restart;
-  logic             [      HostAddrWidth-1:0]                    release_base;
-  logic             [     RingIndexWidth-1:0]                    release_limit;
-  logic                                                          release_entry_valid;
-  logic             [      HostDataWidth-1:0]                    release_entry_data;
-  logic                                                          release_entry_error;
-  logic             [                    1:0]                    release_entry_resp;
-  logic             [      HostAddrWidth-1:0]                    release_entry_error_addr;
-  logic                                                          release_entry_pop;
-  logic          [$clog2(ReleaseDepth+1)-1:0]                    release_entry_count;
-  logic             [      HostDataWidth-1:0]                    release_peek_header;
-  logic                                                          release_peek_error;
-  logic             [                    1:0]                    release_peek_resp;
-  logic             [      HostAddrWidth-1:0]                    release_peek_error_addr;
+  logic                                                             release_restart;
+  logic             [         HostAddrWidth-1:0]                    release_base;
+  logic             [        RingIndexWidth-1:0]                    release_limit;
+  logic                                                             release_entry_valid;
+  logic             [         HostDataWidth-1:0]                    release_entry_data;
+  logic                                                             release_entry_error;
+  logic             [                       1:0]                    release_entry_resp;
+  logic             [         HostAddrWidth-1:0]                    release_entry_error_addr;
+  logic                                                             release_entry_pop;
+  logic             [$clog2(ReleaseDepth+1)-1:0]                    release_entry_count;
+  logic             [         HostDataWidth-1:0]                    release_peek_header;
+  logic                                                             release_peek_error;
+  logic             [                       1:0]                    release_peek_resp;
+  logic             [         HostAddrWidth-1:0]                    release_peek_error_addr;
 
   // Completion queue
-  logic                                                          exec_complete_push;
-  completion_t                                                   exec_complete_entry;
-  logic             [     SlotCountWidth-1:0]                    exec_complete_target;
-  logic                                                          complete_exec_space;
-  logic             [     SlotCountWidth-1:0]                    exec_complete_done_count;
-  logic                                                          complete_exec_failed;
+  logic                                                             exec_complete_push;
+  completion_t                                                      exec_complete_entry;
+  logic             [        SlotCountWidth-1:0]                    exec_complete_target;
+  logic                                                             complete_exec_space;
+  logic             [        SlotCountWidth-1:0]                    exec_complete_done_count;
+  logic                                                             complete_exec_failed;
 
   // Status
-  logic                                                          exec_halted;
-  logic                                                          exec_skipping;
-  logic                                                          exec_idle;
-  logic             [     RingIndexWidth-1:0]                    exec_cmd_cons;
-  ctrl_error_t                                                   exec_error;
-  logic             [     RingIndexWidth-1:0]                    complete_cpl_prod;
-  logic                                                          complete_written;
-  logic                                                          complete_idle;
-  ctrl_error_t                                                   complete_error;
+  logic                                                             exec_halted;
+  logic                                                             exec_skipping;
+  logic                                                             exec_idle;
+  logic             [        RingIndexWidth-1:0]                    exec_cmd_cons;
+  ctrl_error_t                                                      exec_error;
+  logic             [        RingIndexWidth-1:0]                    complete_cpl_prod;
+  logic                                                             complete_written;
+  logic                                                             complete_idle;
+  ctrl_error_t                                                      complete_error;
 
   arl_axi_manager #(
       .ReadClients   (ReadClients),

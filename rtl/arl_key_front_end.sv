@@ -96,14 +96,6 @@ module arl_key_front_end
   logic        [     RootEntryWidth-1:0] tw_head_data;
   logic                                  tw_pop_s1;
 
-  // Default route of a /0 update, applied by write slot A
-  root_entry_t                           token_root_q;
-  logic                                  token_root_valid_q;
-  walk_status_t                          walk_status_q;
-  logic                                  default_write_s1;
-  root_entry_t                           default_entry;
-  logic        [     RootEntryWidth-1:0] root_write_data_s1;
-
   // Init: clear the root table once after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,6 +197,14 @@ module arl_key_front_end
       .pop           (tw_pop_s1)
   );
 
+  // Default route of a /0 update, applied by write slot A
+  root_entry_t                       token_root_q;
+  logic                              token_root_valid_q;
+  walk_status_t                      walk_status_q;
+  logic                              default_write_s1;
+  root_entry_t                       default_entry;
+  logic         [RootEntryWidth-1:0] root_write_data_s1;
+
   // Root table access point
   assign root_read_s1 = kind_reads_root(kind_s1_q);
   assign tw_pop_s1 = (kind_s1_q == SlotTableWrite) && tw_head_valid
@@ -224,9 +224,8 @@ module arl_key_front_end
     if (walker_walk_token.op == WalkDelete) begin
       default_entry.default_valid = walker_walk_token.replacement_valid
           && (walker_walk_token.replacement_length == '0);
-      if (default_entry.default_valid) begin
-        default_entry.default_action = walker_walk_token.replacement_action;
-      end
+      default_entry.default_action = default_entry.default_valid
+          ? walker_walk_token.replacement_action : '0;
     end else begin
       default_entry.default_valid  = 1'b1;
       default_entry.default_action = walker_walk_token.action;

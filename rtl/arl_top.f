@@ -21,6 +21,7 @@ rtl/arl_nh_resolver.sv
 rtl/arl_result_fifo.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
+rtl/arl_cmd_release.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv

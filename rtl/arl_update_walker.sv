@@ -28,11 +28,11 @@ module arl_update_walker
     input  logic           fe_walker_write_grant,
 
     // Walk stages
-    input  slot_kind_e                     spare_walker_slot_kind,
-    input  walk_status_t [ WalkStages:0]   stage_walker_status,
-    output walk_token_t                    walker_walk_token,
-    output walk_control_t                  walker_walk_control,
-    output walk_bound_t  [           1:0]  walker_walk_bound,
+    input  slot_kind_e                   spare_walker_slot_kind,
+    input  walk_status_t  [WalkStages:0] stage_walker_status,
+    output walk_token_t                  walker_walk_token,
+    output walk_control_t                walker_walk_control,
+    output walk_bound_t   [         1:0] walker_walk_bound,
 
     // Allocator
     output logic walker_alloc_settle,
@@ -80,8 +80,7 @@ module arl_update_walker
   logic          [  KeyWidth-1:0] high_bound;
 
   assign host_mask = {KeyWidth{1'b1}} >> command_q.length;
-  assign low_bound = command_q.address & ~host_mask
-      & (command_q.family ? TopKey6 : TopKey4);
+  assign low_bound = command_q.address & ~host_mask & (command_q.family ? TopKey6 : TopKey4);
   assign high_sum = {1'b0, low_bound | host_mask} + (KeyWidth + 1)'(1);
   assign high_is_top = high_sum[KeyWidth];
   assign high_bound = high_is_top ? (command_q.family ? TopKey6 : TopKey4) : high_sum[KeyWidth-1:0];
@@ -108,8 +107,8 @@ module arl_update_walker
   assign high_passed = (state_q == WalkerRead) && (spare_walker_slot_kind == SlotTokenHigh);
 
   always_comb begin
-    pass_done = 1'b0;
-    pass_retry = 1'b0;
+    pass_done   = 1'b0;
+    pass_retry  = 1'b0;
     fail_status = CplDone;
     if (status_any.ecc_abort) begin
       fail_status = CplEccAbort;

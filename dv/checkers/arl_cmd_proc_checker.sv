@@ -33,13 +33,13 @@ module arl_cmd_proc_checker
     input logic                           complete_exec_space,
 
     // Walker, release list and allocator
-    input logic                                 cp_walker_valid,
-    input logic                                 walker_cp_done,
-    input logic                                 release_entry_valid,
-    input logic                                 release_entry_pop,
-    input logic        [$clog2(ReleaseDepth+1)-1:0] release_entry_count,
-    input alloc_release_t                       cp_alloc_release,
-    input alloc_release_result_t                alloc_cp_release_result
+    input logic                                               cp_walker_valid,
+    input logic                                               walker_cp_done,
+    input logic                                               release_entry_valid,
+    input logic                                               release_entry_pop,
+    input logic                  [$clog2(ReleaseDepth+1)-1:0] release_entry_count,
+    input alloc_release_t                                     cp_alloc_release,
+    input alloc_release_result_t                              alloc_cp_release_result
 );
 
   default clocking @(posedge clk);

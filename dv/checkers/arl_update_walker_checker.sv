@@ -75,7 +75,9 @@ module arl_update_walker_checker
   assert property (walker_walk_control.start |=> walker_fe_token_valid);
   token_hold :
   assert property (walker_fe_token_valid && !fe_walker_token_grant |=> walker_fe_token_valid
-                   && $stable(walker_fe_token));
+                   && $stable(
+      walker_fe_token
+  ));
   one_token_per_pass :
   assert property (walker_fe_token_valid |-> !token_granted_q);
   token_matches_broadcast :

@@ -58,3 +58,5 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding)
 ) u_axi_manager_checker (.*);
+
+bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);

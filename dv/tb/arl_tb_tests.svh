@@ -514,7 +514,16 @@ task automatic test_bad_command();
   run_lookups(3000, 0, 90);
 endtask
 
-// Add and delete complete with not supported, and later commands are skipped
+// Removes the /0 route of one VRF and family from the current route set
+function automatic void drop_default_routes(int key);
+  route_t kept[$];
+  foreach (routes_now.routes[key][n]) begin
+    if (routes_now.routes[key][n].len != 0) kept.push_back(routes_now.routes[key][n]);
+  end
+  routes_now.routes[key] = kept;
+endfunction
+
+// A /0 add and delete complete done, and a failed add or delete makes later commands skipped
 task automatic test_add_delete();
   list_entry_t list[$];
   longint unsigned list_addr;
@@ -538,8 +547,33 @@ task automatic test_add_delete();
   tables_after.apply(list[0]);
   tables_after.apply(list[1]);
 
-  expect_command(command_add(12'd7, 1'b0, {32'h0A0B_0C00, 96'd0}, 24, 20'h00005), CplNotSupported,
-                 "add");
+  // A /0 add and delete rewrite the default route of a loaded VRF and complete done. The action
+  // is one that the case already uses, so it resolves.
+  begin
+    int key;
+    route_t route;
+    logic [511:0] command;
+    key = routes_now.vrf_list[0];
+    route = '0;
+    route.action = routes_now.routes[key][0].action;
+    drop_default_routes(key);
+    command = command_add(VrfWidth'(key), key[VrfWidth], '0, 0, route.action);
+    command[8] = 1'b1;
+    expect_command(command, CplDone, "add of a default route");
+    routes_now.add(VrfWidth'(key), key[VrfWidth], route);
+    model_now = new(routes_now, tables_now);
+    run_lookups(1500, 0, 90);
+    expect_register(RegStatus, 32'h4, 32'h0, "no skipping after a done add");
+
+    expect_command(command_delete(VrfWidth'(key), key[VrfWidth], '0, 0), CplDone,
+                   "delete of the default route");
+    drop_default_routes(key);
+    model_now = new(routes_now, tables_now);
+    run_lookups(1500, 0, 90);
+  end
+
+  // A failed add or delete starts skipping, which only resume ends
+  expect_command(command_add(12'd7, 1'b1, '0, 129, 20'h00005), CplBadCommand, "add of a /129");
   expect_command(command_fence(), CplSkipped, "fence after add");
   expect_command(command_bulk_load(list_addr, list.size()), CplSkipped, "bulk load after add");
   expect_command(command_commit(list_addr, 0, 1'b1), CplSkipped, "commit after add");
@@ -553,8 +587,8 @@ task automatic test_add_delete();
   model_now  = new(routes_now, tables_now);
   run_lookups(1500, 0, 90);
 
-  expect_command(command_delete(12'd7, 1'b1, {32'h2001_0DB8, 96'd0}, 32), CplNotSupported,
-                 "delete");
+  expect_command(command_delete(12'd7, 1'b0, {32'h2001_0DB8, 96'd0}, 40), CplBadCommand,
+                 "delete of a /40");
   expect_command(command_fence(), CplSkipped, "fence after delete");
   u_cpu.reg_write(RegCtrl, 32'h3);
   expect_command(command_add(12'd7, 1'b0, '0, 33, 20'h00005), CplBadCommand, "add of a /33");

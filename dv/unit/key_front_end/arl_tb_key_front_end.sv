@@ -291,7 +291,8 @@ module arl_tb_key_front_end;
         entry.default_valid  = 1'b1;
         entry.default_action = walker_walk_token.replacement_action;
       end else begin
-        entry.default_valid = 1'b0;
+        entry.default_valid  = 1'b0;
+        entry.default_action = '0;
       end
     end else begin
       entry.default_valid  = 1'b1;
