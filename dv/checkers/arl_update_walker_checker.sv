@@ -88,6 +88,11 @@ module arl_update_walker_checker
   token_stable :
   assert property (pass_open_q && !walker_walk_control.start |-> $stable(walker_walk_token));
 
+  // The token high slot reaches the head's watch point, or no verdict would ever come
+  high_slot_seen :
+  assert property (walker_fe_token_valid && fe_walker_token_grant |-> ##[1:LookupLatency]
+                   spare_walker_slot_kind == SlotTokenHigh);
+
   // Write pair only after a settled done verdict, once per pass
   write_after_settle :
   assert property (walker_fe_write_valid |-> settled_q && !walker_alloc_settle);
