@@ -1428,6 +1428,7 @@ module arl_tb_cmd_proc;
     repeat (200) @(negedge clk);
     for (int n = 0; n < 12; n++) begin
       if (n % 4 == 0) bulk(2, -1, 1'b1);
+      else if (n % 4 == 1) update(CplDone, 1'b1);
       else simple(OpFence, CplDone, 1'b1);
     end
     publish();
