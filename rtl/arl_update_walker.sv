@@ -42,8 +42,8 @@ module arl_update_walker
 );
 
   localparam int unsigned DelayWidth = $clog2(LookupLatency + 1);
-  localparam logic [KeyWidth-1:0] TopKey6 = '1;
-  localparam logic [KeyWidth-1:0] TopKey4 = {{Ipv4Width{1'b1}}, {(KeyWidth - Ipv4Width) {1'b0}}};
+  localparam logic [KeyWidth-1:0] TopKeyIpv6 = '1;
+  localparam logic [KeyWidth-1:0] TopKeyIpv4 = {{Ipv4Width{1'b1}}, {(KeyWidth - Ipv4Width) {1'b0}}};
 
   typedef enum logic [3:0] {
     WalkerIdle,
@@ -71,8 +71,8 @@ module arl_update_walker
   logic                           done_q;
   logic          [           7:0] status_q;
 
-  // Bounds of the prefix in key space, where an IPv4 prefix sits in key[127:96]. hb = lb + 2^(128
-  // - len) is taken as (lb | host bits) + 1, and a carry out of the key means hb = 2^W.
+  // Bounds in key space, where an IPv4 prefix sits in key[127:96]. We add the prefix's size as
+  // (lb | host bits) + 1, and a carry out of the key means hb = 2^W.
   logic          [  KeyWidth-1:0] host_mask;
   logic          [  KeyWidth-1:0] low_bound;
   logic          [    KeyWidth:0] high_sum;
@@ -80,10 +80,10 @@ module arl_update_walker
   logic          [  KeyWidth-1:0] high_bound;
 
   assign host_mask = {KeyWidth{1'b1}} >> command_q.length;
-  assign low_bound = command_q.address & ~host_mask & (command_q.family ? TopKey6 : TopKey4);
+  assign low_bound = command_q.address & ~host_mask & (command_q.family ? TopKeyIpv6 : TopKeyIpv4);
   assign high_sum = {1'b0, low_bound | host_mask} + (KeyWidth + 1)'(1);
   assign high_is_top = high_sum[KeyWidth];
-  assign high_bound = high_is_top ? (command_q.family ? TopKey6 : TopKey4) : high_sum[KeyWidth-1:0];
+  assign high_bound = high_is_top ? (command_q.family ? TopKeyIpv6 : TopKeyIpv4) : high_sum[KeyWidth-1:0];
 
   // Verdict over the front end and every walk stage
   walk_status_t status_any;
