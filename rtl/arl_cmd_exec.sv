@@ -360,7 +360,8 @@ module arl_cmd_exec
           end else if (cmd_update) begin
             cp_walker_valid = 1'b1;
             state_d = StateUpdate;
-          end else if ((cmd_opcode == OpFence) || (cmd_release_only && (cmd_release_count == '0))) begin
+          end else if ((cmd_opcode == OpFence)
+                       || (cmd_release_only && (cmd_release_count == '0))) begin
             finish = 1'b1;
           end else if (cmd_opcode == OpBulkLoad) begin
             list_start = 1'b1;

@@ -321,7 +321,8 @@ module arl_key_front_end
       walk_status_q      <= '0;
     end else begin
       if ((kind_s2_q == SlotTokenLow) && !root_uncorrectable_s2) token_root_valid_q <= 1'b1;
-      if (((kind_s2_q == SlotTokenLow) || (kind_s2_q == SlotTokenHigh)) && root_uncorrectable_s2) begin
+      if (((kind_s2_q == SlotTokenLow) || (kind_s2_q == SlotTokenHigh))
+          && root_uncorrectable_s2) begin
         walk_status_q.ecc_abort <= 1'b1;
       end
     end

@@ -83,7 +83,8 @@ module arl_update_walker
   assign low_bound = command_q.address & ~host_mask & (command_q.family ? TopKeyIpv6 : TopKeyIpv4);
   assign high_sum = {1'b0, low_bound | host_mask} + (KeyWidth + 1)'(1);
   assign high_is_top = high_sum[KeyWidth];
-  assign high_bound = high_is_top ? (command_q.family ? TopKeyIpv6 : TopKeyIpv4) : high_sum[KeyWidth-1:0];
+  assign high_bound = high_is_top ? (command_q.family ? TopKeyIpv6 : TopKeyIpv4)
+      : high_sum[KeyWidth-1:0];
 
   // Verdict over the front end and every walk stage
   walk_status_t status_any;
