@@ -165,8 +165,9 @@ Module                       Contents
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
-                             checks, bulk load, commit and releases (``arl_cmd_exec``),
-                             completions and block reports (``arl_cmd_complete``)
+                             checks, bulk load and commit (``arl_cmd_exec``), releases
+                             (``arl_cmd_release``), completions and block reports
+                             (``arl_cmd_complete``)
 ``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
 ``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters
