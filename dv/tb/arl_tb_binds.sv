@@ -106,3 +106,5 @@ bind arl_scrub_port arl_scrubber_checker #(
     .held_valid    (held_valid),
     .scrub_event   (scrub_event)
 );
+
+bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);
