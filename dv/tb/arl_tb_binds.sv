@@ -58,3 +58,5 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding)
 ) u_axi_manager_checker (.*);
+
+bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);

@@ -90,6 +90,7 @@ module arl_tb_spare_alloc;
   int page_owner[Pages];
   int page_live[Pages];
   int page_generation[Pages];
+  int page_last_owner[Pages];
   int current_page[Levels];
   int current_next[Levels];
   entry_t fifo[Levels][$];
@@ -121,6 +122,7 @@ module arl_tb_spare_alloc;
   int refused_releases;
   int page_returns;
   int page_takes;
+  int cross_level_takes;
   int settles;
   int cancels;
   int overlaps;
@@ -161,6 +163,7 @@ module arl_tb_spare_alloc;
       page_owner[page] = 0;
       page_live[page] = 0;
       page_generation[page] = 0;
+      page_last_owner[page] = 0;
     end
     for (int level = 0; level < Levels; level++) begin
       current_page[level] = -1;
@@ -251,8 +254,10 @@ module arl_tb_spare_alloc;
     if (pool >= 0) begin
       int old_page = current_page[level];
       answer = AllocGranted;
-      block = pool * PageBlocks;
+      block  = pool * PageBlocks;
+      if (page_last_owner[pool] != 0 && page_last_owner[pool] != level + 1) cross_level_takes++;
       page_owner[pool] = level + 1;
+      page_last_owner[pool] = level + 1;
       expected_owner_writes.push_back(owner_code(pool, level + 1));
       page_takes++;
       current_page[level] = pool;
@@ -511,8 +516,11 @@ module arl_tb_spare_alloc;
 
   // Request from the walk stage of a level; returns the answer
   task automatic request(int level, output alloc_answer_e answer);
+    request_tagged(level, random_tag(level), answer);
+  endtask
+
+  task automatic request_tagged(int level, owner_tag_t tag, output alloc_answer_e answer);
     int block;
-    owner_tag_t tag = random_tag(level);
     tick();
     walk_alloc_request[level] = '{valid: 1'b1, tag: tag};
     model_request(level, tag, answer, block);
@@ -647,6 +655,58 @@ module arl_tb_spare_alloc;
     cancel();
     quiet();
   endtask
+
+  // Directed: a block is freed and granted again to the same pointer by a later command, and a
+  // release that still names the first grant is refused
+  task automatic directed_regrant();
+    alloc_answer_e answer;
+    owner_tag_t first_tag;
+    owner_tag_t second_tag;
+    int block;
+    command_seq++;
+    quiet();
+    first_tag = random_tag(2);
+    request_tagged(2, first_tag, answer);
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    block = pass_free_target(first_tag);
+    command_seq++;
+    tick();
+    walk_alloc_free[1] = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: first_tag};
+    pass_frees.push_back('{block: block, level: 2, tag: first_tag});
+    idle(8);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    command_seq++;
+    second_tag = first_tag;
+    second_tag.seq = command_seq;
+    request_tagged(2, second_tag, answer);
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    if (state[block] != Owned || owner_tag[block] != second_tag) begin
+      fail($sformatf("regrant: block %0d did not go back to the same pointer", block));
+    end
+    release_block(block, first_tag);
+    release_block(block, second_tag);
+    quiet();
+  endtask
+
+  // The block that the model granted for a tag
+  function automatic int pass_free_target(owner_tag_t tag);
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned && owner_tag[block] == tag) return block;
+    end
+    fail("regrant: the granted block is not owned");
+    return 0;
+  endfunction
 
   // Fill one level until its pool runs out, then check wait and empty
   task automatic fill(int max_passes, bit mixed_levels, int fill_level);
@@ -786,9 +846,11 @@ module arl_tb_spare_alloc;
     alloc_answer_e answer;
     int first_page;
     // Level 1 takes a page and a second one, then gives back every block of the first
-    fill(22, 1'b0, 0);
-    first_page = current_page[0];
     fill(1, 1'b0, 0);
+    first_page = current_page[0];
+    for (int count = 0; count < 64 && current_page[0] == first_page; count++) begin
+      fill(1, 1'b0, 0);
+    end
     quiet();
     for (int block = 0; block < Blocks; block++) begin
       if (state[block] == Owned && page_of(block) == first_page) begin
@@ -796,6 +858,7 @@ module arl_tb_spare_alloc;
       end
     end
     quiet();
+    if (page_owner[first_page] != 0) fail("stale: the emptied page did not go back to the pool");
     // Release the first blocks of the current page too, so level 1 has current entries
     // behind the stale ones
     for (int block = 0; block < Blocks; block++) begin
@@ -810,7 +873,9 @@ module arl_tb_spare_alloc;
     quiet();
     // Level 2 takes the returned page
     pass(1, 0, 1'b1, failed);
-    if (!failed) begin
+    if (failed) begin
+      wait_retry_ready();
+    end else begin
       quiet();
       grace_end();
     end
@@ -883,12 +948,14 @@ module arl_tb_spare_alloc;
     idle(4);
     check_quiet("after init");
 
+    directed_stale();
+    check_quiet("stale");
+    directed_regrant();
+    check_quiet("regrant");
     directed_release();
     check_quiet("release");
     random_traffic(400);
     check_quiet("random, first round");
-    directed_stale();
-    check_quiet("stale");
     random_traffic(600);
     check_quiet("random, second round");
     directed_wait();
@@ -911,13 +978,15 @@ module arl_tb_spare_alloc;
     if (answers[AllocWait] == 0) fail("no wait answer seen");
     if (answers[AllocEmpty] == 0) fail("no empty answer seen");
     if (page_returns < 4) fail($sformatf("only %0d page returns", page_returns));
+    if (cross_level_takes == 0) fail("no page was taken by another level after its return");
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
     end
     if (overlaps < 20) fail($sformatf("only %0d passes overlapped a grace period", overlaps));
-    $display("granted %0d, stale %0d, wait %0d, empty %0d, page takes %0d, returns %0d",
-             answers[AllocGranted], answers[AllocStale], answers[AllocWait], answers[AllocEmpty],
-             page_takes, page_returns);
+    $display("granted %0d, stale %0d, wait %0d, empty %0d", answers[AllocGranted],
+             answers[AllocStale], answers[AllocWait], answers[AllocEmpty]);
+    $display("page takes %0d, %0d of them after another level, returns %0d", page_takes,
+             cross_level_takes, page_returns);
     $display("releases %0d accepted, %0d refused, settles %0d, cancels %0d, reports %0d",
              accepted_releases, refused_releases, settles, cancels, reports_seen);
     if (errors == 0) begin
