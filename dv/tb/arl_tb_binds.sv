@@ -59,4 +59,38 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .MaxOutstanding(MaxOutstanding)
 ) u_axi_manager_checker (.*);
 
+bind arl_vrf_stats arl_vrf_stats_checker u_vrf_stats_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .tap_lookup         (tap_lookup),
+    .regs_stats_request (regs_stats_request),
+    .host_q             (host_q),
+    .host_take          (host_take),
+    .park_valid         (park_q.valid),
+    .park_matches_host  (park_matches_host),
+    .copy_read          (copy_read),
+    .copy_write         (copy_write),
+    .stats_regs_snapshot(stats_regs_snapshot)
+);
+
+bind arl_scrub_port arl_scrubber_checker #(
+    .Depth  (Depth),
+    .TableId(TableId),
+    .Touches(Touches)
+) u_scrubber_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .access        (access),
+    .read_allowed  (read_allowed),
+    .write_allowed (write_allowed),
+    .touch_valid   (touch_valid),
+    .touch_addr    (touch_addr),
+    .port_mem_read (port_mem_read),
+    .port_mem_write(port_mem_write),
+    .port_mem_addr (port_mem_addr),
+    .held_valid    (held_valid),
+    .scrub_event   (scrub_event)
+);
+
 bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);
