@@ -108,3 +108,4 @@ bind arl_scrub_port arl_scrubber_checker #(
 );
 
 bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);
+bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);
