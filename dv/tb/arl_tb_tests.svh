@@ -631,6 +631,9 @@ task automatic test_stats();
     checked++;
   end
   check(checked > 20, "too few VRFs with lookups");
+  check(vrf_default_hits.size() > 5, "too few VRFs with default hits");
+  $display("[%0d] counters of %0d VRFs checked, %0d with default hits", cycle, checked,
+           vrf_default_hits.size());
   if (!vrf_lookups.exists(4095)) begin
     stats_snapshot(4095, 1'b0, lookups, default_hits);
     check(lookups == 0 && default_hits == 0, "VRF 4095 counted lookups it never had");
