@@ -81,7 +81,9 @@ rule puts it, so a later delete finds every copy. An add of a route that is
 already stored must carry the replace flag, or its spare bounds are counted
 twice. A delete must name a stored route. When either of its bounds is not
 found as an existing bound, the delete writes nothing and completes with bad
-command.
+command. An add with the replace flag inserts no bound either, so it is
+treated the same way: a bound of it that reaches the end of its path without
+being found gives bad command.
 
 Free action slot
 ----------------
@@ -157,9 +159,28 @@ leave the pipeline. On any other verdict every pending write of the token is
 dropped and every tentative grant is returned, so a failed update writes
 nothing and loses no block. The next token starts only after write slot B of
 the previous one has been launched, so a token never reads a word on which
-another token's write is pending. A route of length 0 is one write slot to the
-front end's default entry. An add to a VRF and family with no root completes
-with rebuild needed.
+another token's write is pending. An add or delete for a VRF and family with
+no root completes with rebuild needed.
+
+Default route
+-------------
+
+A route of length 0 lives in the default fields of the VRF's root entry. Its
+token runs the read pass like any other, with ``lb`` = 0 and ``hb`` at the top
+of space, and no level changes anything, so a missing root does not fail it.
+The stages still report ECC abort. On done the front end rewrites the root
+entry that the token low slot read when write slot A passes the root table's
+access point, and keeps the root fields as they were read. The default fields
+become:
+
+=========================================  ==============  ==========================
+Command                                    default_valid   default_action
+=========================================  ==============  ==========================
+add, with or without replace               1               the command's action
+delete with a valid replacement of len 0   1               the replacement's action
+any other delete                           0               unchanged
+=========================================  ==============  ==========================
+
 
 Scrubber
 --------
@@ -223,6 +244,23 @@ stage, and only then does it stop counting as live. No lookup that read the old
 pointer can still reach it, and the page cannot change hands under a lookup
 that still holds a pointer into it.
 
+A cancelled grant goes straight back into its level's recycle FIFO, because
+no lookup can have seen it. A tentative free counts only when the block is
+owned and its level, parent and position match the owner tag. Any other free
+is ignored and not reported. The walker's sequence number in a free is not
+compared, since the allocator reports the sequence number of the grant.
+
+The page generation is 8 bits wide. An entry would be taken for current after
+its page had gone back to the pool 256 times while the entry waited, so the
+allocator keeps that from happening. For every page it counts the FIFO entries
+that name the page and the pool returns since that count was last zero. A
+page that has been returned 255 times in that span stays in the pool and is
+not handed to any level until the last such entry has left its FIFO. Entries
+leave only when their level asks for a block, so such a page can stay out of
+use for a long time, but it takes 255 page returns to get there and nothing is
+ever granted twice. A parked page counts as a pool page in the statistics and
+not as an available one for requests.
+
 Owner tags and releases
 -----------------------
 
@@ -232,8 +270,9 @@ the command that was granted the block. Completions report each block granted
 or freed with its tag, and software takes the sequence number from the
 completion of the command that was granted the block.
 
-A commit writes its target word, waits until that table-write slot has left
-the last stage, and then releases its list. Released blocks therefore enter
+A commit checks every entry of its release list, writes its target word, waits
+until that table-write slot and every earlier one have left the last stage, and
+then releases its list. Released blocks therefore enter
 the recycle FIFO directly. A release is accepted only when the block is owned
 and its whole tag matches, and any other release is refused and reported. A
 stale release list can leak a block but never free one that is in use. For

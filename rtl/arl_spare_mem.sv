@@ -8,6 +8,7 @@
 module arl_spare_mem
   import arl_pkg::*;
   import arl_spare_pkg::*;
+  import arl_walk_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -16,8 +17,13 @@ module arl_spare_mem
     input  spare_action_req_t  [SpareLevels-1:0] level_mem_action_req,
     output spare_action_resp_t [SpareLevels-1:0] mem_level_action_resp,
     input  table_write_t                         cp_table_write,
+    input  spare_pending_load_t [SpareLevels-1:0] level_mem_pending,
+    input  owner_write_t                         alloc_mem_owner_write,
+    input  access_slot_t       [SpareLevels-1:0] level_mem_node_access,
+    input  access_slot_t       [SpareLevels-1:0] level_mem_action_access,
     output logic                                 init_done,
-    output ecc_event_t                           ecc_event
+    output ecc_event_t                           ecc_event,
+    output ecc_event_t                           scrub_event
 );
 
   localparam logic [7:0] NodeTableId = {UnitSpare, MemSpareNode};
@@ -127,6 +133,11 @@ module arl_spare_mem
       owner_q <= '0;
     end else if (owner_apply) begin
       owner_q[owner_write_page] <= spare_owner_t'(owner_head_data);
+      if (alloc_mem_owner_write.valid) begin
+        owner_q[alloc_mem_owner_write.page] <= alloc_mem_owner_write.owner;
+      end
+    end else if (alloc_mem_owner_write.valid) begin
+      owner_q[alloc_mem_owner_write.page] <= alloc_mem_owner_write.owner;
     end
   end
 
@@ -193,9 +204,27 @@ module arl_spare_mem
   node_write_t [SpareLevels-1:0] node_write;
   logic [SpareLevels-1:0] action_write_valid;
   action_write_t [SpareLevels-1:0] action_write;
+  logic [SpareLevels-1:0] node_table_valid;
+  node_write_t [SpareLevels-1:0] node_table_write;
+  logic [SpareLevels-1:0] action_table_valid;
+  action_write_t [SpareLevels-1:0] action_table_write;
+  logic [SpareLevels-1:0] node_walk_valid;
+  node_write_t [SpareLevels-1:0] node_walk_write;
+  logic [SpareLevels-1:0] action_walk_valid;
+  action_write_t [SpareLevels-1:0] action_walk_write;
 
-  assign node_write_valid[0] = node_take && (node_target == '0);
-  assign node_write[0] = node_head_write;
+  // A write slot and a table-write slot never sit at one level in the same cycle
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_write_select
+    assign node_write_valid[level] = node_table_valid[level] || node_walk_valid[level];
+    assign node_write[level] = node_walk_valid[level] ? node_walk_write[level]
+        : node_table_write[level];
+    assign action_write_valid[level] = action_table_valid[level] || action_walk_valid[level];
+    assign action_write[level] = action_walk_valid[level] ? action_walk_write[level]
+        : action_table_write[level];
+  end
+
+  assign node_table_valid[0] = node_take && (node_target == '0);
+  assign node_table_write[0] = node_head_write;
 
   for (genvar level = 1; level < SpareLevels; level++) begin : gen_node_pending
     logic push;
@@ -208,9 +237,9 @@ module arl_spare_mem
     node_write_t head;
 
     assign push = node_take && (node_target == LevelIndexWidth'(level));
-    assign node_write_valid[level] = level_mem_node_req[level].table_write && !empty
+    assign node_table_valid[level] = level_mem_node_req[level].table_write && !empty
         && (head.seq == level_mem_node_req[level].seq);
-    assign node_write[level] = head;
+    assign node_table_write[level] = head;
 
     arl_fifo #(
         .Width(NodeWriteWidth),
@@ -221,7 +250,7 @@ module arl_spare_mem
         .push     (push),
         .push_data(node_head_write),
         .full     (full),
-        .pop      (node_write_valid[level]),
+        .pop      (node_table_valid[level]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
@@ -239,9 +268,9 @@ module arl_spare_mem
     action_write_t head;
 
     assign push = action_take && (action_target == LevelIndexWidth'(level));
-    assign action_write_valid[level] = level_mem_action_req[level].table_write && !empty
+    assign action_table_valid[level] = level_mem_action_req[level].table_write && !empty
         && (head.seq == level_mem_action_req[level].seq);
-    assign action_write[level] = head;
+    assign action_table_write[level] = head;
 
     arl_fifo #(
         .Width(ActionWriteWidth),
@@ -252,11 +281,100 @@ module arl_spare_mem
         .push     (push),
         .push_data(action_head_write),
         .full     (full),
-        .pop      (action_write_valid[level]),
+        .pop      (action_table_valid[level]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
     );
+  end
+
+  // Pending writes of the update token, entry A and entry B per level. Write slot A applies entry
+  // A as it passes the level's node and action access points, and write slot B entry B.
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_walk_pending
+    logic node_a_valid_q;
+    logic node_b_valid_q;
+    logic action_a_valid_q;
+    logic action_b_valid_q;
+    // The entry valid bits are kept in their own reset flops above
+    /* verilator lint_off UNUSEDSIGNAL */
+    spare_pending_t entry_a_q;
+    spare_pending_t entry_b_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic node_apply_a;
+    logic node_apply_b;
+    logic action_apply_a;
+    logic action_apply_b;
+    logic [SpareNodeWordWidth-1:0] node_data;
+    logic [SpareNodeCodeWidth-1:0] node_code;
+    logic [SpareActionCodeWidth-1:0] action_code;
+
+    assign node_apply_a = level_mem_node_req[level].write_a && node_a_valid_q;
+    assign node_apply_b = level_mem_node_req[level].write_b && node_b_valid_q;
+    assign action_apply_a = level_mem_action_req[level].write_a && action_a_valid_q;
+    assign action_apply_b = level_mem_action_req[level].write_b && action_b_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        node_a_valid_q <= 1'b0;
+        node_b_valid_q <= 1'b0;
+        action_a_valid_q <= 1'b0;
+        action_b_valid_q <= 1'b0;
+      end else if (level_mem_pending[level].clear) begin
+        node_a_valid_q <= 1'b0;
+        node_b_valid_q <= 1'b0;
+        action_a_valid_q <= 1'b0;
+        action_b_valid_q <= 1'b0;
+      end else begin
+        if (level_mem_pending[level].load_a) begin
+          node_a_valid_q <= level_mem_pending[level].entry_a.node_valid;
+          action_a_valid_q <= level_mem_pending[level].entry_a.action_valid;
+        end else begin
+          if (node_apply_a) node_a_valid_q <= 1'b0;
+          if (action_apply_a) action_a_valid_q <= 1'b0;
+        end
+        if (level_mem_pending[level].load_b) begin
+          node_b_valid_q <= level_mem_pending[level].entry_b.node_valid;
+          action_b_valid_q <= level_mem_pending[level].entry_b.action_valid;
+        end else begin
+          if (node_apply_b) node_b_valid_q <= 1'b0;
+          if (action_apply_b) action_b_valid_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_mem_pending[level].load_a) entry_a_q <= level_mem_pending[level].entry_a;
+      if (level_mem_pending[level].load_b) entry_b_q <= level_mem_pending[level].entry_b;
+    end
+
+    assign node_data = node_apply_b ? entry_b_q.data : entry_a_q.data;
+
+    arl_secded_enc #(
+        .DataWidth(SpareNodeWordWidth)
+    ) u_node_enc (
+        .data(node_data),
+        .code(node_code)
+    );
+
+    arl_secded_enc #(
+        .DataWidth(ActionWidth)
+    ) u_action_enc (
+        .data(action_apply_b ? entry_b_q.action : entry_a_q.action),
+        .code(action_code)
+    );
+
+    assign node_walk_valid[level] = node_apply_a || node_apply_b;
+    assign node_walk_write[level] = '{
+            seq: '0,
+            node: node_apply_b ? entry_b_q.node : entry_a_q.node,
+            code: node_code
+        };
+    assign action_walk_valid[level] = action_apply_a || action_apply_b;
+    assign action_walk_write[level] = '{
+            seq: '0,
+            addr: action_apply_b ? entry_b_q.action_addr : entry_a_q.action_addr,
+            code: action_code
+        };
   end
 
   // Init clear of every page at once
@@ -277,6 +395,16 @@ module arl_spare_mem
     end
   end
 
+  // Scrub accesses, one port per level for the pages that the level owns
+  logic [SpareLevels-1:0] scrub_node_read;
+  logic [SpareLevels-1:0] scrub_node_write;
+  logic [SpareLevels-1:0][SpareNodeWidth-1:0] scrub_node_addr;
+  logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] scrub_node_wdata;
+  logic [SpareLevels-1:0] scrub_action_read;
+  logic [SpareLevels-1:0] scrub_action_write;
+  logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] scrub_action_addr;
+  logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] scrub_action_wdata;
+
   // Pages
   logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
   logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages];
@@ -292,6 +420,8 @@ module arl_spare_mem
     logic [LevelIndexWidth-1:0] action_writer;
     logic [SpareRowWidth-1:0] node_row;
     logic [SpareActionRowWidth-1:0] action_row;
+    logic node_scrub;
+    logic action_scrub;
 
     assign owned = owner_q[page].valid && (owner_q[page].level != '0);
     assign reader = owned ? owner_q[page].level - LevelIndexWidth'(1) : '0;
@@ -321,10 +451,18 @@ module arl_spare_mem
       end
     end
 
+    // Scrub access of the reader's port, which never meets a read or write of the page
+    assign node_scrub = (scrub_node_read[reader] || scrub_node_write[reader])
+        && (scrub_node_addr[reader][SpareNodeWidth-1-:SparePageWidth] == page);
+    assign action_scrub = (scrub_action_read[reader] || scrub_action_write[reader])
+        && (scrub_action_addr[reader][SpareActionAddrWidth-1-:SparePageWidth] == page);
+
     assign node_row = page_node_write[page] ? node_write[node_writer].node[SpareRowWidth-1:0]
+        : node_scrub ? scrub_node_addr[reader][SpareRowWidth-1:0]
         : level_mem_node_req[reader].node[SpareRowWidth-1:0];
     assign action_row = page_action_write[page]
         ? action_write[action_writer].addr[SpareActionRowWidth-1:0]
+        : action_scrub ? scrub_action_addr[reader][SpareActionRowWidth-1:0]
         : level_mem_action_req[reader].addr[SpareActionRowWidth-1:0];
 
     arl_sram_sp #(
@@ -334,10 +472,11 @@ module arl_spare_mem
     ) u_node_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_node_read[page] || page_node_write[page]),
-        .write      (page_node_write[page]),
+        .req        (page_node_read[page] || page_node_write[page] || node_scrub),
+        .write      (page_node_write[page] || (node_scrub && scrub_node_write[reader])),
         .addr       (node_row),
-        .wdata      (node_write[node_writer].code),
+        .wdata      (page_node_write[page] ? node_write[node_writer].code
+            : scrub_node_wdata[reader]),
         .rdata      (page_node_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_node_clear_done[page])
@@ -349,14 +488,125 @@ module arl_spare_mem
     ) u_action_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_action_read[page] || page_action_write[page]),
-        .write      (page_action_write[page]),
+        .req        (page_action_read[page] || page_action_write[page] || action_scrub),
+        .write      (page_action_write[page] || (action_scrub && scrub_action_write[reader])),
         .addr       (action_row),
-        .wdata      (action_write[action_writer].code),
+        .wdata      (page_action_write[page] ? action_write[action_writer].code
+            : scrub_action_wdata[reader]),
         .rdata      (page_action_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_action_clear_done[page])
     );
+  end
+
+  // A level scrubs a page that it owns, and level 1 also the pages without an owner. A page that
+  // is being written by a table-write slot is left to that write.
+  function automatic logic scrubs_page(input int unsigned level,
+                                       input logic [SparePageWidth-1:0] page,
+                                       input spare_owner_t [SparePages-1:0] owner_table);
+    spare_owner_t owner;
+    owner = owner_table[page];
+    if (owner.valid && (owner.level != '0)) begin
+      return int'(owner.level) == level + 1;
+    end
+    return level == 0;
+  endfunction
+
+  ecc_event_t [SpareLevels-1:0] node_scrub_event;
+  ecc_event_t [SpareLevels-1:0] action_scrub_event;
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_scrub
+    logic [SparePageWidth-1:0] node_read_page;
+    logic [SparePageWidth-1:0] action_read_page;
+    // Only the page of a held word matters for the owner check
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SpareNodeWidth-1:0] node_held_addr;
+    logic [SpareActionAddrWidth-1:0] action_held_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SparePageWidth-1:0] node_rdata_page_q;
+    logic [SparePageWidth-1:0] action_rdata_page_q;
+    logic [SpareLevels-1:0][SpareNodeWidth-1:0] node_touch_addr;
+    logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] action_touch_addr;
+    logic node_read_allowed;
+    logic node_write_allowed;
+    logic action_read_allowed;
+    logic action_write_allowed;
+
+    assign node_read_page = level_mem_node_access[level].target.addr[SpareNodeWidth-1-:SparePageWidth];
+    assign action_read_page =
+        level_mem_action_access[level].target.addr[SpareActionAddrWidth-1-:SparePageWidth];
+
+    for (genvar writer = 0; writer < SpareLevels; writer++) begin : gen_touch
+      assign node_touch_addr[writer]   = node_write[writer].node;
+      assign action_touch_addr[writer] = action_write[writer].addr;
+    end
+
+    assign node_read_allowed = scrubs_page(level, node_read_page, owner_q)
+        && !page_node_write[node_read_page];
+    assign node_write_allowed = scrubs_page(level, node_held_addr[SpareNodeWidth-1-:SparePageWidth], owner_q)
+        && !page_node_write[node_held_addr[SpareNodeWidth-1-:SparePageWidth]];
+    assign action_read_allowed = scrubs_page(level, action_read_page, owner_q)
+        && !page_action_write[action_read_page];
+    assign action_write_allowed = scrubs_page(
+        level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
+    ) && !page_action_write[action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]];
+
+    always_ff @(posedge clk) begin
+      if (scrub_node_read[level]) begin
+        node_rdata_page_q <= scrub_node_addr[level][SpareNodeWidth-1-:SparePageWidth];
+      end
+      if (scrub_action_read[level]) begin
+        action_rdata_page_q <= scrub_action_addr[level][SpareActionAddrWidth-1-:SparePageWidth];
+      end
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    arl_scrub_port #(
+        .Width  (SpareNodeWordWidth),
+        .Depth  (SpareNodes),
+        .TableId(NodeTableId),
+        .Touches(SpareLevels)
+    ) u_node_scrub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (level_mem_node_access[level]),
+        .read_allowed  (node_read_allowed),
+        .write_allowed (node_write_allowed),
+        .touch_valid   (node_write_valid),
+        .touch_addr    (node_touch_addr),
+        .port_mem_read (scrub_node_read[level]),
+        .port_mem_write(scrub_node_write[level]),
+        .port_mem_addr (scrub_node_addr[level]),
+        .port_mem_wdata(scrub_node_wdata[level]),
+        .mem_port_rdata(page_node_rdata[node_rdata_page_q]),
+        .held_valid    (),
+        .held_addr     (node_held_addr),
+        .scrub_event   (node_scrub_event[level])
+    );
+
+    arl_scrub_port #(
+        .Width  (ActionWidth),
+        .Depth  (SpareNodes * SpareBlockNodes),
+        .TableId(ActionTableId),
+        .Touches(SpareLevels)
+    ) u_action_scrub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (level_mem_action_access[level]),
+        .read_allowed  (action_read_allowed),
+        .write_allowed (action_write_allowed),
+        .touch_valid   (action_write_valid),
+        .touch_addr    (action_touch_addr),
+        .port_mem_read (scrub_action_read[level]),
+        .port_mem_write(scrub_action_write[level]),
+        .port_mem_addr (scrub_action_addr[level]),
+        .port_mem_wdata(scrub_action_wdata[level]),
+        .mem_port_rdata(page_action_rdata[action_rdata_page_q]),
+        .held_valid    (),
+        .held_addr     (action_held_addr),
+        .scrub_event   (action_scrub_event[level])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // Level read paths
@@ -364,6 +614,8 @@ module arl_spare_mem
   logic [SpareLevels-1:0] node_uncorrectable_s2;
   logic [SpareLevels-1:0] action_corrected_s6;
   logic [SpareLevels-1:0] action_uncorrectable_s6;
+  ecc_event_t [SpareLevels-1:0] node_event_s2;
+  ecc_event_t [SpareLevels-1:0] action_event_s6;
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level
     localparam spare_owner_t OwnEntry = '{valid: 1'b1, level: LevelIndexWidth'(level + 1)};
@@ -421,6 +673,31 @@ module arl_spare_mem
     assign node_corrected_s2[level] = node_read_s2 && node_owner_ok_s2 && node_dec_corrected_s2;
     assign node_uncorrectable_s2[level] = node_read_s2 && node_owner_ok_s2
         && node_dec_uncorrectable_s2;
+
+    // Event location
+    logic [SpareNodeWidth-1:0] node_addr_s1;
+    logic [SpareNodeWidth-1:0] node_addr_s2;
+    logic node_update_s1;
+    logic node_update_s2;
+
+    always_ff @(posedge clk) begin
+      if (level_mem_node_req[level].valid) begin
+        node_addr_s1   <= level_mem_node_req[level].node;
+        node_update_s1 <= level_mem_node_access[level].update;
+      end
+      if (node_read_s1) begin
+        node_addr_s2   <= node_addr_s1;
+        node_update_s2 <= node_update_s1;
+      end
+    end
+
+    assign node_event_s2[level] = ecc_event_of(
+        node_corrected_s2[level],
+        node_uncorrectable_s2[level],
+        node_update_s2 ? EccSourceUpdate : EccSourceLookup,
+        NodeTableId,
+        TableWriteAddrWidth'(node_addr_s2)
+    );
 
     logic node_owner_ok_s3;
     logic node_uncorrectable_s3;
@@ -494,6 +771,24 @@ module arl_spare_mem
     assign action_uncorrectable_s6[level] = action_read_s6 && action_owner_ok_s6
         && action_dec_uncorrectable_s6;
 
+    logic [SpareActionAddrWidth-1:0] action_addr_s6;
+    logic action_update_s6;
+
+    always_ff @(posedge clk) begin
+      if (level_mem_action_req[level].valid) begin
+        action_addr_s6   <= level_mem_action_req[level].addr;
+        action_update_s6 <= level_mem_action_access[level].update;
+      end
+    end
+
+    assign action_event_s6[level] = ecc_event_of(
+        action_corrected_s6[level],
+        action_uncorrectable_s6[level],
+        action_update_s6 ? EccSourceUpdate : EccSourceLookup,
+        ActionTableId,
+        TableWriteAddrWidth'(action_addr_s6)
+    );
+
     // A read that lost its page to the owner check returns no data and is flagged like an
     // uncorrectable one, without an ECC event.
     assign mem_level_action_resp[level] = '{
@@ -507,9 +802,22 @@ module arl_spare_mem
     if (!rst_n) begin
       ecc_event <= '0;
     end else begin
-      ecc_event.corrected <= (|node_corrected_s2) || (|action_corrected_s6);
-      ecc_event.uncorrectable <= (|node_uncorrectable_s2) || (|action_uncorrectable_s6);
+      ecc_event <= ecc_event_merge(
+          ecc_event_merge(
+              ecc_event_merge(node_event_s2[0], node_event_s2[1]),
+              ecc_event_merge(node_event_s2[2], action_event_s6[0])
+          ),
+          ecc_event_merge(action_event_s6[1], action_event_s6[2])
+      );
     end
   end
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(
+          ecc_event_merge(node_scrub_event[0], node_scrub_event[1]),
+          ecc_event_merge(node_scrub_event[2], action_scrub_event[0])
+      ),
+      ecc_event_merge(action_scrub_event[1], action_scrub_event[2])
+  );
 
 endmodule
