@@ -552,6 +552,9 @@ the buffer is empty, when no lookup arrives, or when the parked count is of its 
 arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
 when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
 most two per counter, hence the 2-bit increments.
+
+The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
+block counts, because a register write must reset them, and leave the allocator's marks unused.
 Scrubber
 --------
 

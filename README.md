@@ -123,12 +123,9 @@ or a weakness found by a probe or by reasoning.
   and completions carry no block reports. The owner-tag, grace and page-return rules stand in
   `doc/update_rules.rst` and the Murphi models only.
 - Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
-- The error log of corrected addresses is not built, and the spare occupancy registers read zero
-  until the allocator is part of the build.
 - Under lookups in every slot with SCRUB_INTERVAL at 0, a statistics snapshot that follows another
   one waits for the first slot that is not a lookup, because counting then needs every read cycle
   of the statistics table.
-- Per-VRF lookup and default-hit counters and the spare occupancy high-water mark are not built.
 - The scrubber holds one corrected word per memory, so a second correction found while one waits
   is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
   scrub slots, and no top-level test runs the scrubber yet.
