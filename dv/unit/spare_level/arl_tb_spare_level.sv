@@ -41,6 +41,21 @@ module arl_tb_spare_level;
   table_write_t cp_table_write;
   logic init_done;
   ecc_event_t ecc_event;
+  ecc_event_t scrub_event;
+
+  // Scrub access points, connected only for the scrub phase at the end
+  logic scrub_connect;
+  access_slot_t [SpareLevels-1:0] scrub_node_access;
+  access_slot_t [SpareLevels-1:0] scrub_action_access;
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_scrub_access
+    assign scrub_node_access[level] = scrub_connect ? access_slot_of(
+        chain_slot[level].kind, chain_slot[level].key[ScrubTargetWidth-1:0]
+    ) : '0;
+    assign scrub_action_access[level] = scrub_connect ? access_slot_of(
+        chain_slot[level+1].kind, chain_slot[level+1].key[ScrubTargetWidth-1:0]
+    ) : '0;
+  end
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level
     arl_spare_level #(
@@ -68,11 +83,11 @@ module arl_tb_spare_level;
       .level_mem_action_req (level_mem_action_req),
       .mem_level_action_resp(mem_level_action_resp),
       .cp_table_write       (cp_table_write),
-      .level_mem_node_access  ('0),
-      .level_mem_action_access('0),
+      .level_mem_node_access  (scrub_node_access),
+      .level_mem_action_access(scrub_action_access),
       .init_done            (init_done),
       .ecc_event            (ecc_event),
-      .scrub_event          ()
+      .scrub_event          (scrub_event)
   );
 
   // Failure reporting
@@ -788,6 +803,154 @@ module arl_tb_spare_level;
   end
 
   // Test sequence
+  // Scrub phase: backdoor access to one node and one action row of pages 1, 2, 3 and 5
+  function automatic logic [SpareNodeCodeWidth-1:0] peek_node(input int unsigned page,
+                                                                input int unsigned row);
+    unique case (page)
+      PageLevel1: return u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row];
+      PageLevel2: return u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row];
+      PageLevel3: return u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row];
+      default: return u_mem.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row];
+    endcase
+  endfunction
+
+  task automatic poke_node(input int unsigned page, input int unsigned row,
+                           input logic [SpareNodeCodeWidth-1:0] code);
+    unique case (page)
+      PageLevel1: u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row] = code;
+      PageLevel2: u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row] = code;
+      PageLevel3: u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row] = code;
+      default: u_mem.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row] = code;
+    endcase
+  endtask
+
+  function automatic logic [SpareActionCodeWidth-1:0] peek_action(input int unsigned page,
+                                                                  input int unsigned row);
+    unique case (page)
+      PageLevel1: return u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row];
+      PageLevel2: return u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row];
+      PageLevel3: return u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row];
+      default: return u_mem.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row];
+    endcase
+  endfunction
+
+  task automatic poke_action(input int unsigned page, input int unsigned row,
+                             input logic [SpareActionCodeWidth-1:0] code);
+    unique case (page)
+      PageLevel1: u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row] = code;
+      PageLevel2: u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row] = code;
+      PageLevel3: u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row] = code;
+      default: u_mem.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row] = code;
+    endcase
+  endtask
+
+  function automatic slot_t scrub_slot(input logic [7:0] table_id, input int unsigned addr);
+    slot_t slot;
+    slot = '0;
+    slot.kind = SlotScrub;
+    slot.next_level = LevelNone;
+    slot.key = KeyWidth'({table_id, TableWriteAddrWidth'(addr)});
+    return slot;
+  endfunction
+
+  task automatic scrub_and_settle(input logic [7:0] table_id, input int unsigned addr);
+    step(scrub_slot(table_id, addr), '0);
+    repeat (ChainLatency + 8) step(scrub_slot(ScrubTableNone, 0), '0);
+  endtask
+
+  int unsigned scrub_writebacks;
+  int unsigned scrub_drops;
+  int unsigned scrub_events_seen[2];
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_event.corrected) scrub_events_seen[0]++;
+    if (rst_n && scrub_event.uncorrectable) scrub_events_seen[1]++;
+  end
+
+  task automatic scrub_phase();
+    int unsigned pages[4];
+    pages = '{PageLevel1, PageLevel2, PageLevel3, PageUnowned};
+    scrub_connect = 1'b1;
+    idle(ChainLatency + ActionLag + 2);
+    foreach (pages[index]) begin
+      int unsigned page = pages[index];
+      int unsigned row = 1000 + index;
+      int unsigned node = page * SparePageNodes + row;
+      int unsigned action_row = row * 8 + 3;
+      logic [SpareNodeCodeWidth-1:0] node_code;
+      logic [SpareNodeCodeWidth-1:0] node_bad;
+      logic [SpareActionCodeWidth-1:0] action_code;
+      logic [SpareActionCodeWidth-1:0] action_bad;
+
+      // Corrected node and action words are written back
+      node_code = peek_node(page, row);
+      node_bad = node_code;
+      node_bad[$urandom_range(0, SpareNodeWordWidth - 1)] ^= 1'b1;
+      poke_node(page, row, node_bad);
+      scrub_and_settle({UnitSpare, MemSpareNode}, node);
+      if (peek_node(page, row) !== node_code) fail($sformatf("spare node %0d not written back", node));
+      action_code = peek_action(page, action_row);
+      action_bad = action_code;
+      action_bad[$urandom_range(0, ActionWidth - 1)] ^= 1'b1;
+      poke_action(page, action_row, action_bad);
+      scrub_and_settle({UnitSpare, MemSpareAction}, page * SparePageActions + action_row);
+      if (peek_action(page, action_row) !== action_code) begin
+        fail($sformatf("spare action %0d not written back", page * SparePageActions + action_row));
+      end
+      scrub_writebacks += 2;
+
+      // An uncorrectable node is left as it is
+      node_bad = node_code;
+      node_bad[0] ^= 1'b1;
+      node_bad[1] ^= 1'b1;
+      poke_node(page, row, node_bad);
+      scrub_and_settle({UnitSpare, MemSpareNode}, node);
+      if (peek_node(page, row) !== node_bad) fail($sformatf("uncorrectable spare node %0d rewritten", node));
+      poke_node(page, row, node_code);
+
+      // A table write in the slot right behind the scrub slot drops the write-back
+      begin
+        table_write_t write;
+        spare_node_t word;
+        word = spare_node_t'(SpareNodeWordWidth'({$urandom(), $urandom(), $urandom(), $urandom(),
+                                                  $urandom(), $urandom(), $urandom(), $urandom(),
+                                                  $urandom(), $urandom(), $urandom(), $urandom(),
+                                                  $urandom(), $urandom()}));
+        node_bad = node_code;
+        node_bad[$urandom_range(0, SpareNodeWordWidth - 1)] ^= 1'b1;
+        poke_node(page, row, node_bad);
+        write = make_write(MemSpareNode, node, TableWriteDataWidth'(word));
+        write.valid = 1'b1;
+        write.seq = next_seq;
+        pending_write.push_back(write);
+        apply_model_write(write);
+        step(scrub_slot({UnitSpare, MemSpareNode}, node), '0);
+        begin
+          slot_t slot;
+          slot = '0;
+          slot.kind = SlotTableWrite;
+          slot.seq = next_seq;
+          slot.tag = 16'hfeed;
+          step(slot, '0);
+          next_seq++;
+        end
+        repeat (ChainLatency + 8) step(scrub_slot(ScrubTableNone, 0), '0);
+        node_bad = peek_node(page, row);
+        if (node_bad[SpareNodeWordWidth-1:0] !== SpareNodeWordWidth'(word)) begin
+          fail($sformatf("spare node %0d: write-back put the old word over a table write", node));
+        end
+        scrub_drops++;
+      end
+    end
+    if (scrub_events_seen[0] < 8 || scrub_events_seen[1] < 4) begin
+      fail($sformatf("scrub events %0d corrected and %0d uncorrectable, expected at least 8 and 4",
+                     scrub_events_seen[0], scrub_events_seen[1]));
+    end
+    $display("spare_level: %0d scrub write-backs and %0d dropped write-backs checked",
+             scrub_writebacks, scrub_drops);
+    scrub_connect = 1'b0;
+  endtask
+
   initial begin
     slot_t slot;
     errors = 0;
@@ -816,6 +979,10 @@ module arl_tb_spare_level;
     end
     foreach (bound_count_seen[family, count]) bound_count_seen[family][count] = 0;
     foreach (model_owner[page]) model_owner[page] = '0;
+    scrub_connect = 1'b0;
+    scrub_writebacks = 0;
+    scrub_drops = 0;
+    scrub_events_seen = '{0, 0};
     chain_slot[0] = '0;
     chain_action[0] = '0;
     cp_table_write = '0;
@@ -1011,6 +1178,7 @@ module arl_tb_spare_level;
     end
 
     idle(ChainLatency + ActionLag + 4);
+    scrub_phase();
 
     // Results
     begin

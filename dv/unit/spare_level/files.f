@@ -13,5 +13,6 @@ dv/checkers/arl_fifo_checker.sv
 dv/checkers/arl_tw_buffer_checker.sv
 dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
+dv/checkers/arl_scrubber_checker.sv
 dv/unit/spare_level/arl_tb_spare_level_bind.sv
 dv/unit/spare_level/arl_tb_spare_level.sv
