@@ -16,8 +16,8 @@ module arl_scrub_port #(
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
-    // Slot at the access point, and the owner's leave for this cycle. The update flag and the
-    // address bits above the depth are not needed here.
+    // Slot at the access point, and whether the owner lets the port read or write in this cycle.
+    // The update flag and the address bits above the depth are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  arl_pkg::access_slot_t                                access,
     /* verilator lint_on UNUSEDSIGNAL */
