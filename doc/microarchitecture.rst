@@ -350,9 +350,11 @@ read is not held. This is the rule of the update semantics that a write-back nev
 word over a newer one. The level controllers feed their new pending entries into the port's
 ``touch_valid``/``touch_addr`` vector, which has one lane per writer.
 
-Only one word is held per memory. A second correction that finishes while a word is held is
-reported and counted but not written back, and the next pass finds it again. With the empty slot
-after every read, this only happens when two corrected words are read within two scrub slots.
+Only one word is held per memory. The register takes a new word in the cycle in which the old
+one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
+every one of them back. A correction that finishes while another word still waits for a free slot
+(because lookups fill the slots in between) is reported and counted but not written back, and the
+next pass finds it again.
 
 The spare pool has three ports per RAM kind, one per spare level, because a page may only be
 accessed at the access point of the level that owns it. Port L reads a word whose page level L

@@ -4,8 +4,8 @@
 // registered, corrected and re-encoded over the next three cycles, and a corrected word is held
 // until a later free slot passes the access point, where it is written back. Any write or new
 // pending entry that touches the held address after the read drops the write-back, so an older
-// word never lands over a newer one. Only one word is held, and a correction found while one is
-// held is reported but not written back.
+// word never lands over a newer one. Only one word is held, and a correction found while another
+// one waits for its slot is reported but not written back.
 module arl_scrub_port #(
     parameter  int unsigned       Width     = 64,
     parameter  int unsigned       Depth     = 1024,
@@ -150,6 +150,7 @@ module arl_scrub_port #(
   // Held word
   logic [CodeWidth-1:0] data_code_s3;
   logic                 hold_s3;
+  logic                 held_leaving;
   logic [CodeWidth-1:0] held_code_q;
 
   arl_secded_enc #(
@@ -159,7 +160,10 @@ module arl_scrub_port #(
       .code(data_code_s3)
   );
 
-  assign hold_s3 = read_s3_q && fix_s3_q && !held_valid && !(dirty_s3_q || touched(
+  // The register takes a new word when it is empty or its word leaves in this cycle, so back-to-back
+  // scrub slots lose no correction
+  assign held_leaving = held_valid && (write_s0 || touched(touch_valid, touch_addr, held_addr));
+  assign hold_s3 = read_s3_q && fix_s3_q && (!held_valid || held_leaving) && !(dirty_s3_q || touched(
       touch_valid, touch_addr, addr_s3_q
   ));
 
@@ -168,7 +172,7 @@ module arl_scrub_port #(
       held_valid <= 1'b0;
     end else if (hold_s3) begin
       held_valid <= 1'b1;
-    end else if (write_s0 || touched(touch_valid, touch_addr, held_addr)) begin
+    end else if (held_leaving) begin
       held_valid <= 1'b0;
     end
   end

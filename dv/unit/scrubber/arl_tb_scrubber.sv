@@ -302,7 +302,10 @@ module arl_tb_scrubber;
   int unsigned drops_by_touch;
   int unsigned drops_by_busy;
 
-  task automatic run_port();
+  // Stream mode: every word damaged once, then read slots and empty slots alternate over all words
+  bit stream_mode;
+
+  task automatic run_port(input int unsigned cycles);
     access_slot_t next_access;
     int unsigned kind;
     int unsigned touch_word;
@@ -317,12 +320,10 @@ module arl_tb_scrubber;
       new_clean_word(addr);
       memory[addr] = clean[addr];
       damage[addr] = 0;
+      if (stream_mode) damage_word(addr, 1);
     end
-    model_held = 1'b0;
-    edge_now = 0;
 
-    for (int unsigned cycle = 0; cycle < PortCycles; cycle++) begin
-      bit held_before;
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       @(negedge clk);
 
       // Event registered at the last edge
@@ -337,34 +338,36 @@ module arl_tb_scrubber;
       end
 
       // Damage words now and then, more often on a few hot words
-      if (($urandom % 20) == 0) begin
+      if (!stream_mode && ($urandom % 20) == 0) begin
         int unsigned word = (($urandom % 3) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
         damage_word(word, (($urandom % 3) == 0) ? 2 : 1);
       end
 
       // Slot at the access point
-      kind = $urandom % 10;
+      kind = stream_mode ? ((cycle % 2 == 0 && cycle / 2 < PortDepth) ? 0 : 4) : ($urandom % 10);
       next_access = '0;
       next_access.target.table_id = table_id_t'(ScrubTableNone);
       if (kind < 4) begin
         next_access.free = 1'b1;
         next_access.target.table_id = table_id_t'(PortTable);
-        next_access.target.addr = (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
+        next_access.target.addr = stream_mode ? (cycle / 2)
+            : (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
       end else if (kind < 6) begin
         next_access.free = 1'b1;
-        next_access.target.table_id = table_id_t'((($urandom % 2) == 0) ? ScrubTableNone : 8'h13);
+        next_access.target.table_id = table_id_t'((stream_mode || ($urandom % 2) == 0)
+            ? ScrubTableNone : 8'h13);
       end else begin
         next_access.free = 1'b0;
         next_access.update = ($urandom % 2) == 0;
       end
       access = next_access;
-      read_allowed = ($urandom % 8) != 0;
-      write_allowed = ($urandom % 6) != 0;
+      read_allowed = stream_mode || (($urandom % 8) != 0);
+      write_allowed = stream_mode || (($urandom % 6) != 0);
 
       // The owner writes only in a slot that uses the memory, a pending entry can come any time
-      owner_write = !next_access.free && (($urandom % 3) == 0);
+      owner_write = !stream_mode && !next_access.free && (($urandom % 3) == 0);
       touch_word = (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
-      pending_touch = ($urandom % 25) == 0;
+      pending_touch = !stream_mode && (($urandom % 25) == 0);
       pending_word = $urandom % PortDepth;
       touch_valid = {pending_touch, owner_write};
       touch_addr[0] = touch_word;
@@ -400,7 +403,6 @@ module arl_tb_scrubber;
 
       @(posedge clk);
       edge_now++;
-      held_before = model_held;
 
       // Memory at the edge: read data, then writes
       if (port_mem_read) mem_port_rdata <= memory[port_mem_addr];
@@ -441,13 +443,14 @@ module arl_tb_scrubber;
         drops_by_touch++;
       end
 
-      // A corrected read is held three edges after it, when no word is held
+      // A corrected read is held three edges after it, when no word is held or the held one left
+      // at this edge
       while (reads.size() != 0 && edge_now - reads[0].edge_read == 3) begin
         read_model_t done = reads.pop_front();
         if (done.damage != 1) continue;
         if (done.dirty) begin
           drops_by_touch++;
-        end else if (held_before) begin
+        end else if (model_held) begin
           drops_by_busy++;
         end else begin
           model_held = 1'b1;
@@ -472,7 +475,15 @@ module arl_tb_scrubber;
     #1 rst_n = 1'b1;
 
     run_sequencer();
-    run_port();
+    model_held = 1'b0;
+    edge_now = 0;
+    stream_mode = 1'b0;
+    run_port(PortCycles);
+    stream_mode = 1'b1;
+    run_port(2 * PortDepth + 20);
+    for (int unsigned addr = 0; addr < PortDepth; addr++) begin
+      if (memory[addr] !== clean[addr]) fail($sformatf("stream: word %0d not written back", addr));
+    end
 
     $display("port: %0d reads, %0d corrected, %0d uncorrectable, %0d write-backs, %0d dropped by a touch, %0d not held",
              port_reads, corrected_reads, uncorrectable_reads, writebacks, drops_by_touch,

@@ -119,8 +119,8 @@ or a weakness found by a probe or by reasoning.
   and completions carry no block reports. The owner-tag, grace and page-return rules stand in
   `doc/update_rules.rst` and the Murphi models only.
 - Per-VRF lookup and default-hit counters and the spare occupancy high-water mark are not built.
-- The scrubber holds one corrected word per memory, so a second correction found while one waits
-  is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
+- The scrubber holds one corrected word per memory, so a correction found while another one waits
+  for a free slot is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
   scrub slots, and no top-level test runs the scrubber yet.
 - Coverage and formal proofs of the block's properties (ordering, allocator conservation, fixed
   latency) are not set up yet. The concurrent assertions in `dv/checkers/` run in simulation only.
