@@ -14,36 +14,47 @@ module arl_level_mem #(
     localparam int unsigned NodeRamWidth   = (NodeDepth > 1) ? $clog2(NodeDepth) : 1,
     localparam int unsigned ActionRamWidth = (ActionDepth > 1) ? $clog2(ActionDepth) : 1
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  arl_pkg::table_write_t                                     cp_table_write,
+    input logic clk,
+    input logic rst_n,
+    input arl_pkg::table_write_t cp_table_write,
     // Node access point
-    input  logic                                                      level_mem_node_read,
-    input  logic                    [     arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
-    input  logic                                                      level_mem_node_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
-    input  arl_pkg::access_slot_t                                     level_mem_node_access,
+    input logic level_mem_node_read,
+    input logic [arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
+    input logic level_mem_node_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    input arl_pkg::access_slot_t level_mem_node_access,
     // Node word, one cycle after the access (two when DeepRead)
-    output arl_pkg::fixed_node_t                                      mem_pe_node,
-    output arl_pkg::leaf_ext_t                                        mem_pe_leaf_ext,
-    output logic                                                      mem_pe_node_error,
+    output arl_pkg::fixed_node_t mem_pe_node,
+    output arl_pkg::leaf_ext_t mem_pe_leaf_ext,
+    output logic mem_pe_node_error,
     // Child words, registered four cycles after the node access (five when DeepRead)
-    output arl_pkg::length_word_t                                     mem_pe_length,
-    output arl_pkg::pointer_word_t                                    mem_pe_pointer,
-    output logic                                                      mem_pe_child_error,
+    output arl_pkg::length_word_t mem_pe_length,
+    output arl_pkg::pointer_word_t mem_pe_pointer,
+    output logic mem_pe_child_error,
     // Action access point
-    input  logic                                                      pe_mem_action_read,
+    input logic pe_mem_action_read,
     // Action bases and slots of a well-formed table stay inside the depth
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    [   arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
+    input logic [arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                      level_mem_action_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
-    input  arl_pkg::access_slot_t                                     level_mem_action_access,
-    output arl_pkg::action_result_t                                   next_action,
-    output arl_pkg::ecc_event_t                                       ecc_event,
-    output arl_pkg::ecc_event_t                                       scrub_event,
-    output logic                                                      init_done
+    input logic level_mem_action_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
+    input arl_pkg::access_slot_t level_mem_action_access,
+    output arl_pkg::action_result_t next_action,
+    output arl_pkg::ecc_event_t ecc_event,
+    output arl_pkg::ecc_event_t scrub_event,
+    output logic init_done,
+    // Pending token writes: parked by the walk stage, applied by write slots A and B
+    input logic walk_mem_clear,
+    input logic [1:0] walk_mem_child_park,
+    input arl_walk_pkg::fixed_child_entry_t [1:0] walk_mem_child_entry,
+    // Leaf entries exist at the last level only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] walk_mem_leaf_park,
+    input arl_walk_pkg::fixed_leaf_entry_t [1:0] walk_mem_leaf_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0] level_mem_node_pending_slot,
+    input logic [1:0] level_mem_action_pending_slot
 );
 
   import arl_pkg::*;
@@ -81,6 +92,104 @@ module arl_level_mem #(
       && pointer_clear_done && action_clear_done;
 
   // ---------------------------------------------------------------------------------------------
+  // Pending token writes
+  // ---------------------------------------------------------------------------------------------
+
+  arl_walk_pkg::fixed_child_entry_t [1:0] child_entry_q;
+  logic [1:0] child_pending_q;
+  logic [1:0] action_pending_q;
+  logic [1:0] leaf_pending_q;
+  logic [1:0] child_apply;
+  logic [1:0] action_apply;
+  logic [1:0] leaf_apply;
+  logic child_pending_write;
+  logic child_pending_entry;
+  logic action_pending_write;
+  logic action_pending_entry;
+  logic node_pending_write;
+  logic [NodeWordWidth-1:0] node_pending_data;
+  logic [NodeRamWidth-1:0] node_pending_addr;
+  logic [ChildAccessDelay-1:0][1:0] child_pending_slot_q;
+
+  // Entries are parked during the read pass and applied long after it, so the order below only
+  // settles a clear against a park in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_pending_q  <= '0;
+      action_pending_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_clear) begin
+          child_pending_q[entry]  <= 1'b0;
+          action_pending_q[entry] <= 1'b0;
+        end else if (walk_mem_child_park[entry]) begin
+          child_pending_q[entry]  <= 1'b1;
+          action_pending_q[entry] <= walk_mem_child_entry[entry].action_valid;
+        end else begin
+          if (child_apply[entry]) begin
+            child_pending_q[entry] <= 1'b0;
+          end
+          if (action_apply[entry]) begin
+            action_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (walk_mem_child_park[entry]) begin
+        child_entry_q[entry] <= walk_mem_child_entry[entry];
+      end
+    end
+  end
+
+  assign child_apply = child_pending_slot_q[ChildAccessDelay-1] & child_pending_q;
+  assign child_pending_write = |child_apply;
+  assign child_pending_entry = child_apply[1];
+  assign action_apply = level_mem_action_pending_slot & action_pending_q;
+  assign action_pending_write = |action_apply;
+  assign action_pending_entry = action_apply[1];
+  assign leaf_apply = level_mem_node_pending_slot & leaf_pending_q;
+  assign node_pending_write = |leaf_apply;
+
+  if (LeafLevel) begin : gen_leaf_pending
+    arl_walk_pkg::fixed_leaf_entry_t [1:0] leaf_entry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        leaf_pending_q <= '0;
+      end else begin
+        for (int unsigned entry = 0; entry < 2; entry++) begin
+          if (walk_mem_clear) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end else if (walk_mem_leaf_park[entry]) begin
+            leaf_pending_q[entry] <= 1'b1;
+          end else if (leaf_apply[entry]) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_leaf_park[entry]) begin
+          leaf_entry_q[entry] <= walk_mem_leaf_entry[entry];
+        end
+      end
+    end
+
+    assign node_pending_data = {leaf_entry_q[leaf_apply[1]].ext, leaf_entry_q[leaf_apply[1]].node};
+    assign node_pending_addr = NodeRamWidth'(leaf_entry_q[leaf_apply[1]].node_addr);
+  end else begin : gen_no_leaf_pending
+    assign leaf_pending_q = '0;
+    assign node_pending_data = '0;
+    assign node_pending_addr = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Node table
   // ---------------------------------------------------------------------------------------------
 
@@ -115,7 +224,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(NodeWordWidth)
   ) u_node_enc (
-      .data(node_head_data),
+      .data(node_pending_write ? node_pending_data : node_head_data),
       .code(node_write_code)
   );
 
@@ -131,15 +240,21 @@ module arl_level_mem #(
   arl_scrub_port #(
       .Width  (NodeWordWidth),
       .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemNode})
+      .TableId({LevelUnit, MemNode}),
+      .Touches(4)
   ) u_node_scrub (
       .clk           (clk),
       .rst_n         (rst_n),
       .access        (level_mem_node_access),
       .read_allowed  (1'b1),
       .write_allowed (1'b1),
-      .touch_valid   (node_write),
-      .touch_addr    (NodeRamWidth'(node_head_addr)),
+      .touch_valid   ({walk_mem_leaf_park, node_pending_write, node_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_leaf_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_leaf_entry[0].node_addr),
+        node_pending_addr,
+        NodeRamWidth'(node_head_addr)
+      }),
       .port_mem_read (node_scrub_read),
       .port_mem_write(node_scrub_write),
       .port_mem_addr (node_scrub_addr),
@@ -157,15 +272,16 @@ module arl_level_mem #(
   ) u_node_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write || node_scrub_read || node_scrub_write),
-      .write      (node_write || node_scrub_write),
-      .addr       (node_write ? NodeRamWidth'(node_head_addr)
+      .req        (level_mem_node_read || node_write || node_pending_write || node_scrub_read
+          || node_scrub_write),
+      .write      (node_write || node_pending_write || node_scrub_write),
+      .addr       (node_pending_write ? node_pending_addr : node_write ? NodeRamWidth'(node_head_addr)
           : (node_scrub_read || node_scrub_write) ? node_scrub_addr
           : NodeRamWidth'(level_mem_node_addr)),
       .wdata      (node_scrub_write ? node_scrub_wdata : node_write_code),
       .rdata      (node_rdata),
       .clear_start(clear_start_q),
-      .clear_done (node_clear_done)
+      .clear_done(node_clear_done)
   );
 
   // Read data, registered once more on the deep levels
@@ -263,8 +379,10 @@ module arl_level_mem #(
       child_read_q <= '0;
       child_write_slot_q <= '0;
       child_write_seq_q <= '0;
+      child_pending_slot_q <= '0;
       child_access_q <= '0;
     end else begin
+      child_pending_slot_q[0] <= level_mem_node_pending_slot;
       child_access_q[0] <= level_mem_node_access;
       child_read_q[0] <= level_mem_node_read;
       child_write_slot_q[0] <= level_mem_node_write_slot;
@@ -273,6 +391,7 @@ module arl_level_mem #(
         child_read_q[stage] <= child_read_q[stage-1];
         child_write_slot_q[stage] <= child_write_slot_q[stage-1];
         child_write_seq_q[stage] <= child_write_seq_q[stage-1];
+        child_pending_slot_q[stage] <= child_pending_slot_q[stage-1];
         child_access_q[stage] <= child_access_q[stage-1];
       end
     end
@@ -333,7 +452,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(LengthWordWidth)
   ) u_length_enc (
-      .data(length_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].length : length_head_data),
       .code(length_write_code)
   );
 
@@ -348,15 +467,21 @@ module arl_level_mem #(
   arl_scrub_port #(
       .Width  (LengthWordWidth),
       .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemLength})
+      .TableId({LevelUnit, MemLength}),
+      .Touches(4)
   ) u_length_scrub (
       .clk           (clk),
       .rst_n         (rst_n),
       .access        (child_access),
       .read_allowed  (1'b1),
       .write_allowed (1'b1),
-      .touch_valid   (length_write),
-      .touch_addr    (NodeRamWidth'(length_head_addr)),
+      .touch_valid   ({walk_mem_child_park, child_pending_write, length_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
+        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
+        NodeRamWidth'(length_head_addr)
+      }),
       .port_mem_read (length_scrub_read),
       .port_mem_write(length_scrub_write),
       .port_mem_addr (length_scrub_addr),
@@ -374,14 +499,16 @@ module arl_level_mem #(
   ) u_length_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || length_write || length_scrub_read || length_scrub_write),
-      .write      (length_write || length_scrub_write),
-      .addr       (length_write ? NodeRamWidth'(length_head_addr)
+      .req        (child_read || length_write || child_pending_write || length_scrub_read
+          || length_scrub_write),
+      .write      (length_write || child_pending_write || length_scrub_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : length_write ? NodeRamWidth'(length_head_addr)
           : (length_scrub_read || length_scrub_write) ? length_scrub_addr : child_read_addr),
       .wdata      (length_scrub_write ? length_scrub_wdata : length_write_code),
       .rdata      (length_rdata),
       .clear_start(clear_start_q),
-      .clear_done (length_clear_done)
+      .clear_done(length_clear_done)
   );
 
   // Pointer RAM
@@ -416,7 +543,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(PointerWordWidth)
   ) u_pointer_enc (
-      .data(pointer_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].pointer : pointer_head_data),
       .code(pointer_write_code)
   );
 
@@ -431,15 +558,21 @@ module arl_level_mem #(
   arl_scrub_port #(
       .Width  (PointerWordWidth),
       .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemPointer})
+      .TableId({LevelUnit, MemPointer}),
+      .Touches(4)
   ) u_pointer_scrub (
       .clk           (clk),
       .rst_n         (rst_n),
       .access        (child_access),
       .read_allowed  (1'b1),
       .write_allowed (1'b1),
-      .touch_valid   (pointer_write),
-      .touch_addr    (NodeRamWidth'(pointer_head_addr)),
+      .touch_valid   ({walk_mem_child_park, child_pending_write, pointer_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
+        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
+        NodeRamWidth'(pointer_head_addr)
+      }),
       .port_mem_read (pointer_scrub_read),
       .port_mem_write(pointer_scrub_write),
       .port_mem_addr (pointer_scrub_addr),
@@ -457,14 +590,16 @@ module arl_level_mem #(
   ) u_pointer_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || pointer_write || pointer_scrub_read || pointer_scrub_write),
-      .write      (pointer_write || pointer_scrub_write),
-      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr)
+      .req        (child_read || pointer_write || child_pending_write || pointer_scrub_read
+          || pointer_scrub_write),
+      .write      (pointer_write || child_pending_write || pointer_scrub_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : pointer_write ? NodeRamWidth'(pointer_head_addr)
           : (pointer_scrub_read || pointer_scrub_write) ? pointer_scrub_addr : child_read_addr),
       .wdata      (pointer_scrub_write ? pointer_scrub_wdata : pointer_write_code),
       .rdata      (pointer_rdata),
       .clear_start(clear_start_q),
-      .clear_done (pointer_clear_done)
+      .clear_done(pointer_clear_done)
   );
 
   // Child read data, registered once more on the deep levels
@@ -606,7 +741,7 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(ActionWidth)
   ) u_action_enc (
-      .data(action_head_data),
+      .data(action_pending_write ? child_entry_q[action_pending_entry].action : action_head_data),
       .code(action_write_code)
   );
 
@@ -621,15 +756,26 @@ module arl_level_mem #(
   arl_scrub_port #(
       .Width  (ActionWidth),
       .Depth  (ActionDepth),
-      .TableId({LevelUnit, MemAction})
+      .TableId({LevelUnit, MemAction}),
+      .Touches(4)
   ) u_action_scrub (
       .clk           (clk),
       .rst_n         (rst_n),
       .access        (level_mem_action_access),
       .read_allowed  (1'b1),
       .write_allowed (1'b1),
-      .touch_valid   (action_write),
-      .touch_addr    (ActionRamWidth'(action_head_addr)),
+      .touch_valid   ({
+        walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
+            walk_mem_child_entry[0].action_valid},
+        action_pending_write,
+        action_write
+      }),
+      .touch_addr    ({
+        ActionRamWidth'(walk_mem_child_entry[1].action_addr),
+        ActionRamWidth'(walk_mem_child_entry[0].action_addr),
+        ActionRamWidth'(child_entry_q[action_pending_entry].action_addr),
+        ActionRamWidth'(action_head_addr)
+      }),
       .port_mem_read (action_scrub_read),
       .port_mem_write(action_scrub_write),
       .port_mem_addr (action_scrub_addr),
@@ -647,9 +793,11 @@ module arl_level_mem #(
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write || action_scrub_read || action_scrub_write),
-      .write(action_write || action_scrub_write),
-      .addr(action_write ? ActionRamWidth'(action_head_addr)
+      .req(pe_mem_action_read || action_write || action_pending_write || action_scrub_read
+          || action_scrub_write),
+      .write(action_write || action_pending_write || action_scrub_write),
+      .addr(action_pending_write ? ActionRamWidth'(child_entry_q[action_pending_entry].action_addr)
+          : action_write ? ActionRamWidth'(action_head_addr)
           : (action_scrub_read || action_scrub_write) ? action_scrub_addr
           : ActionRamWidth'(pe_mem_action_addr)),
       .wdata(action_scrub_write ? action_scrub_wdata : action_write_code),

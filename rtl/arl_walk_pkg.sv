@@ -156,6 +156,37 @@ package arl_walk_pkg;
     logic [SparePageWidth:0] free_pages;
   } alloc_stats_t;
 
+  // Add or delete handed from the command executor to the walker head
+  typedef struct packed {
+    walk_op_e op;
+    logic [CommandSeqWidth-1:0] seq;
+    logic [VrfWidth-1:0] vrf;
+    logic family;
+    logic [KeyWidth-1:0] address;
+    logic [LenWidth-1:0] length;
+    logic [ActionWidth-1:0] action;
+    logic replacement_valid;
+    logic [LenWidth-1:0] replacement_length;
+    logic [ActionWidth-1:0] replacement_action;
+  } walk_command_t;
+
   /* verilator lint_on UNUSEDPARAM */
+
+  // Pending words of one fixed node, parked by its walk stage until a write slot applies them
+  typedef struct packed {
+    logic [NodeAddrWidth-1:0] node_addr;
+    length_word_t length;
+    pointer_word_t pointer;
+    logic action_valid;
+    logic [ActionAddrWidth-1:0] action_addr;
+    logic [ActionWidth-1:0] action;
+  } fixed_child_entry_t;
+
+  // Pending leaf word of the last fixed level: node fields as read, spare pointers as updated
+  typedef struct packed {
+    logic [NodeAddrWidth-1:0] node_addr;
+    fixed_node_t node;
+    leaf_ext_t ext;
+  } fixed_leaf_entry_t;
 
 endpackage

@@ -1,4 +1,5 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
@@ -7,9 +8,13 @@ rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_fixed_pe.sv
 rtl/arl_level_mem.sv
+rtl/arl_walk_stage_leaf.sv
+rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
+dv/checkers/arl_walk_stage_checker.sv
 dv/checkers/arl_scrubber_checker.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
+dv/unit/fixed_level/arl_tb_fixed_level_walk.sv
 dv/unit/fixed_level/arl_tb_fixed_level_scrub.sv
 dv/unit/fixed_level/arl_tb_fixed_level.sv

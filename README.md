@@ -31,6 +31,10 @@ word while lookups run at full rate.
   occupancy bits.
 - Next hop, drop, trap and ECMP actions: 4,096 groups of up to 64 weighted members chosen by the
   flow hash, 65,536 next-hop records.
+- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected and
+  counted, uncorrectable ones flag the lookup result.
+- Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
+  snapshots, and ECMP groups whose count and thresholds change in one commit.
 - SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected,
   counted and logged with their address, uncorrectable ones flag the lookup result, and a
   background scrubber writes corrected words back.
@@ -118,6 +122,12 @@ or a weakness found by a probe or by reasoning.
 - Spare memory allocator not built. A commit range-checks its release list but does not fetch it,
   and completions carry no block reports. The owner-tag, grace and page-return rules stand in
   `doc/update_rules.rst` and the Murphi models only.
+- Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
+- The error log of corrected addresses is not built, and the spare occupancy registers read zero
+  until the allocator is part of the build.
+- Under lookups in every slot with SCRUB_INTERVAL at 0, a statistics snapshot that follows another
+  one waits for the first slot that is not a lookup, because counting then needs every read cycle
+  of the statistics table.
 - Per-VRF lookup and default-hit counters and the spare occupancy high-water mark are not built.
 - The scrubber holds one corrected word per memory, so a correction found while another one waits
   for a free slot is reported but written back only on a later pass. A pass of the shipped build takes about 13 M
@@ -127,10 +137,8 @@ or a weakness found by a probe or by reasoning.
 - Timing is known for the two compare engines synthesized alone. The read path of levels 0 to 3
   (macro, tile mux, SECDED and the window shift in one cycle) and the unregistered action read of
   the deep levels are not timed, and `make synth` and `make pnr` do not exist yet.
-- SRAM is 787 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
+- SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- The token-high slot carries its top-of-space flag in hash bit 0, because the slot has no field
-  for it yet.
 - A page-owner change is seen early by lookups up to 14 slots ahead of its table-write slot at
   spare levels 2 and 3, so software changes a page's owner only while no route uses it.
 - lint, elab and test take 15 minutes on an 8-core machine, above the ten-minute aim. The
