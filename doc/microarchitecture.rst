@@ -319,9 +319,11 @@ Spare walk stage
 ~~~~~~~~~~~~~~~~
 
 ``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
-response in the PE's compare cycle) and the low slot's walk info. It judges the pair in the cycle
-J in which the token high slot is on the level's ``next_slot``, and it samples ``prev_walk_bound``
-in that cycle, so the level above must have it settled by then. Two ``arl_spare_node_edit``
+response in the PE's compare cycle) and the walk info of both slots. It judges the pair in cycle
+J, the cycle after the token high slot was on the level's ``next_slot``, and it samples
+``prev_walk_bound`` in that cycle. Spare level 1 therefore samples fixed level 5's bounds six
+cycles after the token high slot left level 5, which leaves a margin over the four cycles that
+level 5 takes to complete its spare node numbers. Two ``arl_spare_node_edit``
 instances do the work: edit A takes the low bound's node (with the high bound when both share it)
 and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
 edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
@@ -331,10 +333,10 @@ and is written whole.
 Cycle Step
 ===== =========================================================================================
 J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
-J+1   Counters, insertion (high bound first), occupancy bits of created nodes; request of edit A
-J+2   Update set, storing rule, first free action slot; request of edit B
-J+3   Removal of bounds whose counter fell to zero; answer to request A
-J+4   Answer to request B; entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
+J+1   Counters, insertion (high bound first), occupancy bits of created nodes, request of edit A
+J+2   Update set, storing rule, first free action slot, request of edit B
+J+3   Removal of bounds whose counter fell to zero, answer to request A
+J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
 J+5   Entries loaded into the spare memory
 ===== =========================================================================================
 
@@ -347,8 +349,8 @@ no amendment and no free, because the pass will be dropped anyway.
 the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
 its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
 first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
-the last free is sent at J+12. That is seven cycles after the token high slot is on spare level
-3's ``next_slot``, one cycle ahead of the verdict.
+the last free is sent at J+12. That is eight cycles after the token high slot is on spare level
+3's ``next_slot``, in the cycle of the verdict and ahead of the settle that follows it.
 
 The spare memory holds the entries of every level raw and encodes them when a write slot applies
 them. A node entry is written at the level's node access point (``level_mem_node_req`` with

@@ -53,6 +53,7 @@ module arl_spare_walk
   spare_node_t low_word_q;
   spare_node_t high_word_q;
   spare_walk_info_t low_info_q;
+  spare_walk_info_t high_info_q;
 
   assign token_low_s3 = level_walk_read_s3 && (level_walk_kind_s3 == SlotTokenLow);
   assign token_high_s3 = level_walk_read_s3 && (level_walk_kind_s3 == SlotTokenHigh);
@@ -67,33 +68,40 @@ module arl_spare_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_info_q <= '0;
+      high_info_q <= '0;
     end else if (start) begin
       low_info_q <= '0;
-    end else if (pe_walk_info.kind == SlotTokenLow) begin
-      low_info_q <= pe_walk_info;
+      high_info_q <= '0;
+    end else begin
+      if (pe_walk_info.kind == SlotTokenLow) low_info_q <= pe_walk_info;
+      if (pe_walk_info.kind == SlotTokenHigh) high_info_q <= pe_walk_info;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Judge: the cycle the token high slot leaves the level
+  // Judge: the cycle after the token high slot leaves the level. We wait the extra cycle so that
+  // prev_walk_bound of fixed level 5, whose spare node numbers come last, has a cycle of margin.
   // ---------------------------------------------------------------------------------------------
 
   logic armed_q;
+  logic high_left;
   logic judge_j0;
   logic [JudgeStages:1] stage_q;
 
-  assign judge_j0 = armed_q && (pe_walk_info.kind == SlotTokenHigh);
+  assign high_left = armed_q && (pe_walk_info.kind == SlotTokenHigh);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
+      judge_j0 <= 1'b0;
       stage_q <= '0;
     end else begin
       if (start) begin
         armed_q <= 1'b1;
-      end else if (judge_j0) begin
+      end else if (high_left) begin
         armed_q <= 1'b0;
       end
+      judge_j0 <= high_left && !start;
       stage_q <= {stage_q[JudgeStages-1:1], judge_j0 && !start};
     end
   end
@@ -108,7 +116,7 @@ module arl_spare_walk
   logic changes_j0;
 
   assign info_j0[LowBound] = low_info_q;
-  assign info_j0[HighBound] = pe_walk_info;
+  assign info_j0[HighBound] = high_info_q;
   assign changes_j0 = walker_walk_token.valid && (walker_walk_token.length != '0);
 
   always_comb begin
@@ -398,6 +406,29 @@ module arl_spare_walk
   end
 
 
+  // Bounds for the level below
+  walk_bound_t [1:0] next_bound_e4;
+
+  always_comb begin
+    for (int unsigned bound = 0; bound < 2; bound++) begin
+      logic [SpareBlockWidth-1:0] child_block;
+      logic ends;
+      child_block = (bound == LowBound || shared_q) ? image_a_e4.child_block
+          : image_b_e4.child_block;
+      ends = !active_q[bound] || ends_e4;
+      next_bound_e4[bound].present = active_q[bound];
+      next_bound_e4[bound].path = ends ? PathEnd : result_e4[bound].read ? PathRead
+          : result_e4[bound].create ? PathCreate : PathEnd;
+      next_bound_e4[bound].node = {child_block, result_e4[bound].child};
+      next_bound_e4[bound].remembered_len = active_q[bound] ? result_e4[bound].remembered_len
+          : prev_bound_q[bound].remembered_len;
+      next_bound_e4[bound].found = active_q[bound] ? result_e4[bound].found
+          : prev_bound_q[bound].found;
+      next_bound_e4[bound].placed = prev_bound_q[bound].placed
+          || (active_q[bound] && result_e4[bound].inserted);
+    end
+  end
+
   // Amendment from the level below: clear the child bit this bound went to, once per bound
   walk_amend_t amend_seen_q;
   walk_amend_t amend_new;
@@ -462,23 +493,7 @@ module arl_spare_walk
       prev_walk_amend.low <= !ends_e4 && active_q[LowBound] && edit_a_emptied_e4;
       prev_walk_amend.high <= !ends_e4 && active_q[HighBound]
           && (shared_q ? edit_a_emptied_e4 : edit_b_emptied_e4);
-      for (int unsigned bound = 0; bound < 2; bound++) begin
-        logic [SpareBlockWidth-1:0] child_block;
-        logic ends;
-        child_block = (bound == LowBound || shared_q) ? image_a_e4.child_block
-            : image_b_e4.child_block;
-        ends = !active_q[bound] || ends_e4;
-        next_walk_bound[bound].present <= active_q[bound];
-        next_walk_bound[bound].path <= ends ? PathEnd : result_e4[bound].read ? PathRead
-            : result_e4[bound].create ? PathCreate : PathEnd;
-        next_walk_bound[bound].node <= {child_block, result_e4[bound].child};
-        next_walk_bound[bound].remembered_len <= active_q[bound]
-            ? result_e4[bound].remembered_len : prev_bound_q[bound].remembered_len;
-        next_walk_bound[bound].found <= active_q[bound] ? result_e4[bound].found
-            : prev_bound_q[bound].found;
-        next_walk_bound[bound].placed <= prev_bound_q[bound].placed
-            || (active_q[bound] && result_e4[bound].inserted);
-      end
+      next_walk_bound <= next_bound_e4;
     end else begin
       amend_seen_q <= amend_seen_q | amend_new;
       if (amend_new.low || amend_new.high) begin
