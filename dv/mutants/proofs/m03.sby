@@ -10,11 +10,12 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
@@ -47,6 +48,7 @@ endmodule
 
 module arl_miter
   import arl_pkg::*;
+  import arl_walk_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,
@@ -61,6 +63,8 @@ module arl_miter
     input logic                          walker_fe_token_valid,
     input token_request_t                walker_fe_token,
     input logic                          walker_fe_write_valid,
+    input walk_token_t                   walker_walk_token,
+    input walk_control_t                 walker_walk_control,
     input logic [                   7:0] regs_fe_scrub_interval,
     input logic                          fifo_fe_credit_return,
     input logic                          all_init_done,
@@ -78,6 +82,7 @@ module arl_miter
     action_result_t next_action;
     logic           init_done;
     ecc_event_t     ecc_event;
+    walk_status_t   walk_status;
   } outputs_t;
 
   outputs_t gold;
@@ -86,8 +91,8 @@ module arl_miter
   arl_key_front_end u_gold (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .fifo_fe_credit_return, .all_init_done,
-      .cp_table_write,
+      .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gold.req_ready),
       .fe_cp_tw_grant       (gold.fe_cp_tw_grant),
       .fe_walker_token_grant(gold.fe_walker_token_grant),
@@ -95,14 +100,15 @@ module arl_miter
       .next_slot            (gold.next_slot),
       .next_action          (gold.next_action),
       .init_done            (gold.init_done),
-      .ecc_event            (gold.ecc_event)
+      .ecc_event            (gold.ecc_event),
+      .walk_status          (gold.walk_status)
   );
 
   arl_key_front_end_mutant u_gate (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .fifo_fe_credit_return, .all_init_done,
-      .cp_table_write,
+      .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gate.req_ready),
       .fe_cp_tw_grant       (gate.fe_cp_tw_grant),
       .fe_walker_token_grant(gate.fe_walker_token_grant),
@@ -110,7 +116,8 @@ module arl_miter
       .next_slot            (gate.next_slot),
       .next_action          (gate.next_action),
       .init_done            (gate.init_done),
-      .ecc_event            (gate.ecc_event)
+      .ecc_event            (gate.ecc_event),
+      .walk_status          (gate.walk_status)
   );
 
   // Start in reset
@@ -153,6 +160,9 @@ module arl_miter
     assert (u_gold.kind_s1_q == u_gate.kind_s1_q);
     assert (u_gold.kind_s2_q == u_gate.kind_s2_q);
     assert (u_gold.kind_s3_q == u_gate.kind_s3_q);
+    assert (u_gold.token_root_valid_q == u_gate.token_root_valid_q);
+    assert (u_gold.walk_status_q == u_gate.walk_status_q);
+    if (u_gold.token_root_valid_q) assert (u_gold.token_root_q == u_gate.token_root_q);
     if (u_gold.u_scheduler.plan_q == SlotTokenHigh) begin
       assert (u_gold.token_high_q == u_gate.token_high_q);
     end
