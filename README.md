@@ -119,9 +119,10 @@ or a weakness found by a probe or by reasoning.
 - Update walker not built. Add and delete are checked and complete with status not supported, so
   the 528 M/s with updates and the command-rate targets are not measured, and rebuild needed and
   ECC abort are never reported.
-- Spare memory allocator not built. A commit range-checks its release list but does not fetch it,
-  and completions carry no block reports. The owner-tag, grace and page-return rules stand in
-  `doc/update_rules.rst` and the Murphi models only.
+- The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
+  lost until reset, and a state word that reads back uncorrectable refuses the release or ignores
+  the free that read it. Its decision cycle (FIFO head generation check, pool pick and head pop)
+  is not timed.
 - Scrubber not built. SCRUB_INTERVAL reserves slots that pass empty.
 - The error log of corrected addresses is not built, and the spare occupancy registers read zero
   until the allocator is part of the build.
