@@ -510,8 +510,9 @@ write port, the push and the report port in that cycle, so the list operations w
 read of a word that is written in the same cycle takes the written word, so two releases of one
 block in consecutive cycles accept only the first.
 
-The lists must be settled or cancelled only after the state reads of their frees have returned,
-which takes two cycles after a free and is met by the walker's VerdictDelay. The three RAMs are
+A settle may follow the last free at once. The accepted frees then move into their grace bank
+when the last state read has returned, and until then they count as blocks in grace. The three
+RAMs are
 8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128 cycles after
 reset.
 Per-VRF statistics

@@ -168,7 +168,7 @@ module arl_spare_alloc_blocks
 
   // Release reads win the read port, and lookups of walker frees fill the gaps
   assign release_read = cp_alloc_release.valid;
-  assign lookup_read = !release_read && lookup_found && !walker_alloc_settle && !walker_alloc_cancel;
+  assign lookup_read = !release_read && lookup_found && !walker_alloc_cancel;
   assign ram_read = release_read || lookup_read;
   assign ram_read_block = release_read ? cp_alloc_release.block : free_block_q[lookup_index];
 
@@ -340,10 +340,28 @@ module arl_spare_alloc_blocks
   logic [ListEntries-1:0] free_taken;
   logic [SpareLevels-1:0][ListEntries-1:0] free_insert;
   logic [ListEntries-1:0] free_clear;
+  logic free_settle_q;
+  logic free_settle_bank_q;
+  logic free_copy;
   logic [ListEntries-1:0] free_new;
   logic [ListEntries-1:0] free_looked_up;
 
-  assign free_clear = (walker_alloc_settle || walker_alloc_cancel) ? free_valid_q : '0;
+  // A settle may come while the state reads of the last frees are still out, so the accepted
+  // frees move into their grace bank once every read has returned
+  assign free_copy  = free_settle_q && !(|(free_valid_q & ~free_done_q));
+  assign free_clear = (free_copy || walker_alloc_cancel) ? free_valid_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_settle_q <= 1'b0;
+      free_settle_bank_q <= 1'b0;
+    end else if (walker_alloc_settle) begin
+      free_settle_q <= 1'b1;
+      free_settle_bank_q <= settle_bank_q;
+    end else if (free_copy || walker_alloc_cancel) begin
+      free_settle_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     free_taken  = free_valid_q & ~free_clear;
@@ -419,10 +437,10 @@ module arl_spare_alloc_blocks
 
   always_comb begin
     grace_fill = '0;
-    if (walker_alloc_settle) begin
+    if (free_copy) begin
       for (int entry = 0; entry < ListEntries; entry++) begin
-        grace_fill[int'(settle_bank_q)*ListEntries+entry] = free_valid_q[entry]
-            && free_done_q[entry] && free_ok_q[entry];
+        grace_fill[int'(free_settle_bank_q)*ListEntries+entry] = free_valid_q[entry]
+            && free_ok_q[entry];
       end
     end
   end
@@ -442,13 +460,13 @@ module arl_spare_alloc_blocks
       if (op_drain_grace) begin
         grace_valid_q[grace_drain_index] <= 1'b0;
       end
-      if (walker_alloc_settle) begin
-        for (int entry = 0; entry < ListEntries; entry++) begin
-          grace_valid_q[int'(settle_bank_q)*ListEntries+entry] <=
-              grace_fill[int'(settle_bank_q)*ListEntries+entry];
-          grace_unsettled_q[int'(settle_bank_q)*ListEntries+entry] <=
-              grace_fill[int'(settle_bank_q)*ListEntries+entry];
+      for (int entry = 0; entry < GraceEntries; entry++) begin
+        if (grace_fill[entry]) begin
+          grace_valid_q[entry] <= 1'b1;
+          grace_unsettled_q[entry] <= 1'b1;
         end
+      end
+      if (walker_alloc_settle) begin
         grace_ended_q[settle_bank_q] <= 1'b0;
         settle_bank_q <= !settle_bank_q;
       end
@@ -471,7 +489,7 @@ module arl_spare_alloc_blocks
   end
 
   // Blocks that are still live although no owner holds them
-  assign blocks_waiting = (|grace_valid_q) || (|grant_return_q) || push_q.valid;
+  assign blocks_waiting = free_settle_q || (|grace_valid_q) || (|grant_return_q) || push_q.valid;
 
   // State RAM
   arl_secded_enc #(

@@ -604,6 +604,8 @@ module arl_tb_spare_alloc;
       if (answer != AllocGranted) failed = 1'b1;
       idle($urandom_range(3));
     end
+    // The answers are out before the verdict, as with the walker's VerdictDelay
+    idle(2);
     pending_frees = frees;
     for (int attempt = 0; attempt < 4 * ListEntries && pending_frees > 0; attempt++) begin
       tick();
@@ -626,7 +628,8 @@ module arl_tb_spare_alloc;
         end
       end
     end
-    idle(8);
+    // The verdict may follow the last free at once
+    idle($urandom_range(8));
     if (want_settle && !failed) settle();
     else cancel();
   endtask
@@ -982,6 +985,8 @@ module arl_tb_spare_alloc;
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
     end
+    if (early_settles < 5)
+      fail($sformatf("only %0d settles before a free was read", early_settles));
     if (overlaps < 20) fail($sformatf("only %0d passes overlapped a grace period", overlaps));
     $display("granted %0d, stale %0d, wait %0d, empty %0d", answers[AllocGranted],
              answers[AllocStale], answers[AllocWait], answers[AllocEmpty]);
@@ -995,6 +1000,17 @@ module arl_tb_spare_alloc;
     end else begin
       $display("TEST FAILED spare_alloc: %s (%0d errors)", first_error, errors);
       $fatal(1);
+    end
+  end
+
+  // Coverage: settles that arrive while the state read of a free is still out
+  int early_settles = 0;
+
+  always @(posedge clk) begin
+    if (walker_alloc_settle && (|walk_alloc_free[0].valid || |walk_alloc_free[1].valid
+        || |walk_alloc_free[2].valid
+        || |(u_alloc.u_blocks.free_valid_q & ~u_alloc.u_blocks.free_done_q))) begin
+      early_settles++;
     end
   end
 
