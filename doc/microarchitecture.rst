@@ -512,9 +512,9 @@ block in consecutive cycles accept only the first.
 
 A settle may follow the last free at once. The accepted frees then move into their grace bank
 when the last state read has returned, and until then they count as blocks in grace. The three
-RAMs are
-8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128 cycles after
-reset.
+RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128
+cycles after reset.
+
 Per-VRF statistics
 ------------------
 
