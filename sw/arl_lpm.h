@@ -346,7 +346,7 @@
 #define ARL_STATS_CTRL_ERROR      (1u << 30)
 #define ARL_STATS_CTRL_BUSY       (1u << 31)
 
-/* Spare occupancy registers; a write resets the high-water mark to the current count */
+/* Spare occupancy registers, where a write resets the high-water mark to the current count */
 #define ARL_REG_SPARE_LEVEL(level) (0x240u + 4u * ((level) - 1u))
 #define ARL_REG_SPARE_TOTAL        0x24Cu
 #define ARL_REG_SPARE_FREE_PAGES   0x250u
