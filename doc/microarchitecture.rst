@@ -161,13 +161,17 @@ Module                       Contents
                              ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
                              and table-write buffers)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
+                             and ``arl_spare_walk`` (update walk stage, two
+                             ``arl_spare_node_edit``)
 ``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
-                             spare levels, per-level queues of spare table writes
+                             spare levels, per-level queues of spare table writes, per-level
+                             pending entries A and B of the update token
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
-                             checks, bulk load, commit and releases (``arl_cmd_exec``),
-                             completions and block reports (``arl_cmd_complete``)
+                             checks, bulk load and commit (``arl_cmd_exec``), releases
+                             (``arl_cmd_release``), completions and block reports
+                             (``arl_cmd_complete``)
 ``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
 ``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
                              counted from the slot entering the resolver
@@ -584,9 +588,11 @@ read is not held. This is the rule of the update semantics that a write-back nev
 word over a newer one. The level controllers feed their new pending entries into the port's
 ``touch_valid``/``touch_addr`` vector, which has one lane per writer.
 
-Only one word is held per memory. A second correction that finishes while a word is held is
-reported and counted but not written back, and the next pass finds it again. With the empty slot
-after every read, this only happens when two corrected words are read within two scrub slots.
+Only one word is held per memory. The register takes a new word in the cycle in which the old
+one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
+every one of them back. A correction that finishes while another word still waits for a free slot
+(because lookups fill the slots in between) is reported and counted but not written back, and the
+next pass finds it again.
 
 The spare pool has three ports per RAM kind, one per spare level, because a page may only be
 accessed at the access point of the level that owns it. Port L reads a word whose page level L
@@ -601,6 +607,53 @@ rather than carrying the target in its stage registers.
 
 The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, 20 sources
 in all. It registers one pick per cycle and writes it over the oldest of eight entries.
+
+The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
+meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
+slack is 341 ps, from a token input through the storing rule into the first judge cycle's
+registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
+only.
+Spare walk stage
+~~~~~~~~~~~~~~~~
+
+``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
+response in the PE's compare cycle) and the low slot's walk info. It judges the pair in the cycle
+J in which the token high slot is on the level's ``next_slot``, and it samples ``prev_walk_bound``
+in that cycle, so the level above must have it settled by then. Two ``arl_spare_node_edit``
+instances do the work: edit A takes the low bound's node (with the high bound when both share it)
+and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
+edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
+and is written whole.
+
+===== =========================================================================================
+Cycle Step
+===== =========================================================================================
+J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
+J+1   Counters, insertion (high bound first), occupancy bits of created nodes; request of edit A
+J+2   Update set, storing rule, first free action slot; request of edit B
+J+3   Removal of bounds whose counter fell to zero; answer to request A
+J+4   Answer to request B; entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
+J+5   Entries loaded into the spare memory
+===== =========================================================================================
+
+A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
+number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
+stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
+no amendment and no free, because the pass will be dropped anyway.
+
+``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
+the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
+its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
+first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
+the last free is sent at J+12. That is seven cycles after the token high slot is on spare level
+3's ``next_slot``, one cycle ahead of the verdict.
+
+The spare memory holds the entries of every level raw and encodes them when a write slot applies
+them. A node entry is written at the level's node access point (``level_mem_node_req`` with
+``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
+drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
+edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
+kept.
 
 Memories
 ========

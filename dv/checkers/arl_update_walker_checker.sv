@@ -75,7 +75,9 @@ module arl_update_walker_checker
   assert property (walker_walk_control.start |=> walker_fe_token_valid);
   token_hold :
   assert property (walker_fe_token_valid && !fe_walker_token_grant |=> walker_fe_token_valid
-                   && $stable(walker_fe_token));
+                   && $stable(
+      walker_fe_token
+  ));
   one_token_per_pass :
   assert property (walker_fe_token_valid |-> !token_granted_q);
   token_matches_broadcast :
@@ -85,6 +87,11 @@ module arl_update_walker_checker
                    && walker_fe_token.high_is_top == walker_walk_token.high_is_top);
   token_stable :
   assert property (pass_open_q && !walker_walk_control.start |-> $stable(walker_walk_token));
+
+  // The token high slot reaches the head's watch point, or no verdict would ever come
+  high_slot_seen :
+  assert property (walker_fe_token_valid && fe_walker_token_grant |-> ##[1:LookupLatency]
+                   spare_walker_slot_kind == SlotTokenHigh);
 
   // Write pair only after a settled done verdict, once per pass
   write_after_settle :
