@@ -512,6 +512,8 @@ module arl_spare_mem
     return level == 0;
   endfunction
 
+  localparam int unsigned ScrubTouches = 3 * SpareLevels;
+
   ecc_event_t [SpareLevels-1:0] node_scrub_event;
   ecc_event_t [SpareLevels-1:0] action_scrub_event;
 
@@ -525,8 +527,10 @@ module arl_spare_mem
     /* verilator lint_on UNUSEDSIGNAL */
     logic [SparePageWidth-1:0] node_rdata_page_q;
     logic [SparePageWidth-1:0] action_rdata_page_q;
-    logic [SpareLevels-1:0][SpareNodeWidth-1:0] node_touch_addr;
-    logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] action_touch_addr;
+    logic [ScrubTouches-1:0] node_touch_valid;
+    logic [ScrubTouches-1:0][SpareNodeWidth-1:0] node_touch_addr;
+    logic [ScrubTouches-1:0] action_touch_valid;
+    logic [ScrubTouches-1:0][SpareActionAddrWidth-1:0] action_touch_addr;
     logic node_read_allowed;
     logic node_write_allowed;
     logic action_read_allowed;
@@ -536,9 +540,24 @@ module arl_spare_mem
     assign action_read_page =
         level_mem_action_access[level].target.addr[SpareActionAddrWidth-1-:SparePageWidth];
 
+    // Touches: the write of every level, then the new pending entries A and B of every level
     for (genvar writer = 0; writer < SpareLevels; writer++) begin : gen_touch
-      assign node_touch_addr[writer]   = node_write[writer].node;
+      assign node_touch_valid[writer] = node_write_valid[writer];
+      assign node_touch_addr[writer] = node_write[writer].node;
+      assign node_touch_valid[SpareLevels+writer] = level_mem_pending[writer].load_a
+          && level_mem_pending[writer].entry_a.node_valid;
+      assign node_touch_addr[SpareLevels+writer] = level_mem_pending[writer].entry_a.node;
+      assign node_touch_valid[2*SpareLevels+writer] = level_mem_pending[writer].load_b
+          && level_mem_pending[writer].entry_b.node_valid;
+      assign node_touch_addr[2*SpareLevels+writer] = level_mem_pending[writer].entry_b.node;
+      assign action_touch_valid[writer] = action_write_valid[writer];
       assign action_touch_addr[writer] = action_write[writer].addr;
+      assign action_touch_valid[SpareLevels+writer] = level_mem_pending[writer].load_a
+          && level_mem_pending[writer].entry_a.action_valid;
+      assign action_touch_addr[SpareLevels+writer] = level_mem_pending[writer].entry_a.action_addr;
+      assign action_touch_valid[2*SpareLevels+writer] = level_mem_pending[writer].load_b
+          && level_mem_pending[writer].entry_b.action_valid;
+      assign action_touch_addr[2*SpareLevels+writer] = level_mem_pending[writer].entry_b.action_addr;
     end
 
     assign node_read_allowed = scrubs_page(level, node_read_page, owner_q)
@@ -565,14 +584,14 @@ module arl_spare_mem
         .Width  (SpareNodeWordWidth),
         .Depth  (SpareNodes),
         .TableId(NodeTableId),
-        .Touches(SpareLevels)
+        .Touches(ScrubTouches)
     ) u_node_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_node_access[level]),
         .read_allowed  (node_read_allowed),
         .write_allowed (node_write_allowed),
-        .touch_valid   (node_write_valid),
+        .touch_valid   (node_touch_valid),
         .touch_addr    (node_touch_addr),
         .port_mem_read (scrub_node_read[level]),
         .port_mem_write(scrub_node_write[level]),
@@ -588,14 +607,14 @@ module arl_spare_mem
         .Width  (ActionWidth),
         .Depth  (SpareNodes * SpareBlockNodes),
         .TableId(ActionTableId),
-        .Touches(SpareLevels)
+        .Touches(ScrubTouches)
     ) u_action_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_action_access[level]),
         .read_allowed  (action_read_allowed),
         .write_allowed (action_write_allowed),
-        .touch_valid   (action_write_valid),
+        .touch_valid   (action_touch_valid),
         .touch_addr    (action_touch_addr),
         .port_mem_read (scrub_action_read[level]),
         .port_mem_write(scrub_action_write[level]),
