@@ -146,7 +146,8 @@ module arl_top
     );
   end
 
-  assign unit_scrub_event[FixedLevels+3] = '0;
+  // Units after the resolver (allocator, statistics) have no scrub port
+  assign unit_scrub_event[Units-1:FixedLevels+3] = '0;
 
   arl_reset_sync u_reset_sync (
       .clk      (clk),
