@@ -557,9 +557,10 @@ ECC error log
 -------------
 
 The error log keeps the eight newest ECC events with the table, the word address, the kind and
-the source. Each cycle at most one event is logged: the uncorrectable one of the lowest-numbered
-unit if there is any, otherwise the corrected one of the lowest-numbered unit. Entry 0 is the
-newest. The counters above still count every event.
+the source. Each cycle at most one event is logged: the first uncorrectable event if there is
+any, otherwise the first corrected one. Lookup and update reads come before scrub reads, and
+within each the units are taken in pipeline order (front end, fixed levels 0 to 5, spare pool,
+resolver). Entry 0 is the newest. The counters above still count every event.
 
 ====== ========== =========================================================================
 Bits   Field      Meaning

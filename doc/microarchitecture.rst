@@ -598,8 +598,8 @@ The resolver delays the access slot to its three access points (third cycle for 
 tables, sixth for the member table, eighth for the next-hop table) with a small shift register
 rather than carrying the target in its stage registers.
 
-The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, 20 sources
-in all. It registers one pick per cycle and writes it over the oldest of eight entries.
+The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
+sources per unit. It registers one pick per cycle and writes it over the oldest of eight entries.
 
 Memories
 ========
