@@ -560,7 +560,8 @@ The error log keeps the eight newest ECC events with the table, the word address
 the source. Each cycle at most one event is logged: the first uncorrectable event if there is
 any, otherwise the first corrected one. Lookup and update reads come before scrub reads, and
 within each the units are taken in pipeline order (front end, fixed levels 0 to 5, spare pool,
-resolver). Entry 0 is the newest. The counters above still count every event.
+resolver, then the allocator and the statistics table). Entry 0 is the newest. The counters
+above still count every event.
 
 ====== ========== =========================================================================
 Bits   Field      Meaning
