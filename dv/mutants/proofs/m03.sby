@@ -10,11 +10,12 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
@@ -62,6 +63,8 @@ module arl_miter
     input logic                          walker_fe_token_valid,
     input token_request_t                walker_fe_token,
     input logic                          walker_fe_write_valid,
+    input arl_walk_pkg::walk_token_t     walker_walk_token,
+    input arl_walk_pkg::walk_control_t   walker_walk_control,
     input logic [                   7:0] regs_fe_scrub_interval,
     input logic                          regs_fe_scrub_idle,
     input scrub_target_t                 scrubber_fe_target,
@@ -83,6 +86,7 @@ module arl_miter
     ecc_event_t     ecc_event;
     logic           fe_scrubber_take;
     ecc_event_t     scrub_event;
+    arl_walk_pkg::walk_status_t walk_status;
   } outputs_t;
 
   outputs_t gold;
@@ -91,7 +95,8 @@ module arl_miter
   arl_key_front_end u_gold (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .regs_fe_scrub_idle, .scrubber_fe_target,
+      .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .regs_fe_scrub_idle, .scrubber_fe_target,
       .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gold.req_ready),
       .fe_cp_tw_grant       (gold.fe_cp_tw_grant),
@@ -102,13 +107,15 @@ module arl_miter
       .init_done            (gold.init_done),
       .ecc_event            (gold.ecc_event),
       .fe_scrubber_take     (gold.fe_scrubber_take),
-      .scrub_event          (gold.scrub_event)
+      .scrub_event          (gold.scrub_event),
+      .walk_status          (gold.walk_status)
   );
 
   arl_key_front_end_mutant u_gate (
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
-      .walker_fe_write_valid, .regs_fe_scrub_interval, .regs_fe_scrub_idle, .scrubber_fe_target,
+      .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .regs_fe_scrub_idle, .scrubber_fe_target,
       .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gate.req_ready),
       .fe_cp_tw_grant       (gate.fe_cp_tw_grant),
@@ -119,7 +126,8 @@ module arl_miter
       .init_done            (gate.init_done),
       .ecc_event            (gate.ecc_event),
       .fe_scrubber_take     (gate.fe_scrubber_take),
-      .scrub_event          (gate.scrub_event)
+      .scrub_event          (gate.scrub_event),
+      .walk_status          (gate.walk_status)
   );
 
   // Start in reset
@@ -168,6 +176,13 @@ module arl_miter
     if (u_gold.kind_s1_q != SlotIdle) assert (u_gold.request_s1_q == u_gate.request_s1_q);
     if (u_gold.kind_s2_q != SlotIdle) assert (u_gold.request_s2_q == u_gate.request_s2_q);
     if (u_gold.kind_s3_q != SlotIdle) assert (u_gold.request_s3_q == u_gate.request_s3_q);
+  end
+
+  // Default-route write state of the running token
+  always_comb begin
+    assert (u_gold.token_root_valid_q == u_gate.token_root_valid_q);
+    assert (u_gold.walk_status_q == u_gate.walk_status_q);
+    if (u_gold.token_root_valid_q) assert (u_gold.token_root_q == u_gate.token_root_q);
   end
 
   // Root scrub port, payload wherever its stage holds a read or a word
