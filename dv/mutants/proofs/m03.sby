@@ -10,7 +10,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -20,6 +20,7 @@ rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
 mutant.sv
@@ -48,7 +49,6 @@ endmodule
 
 module arl_miter
   import arl_pkg::*;
-  import arl_walk_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,
@@ -63,9 +63,11 @@ module arl_miter
     input logic                          walker_fe_token_valid,
     input token_request_t                walker_fe_token,
     input logic                          walker_fe_write_valid,
-    input walk_token_t                   walker_walk_token,
-    input walk_control_t                 walker_walk_control,
+    input arl_walk_pkg::walk_token_t     walker_walk_token,
+    input arl_walk_pkg::walk_control_t   walker_walk_control,
     input logic [                   7:0] regs_fe_scrub_interval,
+    input logic                          regs_fe_scrub_idle,
+    input scrub_target_t                 scrubber_fe_target,
     input logic                          fifo_fe_credit_return,
     input logic                          all_init_done,
     input table_write_t                  cp_table_write,
@@ -82,7 +84,9 @@ module arl_miter
     action_result_t next_action;
     logic           init_done;
     ecc_event_t     ecc_event;
-    walk_status_t   walk_status;
+    logic           fe_scrubber_take;
+    ecc_event_t     scrub_event;
+    arl_walk_pkg::walk_status_t walk_status;
   } outputs_t;
 
   outputs_t gold;
@@ -92,6 +96,7 @@ module arl_miter
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
       .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .regs_fe_scrub_idle, .scrubber_fe_target,
       .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gold.req_ready),
       .fe_cp_tw_grant       (gold.fe_cp_tw_grant),
@@ -101,6 +106,8 @@ module arl_miter
       .next_action          (gold.next_action),
       .init_done            (gold.init_done),
       .ecc_event            (gold.ecc_event),
+      .fe_scrubber_take     (gold.fe_scrubber_take),
+      .scrub_event          (gold.scrub_event),
       .walk_status          (gold.walk_status)
   );
 
@@ -108,6 +115,7 @@ module arl_miter
       .clk, .rst_n, .req_valid, .req_vrf, .req_family, .req_addr, .req_hash, .req_tag,
       .cp_fe_tw_valid, .cp_fe_tw_seq, .walker_fe_token_valid, .walker_fe_token,
       .walker_fe_write_valid, .walker_walk_token, .walker_walk_control, .regs_fe_scrub_interval,
+      .regs_fe_scrub_idle, .scrubber_fe_target,
       .fifo_fe_credit_return, .all_init_done, .cp_table_write,
       .req_ready            (gate.req_ready),
       .fe_cp_tw_grant       (gate.fe_cp_tw_grant),
@@ -117,6 +125,8 @@ module arl_miter
       .next_action          (gate.next_action),
       .init_done            (gate.init_done),
       .ecc_event            (gate.ecc_event),
+      .fe_scrubber_take     (gate.fe_scrubber_take),
+      .scrub_event          (gate.scrub_event),
       .walk_status          (gate.walk_status)
   );
 
@@ -160,15 +170,48 @@ module arl_miter
     assert (u_gold.kind_s1_q == u_gate.kind_s1_q);
     assert (u_gold.kind_s2_q == u_gate.kind_s2_q);
     assert (u_gold.kind_s3_q == u_gate.kind_s3_q);
-    assert (u_gold.token_root_valid_q == u_gate.token_root_valid_q);
-    assert (u_gold.walk_status_q == u_gate.walk_status_q);
-    if (u_gold.token_root_valid_q) assert (u_gold.token_root_q == u_gate.token_root_q);
     if (u_gold.u_scheduler.plan_q == SlotTokenHigh) begin
       assert (u_gold.token_high_q == u_gate.token_high_q);
     end
     if (u_gold.kind_s1_q != SlotIdle) assert (u_gold.request_s1_q == u_gate.request_s1_q);
     if (u_gold.kind_s2_q != SlotIdle) assert (u_gold.request_s2_q == u_gate.request_s2_q);
     if (u_gold.kind_s3_q != SlotIdle) assert (u_gold.request_s3_q == u_gate.request_s3_q);
+  end
+
+  // Default-route write state of the running token
+  always_comb begin
+    assert (u_gold.token_root_valid_q == u_gate.token_root_valid_q);
+    assert (u_gold.walk_status_q == u_gate.walk_status_q);
+    if (u_gold.token_root_valid_q) assert (u_gold.token_root_q == u_gate.token_root_q);
+  end
+
+  // Root scrub port, payload wherever its stage holds a read or a word
+  always_comb begin
+    assert (u_gold.u_root_scrub.read_s1_q == u_gate.u_root_scrub.read_s1_q);
+    assert (u_gold.u_root_scrub.read_s2_q == u_gate.u_root_scrub.read_s2_q);
+    assert (u_gold.u_root_scrub.read_s3_q == u_gate.u_root_scrub.read_s3_q);
+    assert (u_gold.u_root_scrub.dirty_s1_q == u_gate.u_root_scrub.dirty_s1_q);
+    assert (u_gold.u_root_scrub.dirty_s2_q == u_gate.u_root_scrub.dirty_s2_q);
+    assert (u_gold.u_root_scrub.dirty_s3_q == u_gate.u_root_scrub.dirty_s3_q);
+    assert (u_gold.u_root_scrub.fix_s3_q == u_gate.u_root_scrub.fix_s3_q);
+    assert (u_gold.u_root_scrub.held_valid == u_gate.u_root_scrub.held_valid);
+    if (u_gold.u_root_scrub.read_s1_q) begin
+      assert (u_gold.u_root_scrub.addr_s1_q == u_gate.u_root_scrub.addr_s1_q);
+    end
+    if (u_gold.u_root_scrub.read_s2_q) begin
+      assert (u_gold.u_root_scrub.addr_s2_q == u_gate.u_root_scrub.addr_s2_q);
+      assert (u_gold.u_root_scrub.code_s2_q == u_gate.u_root_scrub.code_s2_q);
+    end
+    if (u_gold.u_root_scrub.read_s3_q) begin
+      assert (u_gold.u_root_scrub.addr_s3_q == u_gate.u_root_scrub.addr_s3_q);
+    end
+    if (u_gold.u_root_scrub.read_s3_q && u_gold.u_root_scrub.fix_s3_q) begin
+      assert (u_gold.u_root_scrub.data_s3_q == u_gate.u_root_scrub.data_s3_q);
+    end
+    if (u_gold.u_root_scrub.held_valid) begin
+      assert (u_gold.u_root_scrub.held_addr == u_gate.u_root_scrub.held_addr);
+      assert (u_gold.u_root_scrub.held_code_q == u_gate.u_root_scrub.held_code_q);
+    end
   end
 
   // The register the mutant changes, where stage 4 reads it
