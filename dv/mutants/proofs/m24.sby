@@ -2,6 +2,7 @@
 # Each mutant queue runs beside its original inside arl_cmd_proc, with arl_regs driving the
 # configuration as in arl_top, and takes every input of the original. When the outputs of both
 # pairs match in every cycle, the mutated command processor behaves exactly as the original.
+# The release list queue has no pair yet, so its copy of the mutation is not covered.
 # Storage without reset starts equal in each pair. The ring address may differ only while a
 # restart loads it, and the list address only while the list window is still closed after reset.
 [options]
@@ -12,14 +13,16 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_regs.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_release.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_regs.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
+rtl/arl_cmd_release.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
@@ -29,6 +32,7 @@ mutant.sv
 [file miter.sv]
 module arl_miter
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 (
     input logic                          clk,
@@ -47,6 +51,10 @@ module arl_miter
     input logic                          fe_cp_tw_grant,
     input logic                          resolver_cp_tw_done_valid,
     input logic [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
+    input logic                          walker_cp_done,
+    input logic [                   7:0] walker_cp_status,
+    input alloc_release_result_t         alloc_cp_release_result,
+    input alloc_report_t                 alloc_cp_report,
     input logic                          m_axi_awready,
     input logic                          m_axi_wready,
     input logic [                   3:0] m_axi_bid,
@@ -76,6 +84,8 @@ module arl_miter
       .clk, .rst_n, .regs_cp_config, .regs_cp_resume, .cp_regs_status, .all_init_done,
       .cp_table_write(), .cp_fe_tw_valid(), .cp_fe_tw_seq(), .fe_cp_tw_grant,
       .resolver_cp_tw_done_valid, .resolver_cp_tw_done_seq,
+      .cp_walker_valid(), .cp_walker_command(), .walker_cp_done, .walker_cp_status,
+      .cp_alloc_release(), .alloc_cp_release_result, .alloc_cp_report,
       .m_axi_awid(), .m_axi_awaddr(), .m_axi_awlen(), .m_axi_awsize(), .m_axi_awburst(),
       .m_axi_awvalid(), .m_axi_awready, .m_axi_wdata(), .m_axi_wstrb(), .m_axi_wlast(),
       .m_axi_wvalid(), .m_axi_wready, .m_axi_bid, .m_axi_bresp, .m_axi_bvalid, .m_axi_bready(),
