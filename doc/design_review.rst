@@ -21,32 +21,32 @@ covers it. A test marked planned does not exist yet.
      - Four /24 children of 10.0.0.0/22 share slot 0. Adding 10.0.3.0/24 gives c3 slot 1, and adding 10.0.2.0/23 picks slot 1 again because the slot finder decoded only children outside the update set. 10.0.3.5 then forwards to the /23's action.
      - high
      - The finder decodes the slot of every child whose entry survives the write, including children of the update set that keep a longer route, and only indices below the child count.
-     - Planned: directed test of a specific route, then its aggregate, then deleting the aggregate, in both orders and with random nesting.
+     - Top-level test update_slot_nesting: a specific route, then its aggregate, then deleting the aggregate, in both orders, then 120 random adds and deletes of nested routes on one leaf.
    * - 2
      - Both bounds of a new route land in one IPv6 spare node with one bound, and each sees room, so three bounds are written. Or both bounds need the same missing block and take one each, and one block is lost. Or two sibling nodes emptied by one token clear their bits in a stale mask and the block is never freed.
      - high
      - The high bound is judged against the low bound's tentative image at the same node or parent pointer: shared grant, combined mask, capacity with both insertions, one merged write.
-     - Model run pipeline_no_forward fails without the forwarding, and pipeline passes with it. Planned: directed tests for both bounds new in one IPv4 node with six bounds, in one IPv6 node with one bound, both bounds needing the same block, and a delete emptying two nodes of one block, each followed by the allocator conservation check.
+     - Model run pipeline_no_forward fails without the forwarding, and pipeline passes with it. Top-level test update_pair_forward: both bounds new in one IPv4 node with six bounds, in one IPv6 node with one bound, both bounds needing the same block, and a delete emptying two nodes of one block, each checked against the block reports of its completion.
    * - 3
      - An add under fixed node N is followed in the ring by a commit rewriting N. The commit's table write lands between the add's read pass and its write slots, and the add's parked words then overwrite the new N.
      - high
      - A command's first slot is issued only after the previous command's last slot.
-     - Model run pipeline_no_command_order fails without the rule. The cmd_proc unit test checks that every posted table write and every slot request follow ring order. Planned: directed test of a commit of the same node straight after an add and straight after a delete.
+     - Model run pipeline_no_command_order fails without the rule. The cmd_proc unit test checks that every posted table write and every slot request follow ring order. Top-level test update_commit_order: a commit of the same leaf straight after an add and straight after a delete, and a subtree commit straight after an add below it and straight before one.
    * - 4
      - A release list names block B1 under old leaf L. An earlier delete frees B1 and an add in another VRF is granted it, and then the commit releases B1, which is handed out twice.
      - high
      - Each block has an owner tag. A release names the expected tag and is refused when the tag does not match or the block is not owned, and completions report grants and frees with their tags.
-     - Planned: directed test of this sequence and of its mirror (a block missing from the list, released by a following commit with no target), and a formal allocator proof of refused releases.
+     - Top-level test update_stale_release: this sequence and its mirror (a block missing from the list, released by a following commit with no target). Planned: a formal allocator proof of refused releases.
    * - 5
      - A block released by a commit still holds another VRF's node at offset 5, and a new grant writes only offset 1. A lookup in the sibling range reads offset 5 and takes the other VRF's /25.
      - high
      - Every node has an occupancy bit in its parent. Lookups and tokens descend only through a set bit, and a node is written whole when it is first populated.
-     - Lookup side: the fixed_level unit test (level 5 leaves with random occupancy masks) and the spare_level unit test (at least 20 lookups that stop at a clear occupancy bit of a block whose other nodes exist) check that lookups descend only through a set bit. Planned: directed test that reuses a released block whose other nodes were populated, with lookups in every sibling range.
+     - Lookup side: the fixed_level unit test (level 5 leaves with random occupancy masks) and the spare_level unit test (at least 20 lookups that stop at a clear occupancy bit of a block whose other nodes exist) check that lookups descend only through a set bit. Top-level test update_block_reuse: a released block whose eight nodes were populated is granted to another VRF, with lookups in every sibling range.
    * - 6
      - A flap burst grows spare level 3 to 56 pages. After the withdrawal the blocks sit in the level 2 and 3 FIFOs, level 1 runs out, and every add in an untouched range fails until reset.
      - medium
      - Per-page live counts return an empty page to the pool, and a per-page generation marks stale FIFO entries. An add that finds blocks only in grace waits and runs again.
-     - Model run messages_page passes, and messages_no_page_gen fails without the generation. Planned: churn test that fills one level, withdraws, then allocates at another, and a delete followed at once by an add with the pool empty.
+     - Model run messages_page passes, and messages_no_page_gen fails without the generation. Top-level test update_pool_empty: the pool filled with level 1 blocks, a delete followed at once by an add with the pool empty, two pages withdrawn, then a level 2 block taken from the pool.
    * - 7
      - Lookups at full rate keep the statistics read port busy every cycle, so a counter read never returns, and a VRF with only its /0 route needs two read-modify-writes per lookup.
      - medium
@@ -71,12 +71,12 @@ covers it. A test marked planned does not exist yet.
      - An add fails, and a delete of the same route that software queued behind it runs anyway. It decrements the counter of a bound that another route shares and removes that route's bound.
      - high
      - After an add or delete ends in anything but done, every later command completes skipped until CTRL.resume.
-     - Model run messages_no_skip fails without the rule, and messages_ring passes. The top-level test add_delete_skip and the cmd_proc unit test check that after an add or delete completes not supported or bad command, every later fence, bulk load, commit and delete completes skipped until CTRL.resume. Planned: directed test of a failed add (uncorrectable error injected) followed by a delete of the same route and by another route on the same bound.
+     - Model run messages_no_skip fails without the rule, and messages_ring passes. The top-level test add_delete_skip and the cmd_proc unit test check that after an add or delete completes not supported or bad command, every later fence, bulk load, commit and delete completes skipped until CTRL.resume. Top-level tests update_ecc_abort (uncorrectable error injected on the high bound's leaf) and update_failed_skip (no room at spare level 3): a failed add followed by a delete of the same route and by another route on the same bound.
    * - b
      - A release list names block B with its parent position. B is freed and granted again to the same parent position, and the stale release matches and frees a block that the leaf points to.
      - high
      - The owner tag includes the sequence number of the command that was granted the block, and a release must match it.
-     - Model run messages_no_owner_seq fails without the sequence number. Planned: directed test of detach, release, re-grant to the same position, then the stale release again.
+     - Model run messages_no_owner_seq fails without the sequence number. Top-level test update_release_regrant: detach, release, re-grant to the same position, then the stale release again.
    * - c
      - Depths sized with the routes in one VRF are too small when the same routes are spread over 4,096 VRFs, because many small tries fill their nodes less well.
      - medium
@@ -91,19 +91,19 @@ covers it. A test marked planned does not exist yet.
      - A block request meets stale FIFO entries of a page that has since returned to the pool. Draining them in the pass breaks the two-cycle grant, and answering rebuild needed fails an add that could be placed.
      - medium
      - The pass is dropped, the stale entries are drained, and the command runs again, as for blocks in grace.
-     - Model run messages_no_stale_retry fails with the rebuild-needed answer, and messages_page passes. Planned: directed test that returns a level 1 page to level 2, then adds at level 1.
+     - Model run messages_no_stale_retry fails with the rebuild-needed answer, and messages_page passes. Top-level test update_pool_empty: level 1 pages return to the pool, level 2 takes one, then an add at level 1 meets the stale recycle entries.
    * - f
      - The scrubber reads a word's pending entry and writes it back in an idle slot before write slot A. A lookup then sees the new leaf word with the old action word, and a failed update leaves the word behind, pointing into a block that went back to the allocator.
      - high
      - The scrubber reads memory only. A write-back is dropped when a write slot, a table write or a new pending entry touched the word after the read.
-     - Model run pipeline_scrub_writes_pending fails with the original rule, and pipeline passes. Planned: top-level test with the scrub interval at 1 during adds and deletes, lookups at full rate.
+     - Model run pipeline_scrub_writes_pending fails with the original rule, and pipeline passes. Top-level test update_scrub_pending: scrub slots every other cycle and in idle lookup cycles during adds, deletes and adds that fail after the low bound parked its words, lookups at full rate. An interval of 1 would leave no lookup slot.
    * - g
      - Software writes CTRL.resume as soon as it sees a failed completion. A delete or a release still in the ring then runs, although the command before it never took effect.
      - high
      - Software writes CTRL.resume only when STATUS.idle is set.
-     - Model run messages_early_resume fails with the early resume. Planned: the host model resumes only when idle, checked by an assertion in the top-level testbench.
+     - Model run messages_early_resume fails with the early resume. The top-level testbench writes CTRL.resume only after it reads STATUS.idle set, and fails the test when idle never comes.
    * - h
      - A commit that detaches a leaf is skipped, and after the resume a release-only commit names a block under that leaf. The tag still matches and a block in use is freed.
      - high
      - A release list names only blocks under leaves detached by a commit that completed done or is still ahead in the ring.
-     - Found by messages_ring while writing the host rules. The cmd_proc unit test checks that a skipped commit and a skipped bulk load post no table write. Planned: directed test that a skipped commit changes no block owner.
+     - Found by messages_ring while writing the host rules. The cmd_proc unit test checks that a skipped commit and a skipped bulk load post no table write. Top-level test update_skipped_commit: a detaching commit skipped behind a failed add leaves its block owned and in use.

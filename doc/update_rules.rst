@@ -158,7 +158,9 @@ dropped and every tentative grant is returned, so a failed update writes
 nothing and loses no block. The next token starts only after write slot B of
 the previous one has been launched, so a token never reads a word on which
 another token's write is pending. A route of length 0 is one write slot to the
-front end's default entry. An add to a VRF and family with no root completes
+front end's default entry. Deleting it clears both ``default_valid`` and
+``default_action``, so a miss in that VRF and family returns action 0 again,
+as before the route was added. An add to a VRF and family with no root completes
 with rebuild needed.
 
 Scrubber
@@ -326,6 +328,12 @@ check can fail.
    * - ``pipeline_scrub_writes_pending``
      - the scrubber reads pending entries, and its write-back publishes one word of an update before the write slots
      - fails
+
+Each failing pipeline run has a directed top-level test of the same
+sequence, with every lookup checked: ``update_pair_forward``
+(``pipeline_no_forward``), ``update_free_grace`` (``pipeline_no_grace``),
+``update_commit_order`` (``pipeline_no_command_order``) and
+``update_scrub_pending`` (``pipeline_scrub_writes_pending``).
 
 The models found three cases that the first plan did not handle,
 and the rules above include their fixes:

@@ -42,6 +42,19 @@ module arl_tb_cpu (
   logic [7:0] sent_opcode[int unsigned];
   completion_t completions[int unsigned];
 
+  // Ring entries and commands: a completion is followed by its block reports
+  int unsigned cpl_next_seq;
+  int unsigned cmd_consumed;
+  int reports_left = 0;
+  arl_tb_command_record records[int unsigned];
+  arl_tb_command_record reporting;
+  bit expect_reports = 1;
+
+  // Set before submit: the next command is an update that lookups may see
+  int armed_slot[$];
+  logic [7:0] armed_op[$];
+  route_t armed_route[$];
+
   // Command window for the scoreboard: opened before the doorbell, closed
   // when the completion lands in host memory
   bit window_armed = 0;
@@ -166,6 +179,16 @@ module arl_tb_cpu (
     cmd_prod = 0;
     cpl_seen = 0;
     cpl_cons = 0;
+    cpl_next_seq = 0;
+    cmd_consumed = 0;
+    reports_left = 0;
+    records.delete();
+    flight_seq.delete();
+    flight_number.delete();
+    flight_slot.delete();
+    flight_op.delete();
+    flight_route.delete();
+    applied_number = update_number;
     sent_opcode.delete();
     completions.delete();
     for (int n = 0; n < CplSize; n++) host.write_line(CplBase + 16 * n, CplEmpty, '1);
@@ -191,10 +214,26 @@ module arl_tb_cpu (
 
   // Command submission; the ring never holds more than it can
   task automatic submit(logic [511:0] entry, bit open_window, output int unsigned seq);
-    while (cmd_prod - cpl_cons >= CmdSize) service(200);
+    arl_tb_command_record record = new();
+    while (cmd_prod - cmd_consumed >= CmdSize) service(200);
     seq = cmd_prod;
     host.write_bytes64(cmd_entry_addr(seq), entry);
     sent_opcode[seq] = entry[7:0];
+    record.seq = seq;
+    record.opcode = entry[7:0];
+    record.submit_cycle = cycle;
+    records[seq] = record;
+    foreach (armed_slot[n]) begin
+      update_number++;
+      flight_seq.push_back(seq);
+      flight_number.push_back(update_number);
+      flight_slot.push_back(armed_slot[n]);
+      flight_op.push_back(armed_op[n]);
+      flight_route.push_back(armed_route[n]);
+    end
+    armed_slot.delete();
+    armed_op.delete();
+    armed_route.delete();
     if (open_window) begin
       window_seq   = seq;
       window_armed = 1;
@@ -203,6 +242,92 @@ module arl_tb_cpu (
     cmd_prod++;
     reg_write(RegCmdProd, cmd_prod);
   endtask
+
+  // A command is finished once its completion and every report are in memory
+  function automatic void finish_command(arl_tb_command_record record);
+    completion_t completion;
+    int unsigned seq = record.seq;
+    record.complete = 1;
+    record.complete_cycle = cycle;
+    record.last_entry = cpl_seen;
+    completion.seq = seq;
+    completion.status = record.status;
+    completion.opcode = record.opcode;
+    completion.cycle = cycle;
+    completions[seq] = completion;
+    ledger.apply(record);
+    while (flight_seq.size() > 0 && flight_seq[0] <= seq) begin
+      if (flight_seq[0] == seq && record.status == CplDone) begin
+        if (model_now != null) begin
+          model_now.routes.apply_update(flight_slot[0], flight_op[0], flight_route[0]);
+        end
+      end
+      applied_number = flight_number[0];
+      void'(flight_seq.pop_front());
+      void'(flight_number.pop_front());
+      void'(flight_slot.pop_front());
+      void'(flight_op.pop_front());
+      void'(flight_route.pop_front());
+    end
+    if (window_armed && window_seq == seq) begin
+      window_armed = 0;
+      if (model_next != null) model_now = model_next;
+      window_grace = 3;
+    end
+  endfunction
+
+  function automatic void parse_entry(logic [127:0] entry);
+    if (reports_left > 0) begin
+      block_entry_t report = decode_block_entry(entry);
+      check(entry[127:104] == '0 && entry[63:58] == '0 && entry[55:52] == '0 &&
+            entry[31:18] == '0 && entry[15:13] == '0, $sformatf(
+            "report %0d of command %0d reserved bits %h", reporting.reports.size(),
+            reporting.seq, entry));
+      reporting.reports.push_back(report);
+      reports_left--;
+      if (reports_left == 0) finish_command(reporting);
+    end else begin
+      int unsigned seq = cpl_next_seq;
+      arl_tb_command_record record;
+      check(entry[31:0] == seq, $sformatf("completion %0d carries seq %0d", seq, entry[31:0]));
+      check(entry[127:64] == '0, $sformatf("completion %0d reserved bits %h", seq, entry));
+      if (!expect_reports) begin
+        check(entry[63:48] == '0, $sformatf("completion %0d reserved bits %h", seq, entry));
+      end
+      if (records.exists(seq)) begin
+        record = records[seq];
+        check(entry[47:40] == record.opcode, $sformatf(
+              "completion %0d opcode %h, sent %h", seq, entry[47:40], record.opcode));
+      end else begin
+        report_error($sformatf("completion %0d for a command never sent", seq));
+        record = new();
+        record.seq = seq;
+        record.opcode = entry[47:40];
+        records[seq] = record;
+    foreach (armed_slot[n]) begin
+      update_number++;
+      flight_seq.push_back(seq);
+      flight_number.push_back(update_number);
+      flight_slot.push_back(armed_slot[n]);
+      flight_op.push_back(armed_op[n]);
+      flight_route.push_back(armed_route[n]);
+    end
+    armed_slot.delete();
+    armed_op.delete();
+    armed_route.delete();
+      end
+      record.status = entry[39:32];
+      record.report_count = int'(entry[63:48]);
+      cpl_next_seq++;
+      if (record.report_count == 0) begin
+        finish_command(record);
+      end else begin
+        reporting = record;
+        reports_left = record.report_count;
+      end
+    end
+    cpl_seen++;
+  endfunction
 
   // Watch the completion ring every cycle
   always @(posedge clk) begin
@@ -213,34 +338,9 @@ module arl_tb_cpu (
         model_next  = null;
       end
     end
-    if (rst_n && rings_ready && cpl_seen - cpl_cons < CplSize) begin
-      logic [127:0] entry;
-      entry = host.read_line(cpl_entry_addr(cpl_seen));
-      if (entry != CplEmpty) begin
-        completion_t completion;
-        completion.seq = entry[31:0];
-        completion.status = entry[39:32];
-        completion.opcode = entry[47:40];
-        completion.cycle = cycle;
-        check(entry[31:0] == cpl_seen, $sformatf(
-              "completion %0d carries seq %0d", cpl_seen, entry[31:0]));
-        check(entry[127:64] == '0 && entry[63:48] == '0, $sformatf(
-              "completion %0d reserved bits %h", cpl_seen, entry));
-        if (sent_opcode.exists(cpl_seen)) begin
-          check(entry[47:40] == sent_opcode[cpl_seen], $sformatf(
-                "completion %0d opcode %h, sent %h", cpl_seen, entry[47:40], sent_opcode[cpl_seen]
-                ));
-        end else begin
-          report_error($sformatf("completion %0d for a command never sent", cpl_seen));
-        end
-        completions[cpl_seen] = completion;
-        if (window_armed && window_seq == cpl_seen) begin
-          window_armed = 0;
-          if (model_next != null) model_now = model_next;
-          window_grace = 3;
-        end
-        cpl_seen++;
-      end
+    while (rst_n && rings_ready && cpl_seen - cpl_cons < CplSize &&
+           host.read_line(cpl_entry_addr(cpl_seen)) != CplEmpty) begin
+      parse_entry(host.read_line(cpl_entry_addr(cpl_seen)));
     end
   end
 
@@ -260,6 +360,9 @@ module arl_tb_cpu (
         host.write_line(cpl_entry_addr(cpl_cons), CplEmpty, '1);
         cpl_cons++;
       end
+      while (records.exists(cmd_consumed) && records[cmd_consumed].complete &&
+             records[cmd_consumed].last_entry < cpl_cons)
+        cmd_consumed++;
       reg_write(RegCplCons, cpl_cons);
     end
   endtask
@@ -280,8 +383,8 @@ module arl_tb_cpu (
     end
     status = completions[seq].status;
     // The completion interrupt must follow the entry
-    for (int n = 0; n < 100 && cpl_cons <= seq; n++) service(1);
-    check(cpl_cons > seq, $sformatf("no completion interrupt for command %0d", seq));
+    for (int n = 0; n < 100 && cmd_consumed <= seq; n++) service(1);
+    check(cmd_consumed > seq, $sformatf("no completion interrupt for command %0d", seq));
   endtask
 
   task automatic expect_completion(int unsigned seq, logic [7:0] expected, string what);

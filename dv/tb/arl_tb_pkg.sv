@@ -55,6 +55,8 @@ package arl_tb_pkg;
   localparam logic [15:0] RegErrStatus = 16'h060;
   localparam logic [15:0] RegErrAddrLo = 16'h064;
   localparam logic [15:0] RegErrAddrHi = 16'h068;
+  localparam logic [15:0] RegEccCorrected = 16'h070;
+  localparam logic [15:0] RegEccUncorrectable = 16'h074;
 
   localparam logic [31:0] IdValue = 32'h41524C01;
 
@@ -62,7 +64,7 @@ package arl_tb_pkg;
   localparam longint unsigned CmdBase = 64'h0000_0012_3400_0000;
   localparam longint unsigned CplBase = 64'h0000_0012_3500_0000;
   localparam int unsigned CmdSize = 16;
-  localparam int unsigned CplSize = 8;
+  localparam int unsigned CplSize = 32;
   localparam logic [127:0] CplEmpty = '1;
 
   function automatic longint unsigned cmd_entry_addr(int unsigned seq);
@@ -194,6 +196,12 @@ package arl_tb_pkg;
     endfunction
   endclass
 
+  function automatic bit prefix_contains(logic [KeyWidth-1:0] prefix, int len,
+                                        logic [KeyWidth-1:0] key);
+    logic [KeyWidth-1:0] mask = (len == 0) ? '0 : ~((128'd1 << (KeyWidth - len)) - 128'd1);
+    return ((key ^ prefix) & mask) == '0;
+  endfunction
+
   // Route set of every VRF and family, read from a route file
   class arl_tb_route_set;
     route_t routes[int][$];
@@ -255,6 +263,52 @@ package arl_tb_pkg;
       end
       $fclose(file);
       return 1;
+    endfunction
+
+    // Route edits of adds and deletes
+    function arl_tb_route_set clone();
+      clone = new();
+      clone.routes = routes;
+      clone.vrf_list = vrf_list;
+    endfunction
+
+    function int find(int key, route_t route);
+      if (!routes.exists(key)) return -1;
+      foreach (routes[key][n]) begin
+        if (routes[key][n].len == route.len && routes[key][n].addr == route.addr) return n;
+      end
+      return -1;
+    endfunction
+
+    function void apply_update(int key, logic [7:0] op, route_t route);
+      int index = find(key, route);
+      if (!routes.exists(key)) begin
+        vrf_list.push_back(key);
+        routes[key] = {};
+      end
+      if (op == 8'h02) begin
+        if (index >= 0) routes[key].delete(index);
+      end else if (index >= 0) begin
+        routes[key][index].action = route.action;
+      end else begin
+        routes[key].push_back(route);
+      end
+    endfunction
+
+    // Longest remaining route that contains the route, -1 when none
+    function int replacement_of(int key, route_t route, output route_t found);
+      int best = -1;
+      found = '0;
+      if (!routes.exists(key)) return -1;
+      foreach (routes[key][n]) begin
+        route_t other = routes[key][n];
+        if (other.len < route.len && int'(other.len) > best &&
+            prefix_contains(other.addr, int'(other.len), route.addr)) begin
+          best  = int'(other.len);
+          found = other;
+        end
+      end
+      return best;
     endfunction
 
     // Longest matching route, -1 when none
@@ -376,11 +430,37 @@ package arl_tb_pkg;
       tables = resolver_tables;
     endfunction
 
+    // VRF slots whose keys from this value up reach a word with an uncorrectable error
+    logic [KeyWidth-1:0] poisoned[int];
+
     function expect_t predict(logic [VrfWidth-1:0] vrf, logic family, logic [KeyWidth-1:0] key,
                               logic [HashWidth-1:0] hash);
-      expect_t result = '0;
       logic [ActionWidth-1:0] action;
       int len = routes.longest_match(vrf, family, key, action);
+      if (poisoned.exists(int'({family, vrf})) && key >= poisoned[int'({family, vrf})]) begin
+        expect_t result = '0;
+        result.status = ResError;
+        return result;
+      end
+      return resolve(len, action, hash);
+    endfunction
+
+    // Same answer from a route list of one VRF and family
+    function expect_t predict_list(ref route_t list[$], input logic [KeyWidth-1:0] key,
+                                   input logic [HashWidth-1:0] hash);
+      int best = -1;
+      logic [ActionWidth-1:0] action = '0;
+      foreach (list[n]) begin
+        if (prefix_contains(list[n].addr, int'(list[n].len), key) && int'(list[n].len) > best) begin
+          best   = int'(list[n].len);
+          action = list[n].action;
+        end
+      end
+      return resolve(best, action, hash);
+    endfunction
+
+    function expect_t resolve(int len, logic [ActionWidth-1:0] action, logic [HashWidth-1:0] hash);
+      expect_t result = '0;
       if (len < 0) begin
         result.status = ResMiss;
         return result;
@@ -426,6 +506,16 @@ package arl_tb_pkg;
   arl_tb_model model_now;
   arl_tb_model model_next;
   bit window_open = 0;
+
+  // Updates written to the ring and not yet completed, oldest first. A lookup
+  // accepted meanwhile may see the routes with any prefix of them applied.
+  int unsigned flight_seq[$];
+  int unsigned flight_number[$];
+  int flight_slot[$];
+  logic [7:0] flight_op[$];
+  route_t flight_route[$];
+  int unsigned update_number = 0;
+  int unsigned applied_number = 0;
 
   // When set, lookups whose answer differs from this older model are counted
   arl_tb_model model_compare;
@@ -584,5 +674,226 @@ package arl_tb_pkg;
     return entry;
   endfunction
 
-endpackage
+  // Block reports that follow a completion, and release list entries
+  localparam logic [7:0] ReportGrant = 8'd1;
+  localparam logic [7:0] ReportFree = 8'd2;
+  localparam logic [7:0] ReportRefused = 8'd3;
 
+  typedef struct packed {
+    logic [7:0] kind;
+    logic [SpareBlockWidth-1:0] block;
+    logic [1:0] level;
+    logic [NodeAddrWidth-1:0] parent;
+    logic [1:0] position;
+    logic [31:0] grant_seq;
+  } block_entry_t;
+
+  function automatic block_entry_t decode_block_entry(logic [127:0] line);
+    block_entry_t entry;
+    entry.block = line[12:0];
+    entry.level = line[17:16];
+    entry.parent = line[51:32];
+    entry.position = line[57:56];
+    entry.grant_seq = line[95:64];
+    entry.kind = line[103:96];
+    return entry;
+  endfunction
+
+  function automatic logic [127:0] encode_block_entry(block_entry_t entry);
+    logic [127:0] line = '0;
+    line[12:0] = entry.block;
+    line[17:16] = entry.level;
+    line[51:32] = entry.parent;
+    line[57:56] = entry.position;
+    line[95:64] = entry.grant_seq;
+    line[103:96] = entry.kind;
+    return line;
+  endfunction
+
+  function automatic bit same_owner(block_entry_t left, block_entry_t right);
+    return left.block == right.block && left.level == right.level &&
+        left.parent == right.parent && left.position == right.position &&
+        left.grant_seq == right.grant_seq;
+  endfunction
+
+  function automatic string show_block(block_entry_t entry);
+    return $sformatf("block %0d level %0d parent %h position %0d seq %0d", entry.block,
+                     entry.level, entry.parent, entry.position, entry.grant_seq);
+  endfunction
+
+  // One command as the CPU model wrote it, and what came back
+  class arl_tb_command_record;
+    int unsigned seq;
+    logic [7:0] opcode;
+    logic [7:0] status = 8'hFF;
+    bit complete = 0;
+    longint unsigned submit_cycle;
+    longint unsigned complete_cycle;
+    int unsigned last_entry;
+    int report_count;
+    block_entry_t releases[$];
+    block_entry_t reports[$];
+  endclass
+
+  // Every spare block that completions reported granted and not yet freed or
+  // released, with its owner tag
+  class arl_tb_block_ledger;
+    block_entry_t live[int];
+    block_entry_t gone[int];
+    int unsigned grants = 0;
+    int unsigned frees = 0;
+    int unsigned released = 0;
+    int unsigned refused = 0;
+
+    function int live_count();
+      return live.num();
+    endfunction
+
+    function int count_level(int level);
+      int total = 0;
+      foreach (live[block]) if (int'(live[block].level) == level) total++;
+      return total;
+    endfunction
+
+    // Blocks below one leaf pointer or spare node, children before parents
+    function void subtree(int level, int parent, int position, ref block_entry_t list[$]);
+      foreach (live[block]) begin
+        block_entry_t entry = live[block];
+        if (int'(entry.level) == level && int'(entry.parent) == parent &&
+            (level != 1 || int'(entry.position) == position)) begin
+          if (level < 3) begin
+            for (int node = 0; node < SpareBlockNodes; node++) begin
+              subtree(level + 1, block * SpareBlockNodes + node, 0, list);
+            end
+          end
+          list.push_back(entry);
+        end
+      end
+    endfunction
+
+    function void check_tag(block_entry_t entry, string what);
+      check(entry.level >= 1 && entry.level <= 3, $sformatf("%s: level %0d", what, entry.level));
+      if (entry.level == 1) begin
+        check(entry.parent < FixedNodeDepth[FixedLevels-1], $sformatf(
+              "%s: leaf parent %h beyond level 5", what, entry.parent));
+      end else begin
+        check(entry.parent < SpareNodes && entry.position == 0, $sformatf(
+              "%s: spare parent %h position %0d", what, entry.parent, entry.position));
+      end
+    endfunction
+
+    // Reports of one completed command against the ledger
+    function void apply(arl_tb_command_record record);
+      int refused_index = 0;
+      string what = $sformatf("command %0d (opcode %h, status %h)", record.seq, record.opcode,
+                              record.status);
+      foreach (record.reports[n]) begin
+        block_entry_t entry = record.reports[n];
+        case (entry.kind)
+          ReportGrant: begin
+            check(record.status == CplDone && (record.opcode == OpAdd || record.opcode == OpDelete),
+                  $sformatf("%s reports a grant of %s", what, show_block(entry)));
+            check(entry.grant_seq == record.seq, $sformatf(
+                  "%s: grant of %s carries another sequence number", what, show_block(entry)));
+            check_tag(entry, {what, " grant"});
+            if (live.exists(int'(entry.block))) begin
+              report_error($sformatf("%s: %s granted while %s still holds it", what, show_block(
+                           entry), show_block(live[int'(entry.block)])));
+            end
+            live[int'(entry.block)] = entry;
+            grants++;
+          end
+          ReportFree: begin
+            check(record.status == CplDone && (record.opcode == OpAdd || record.opcode == OpDelete),
+                  $sformatf("%s reports a free of %s", what, show_block(entry)));
+            if (!live.exists(int'(entry.block))) begin
+              report_error($sformatf("%s frees %s, which no completion granted", what, show_block(
+                           entry)));
+            end else begin
+              check(same_owner(live[int'(entry.block)], entry), $sformatf(
+                    "%s frees %s, owned by %s", what, show_block(entry), show_block(
+                    live[int'(entry.block)])));
+              gone[int'(entry.block)] = live[int'(entry.block)];
+              live.delete(int'(entry.block));
+            end
+            frees++;
+          end
+          ReportRefused: ;
+          default: report_error($sformatf("%s: report of kind %0d", what, entry.kind));
+        endcase
+      end
+
+      // Releases act in list order; every refusal is reported, in the same order
+      if (record.opcode == OpCommit && record.status == CplDone) begin
+        foreach (record.releases[n]) begin
+          block_entry_t entry = record.releases[n];
+          bit match = live.exists(int'(entry.block)) && same_owner(live[int'(entry.block)], entry);
+          bit reported = 0;
+          while (refused_index < record.reports.size() &&
+                 record.reports[refused_index].kind != ReportRefused)
+            refused_index++;
+          if (refused_index < record.reports.size()) begin
+            block_entry_t refusal = record.reports[refused_index];
+            reported = same_owner(refusal, entry);
+          end
+          if (match) begin
+            check(!reported, $sformatf("%s: release of owned %s refused", what, show_block(entry)
+                  ));
+            gone[int'(entry.block)] = live[int'(entry.block)];
+            live.delete(int'(entry.block));
+            released++;
+          end else begin
+            check(reported, $sformatf("%s: release of %s not reported refused (owner %s)", what,
+                                      show_block(entry), live.exists(int'(entry.block)) ?
+                                      show_block(live[int'(entry.block)]) : "none"));
+            refused++;
+          end
+          if (reported) refused_index++;
+        end
+      end
+      while (refused_index < record.reports.size()) begin
+        if (record.reports[refused_index].kind == ReportRefused) begin
+          report_error($sformatf("%s: refusal of %s matches no release of its list", what,
+                                 show_block(record.reports[refused_index])));
+        end
+        refused_index++;
+      end
+      if (record.status != CplDone) begin
+        check(record.reports.size() == 0, $sformatf(
+              "%s: %0d block reports with a failed status", what, record.reports.size()));
+      end
+    endfunction
+  endclass
+
+  arl_tb_block_ledger ledger = new();
+
+  function automatic logic [511:0] command_update(logic [7:0] op, logic [VrfWidth-1:0] vrf,
+                                                  logic family, route_t route, bit flag,
+                                                  route_t other);
+    logic [511:0] entry = '0;
+    entry[7:0] = op;
+    entry[27:16] = vrf;
+    entry[31] = family;
+    entry[39:32] = route.len;
+    entry[191:64] = route.addr;
+    if (op == OpAdd) begin
+      entry[8] = flag;
+      entry[211:192] = route.action;
+    end else begin
+      entry[9] = flag;
+      entry[47:40] = other.len;
+      entry[243:224] = other.action;
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [511:0] command_release(longint unsigned list_addr, int count,
+                                                   longint unsigned release_addr,
+                                                   int release_count);
+    logic [511:0] entry = command_commit(list_addr, count, count == 0);
+    entry[447:384] = release_addr;
+    entry[463:448] = 16'(release_count);
+    return entry;
+  endfunction
+
+endpackage

@@ -29,6 +29,8 @@ module arl_tb_scoreboard (
   import arl_pkg::*;
   import arl_tb_pkg::*;
 
+  localparam int unsigned MaxAlternatives = CmdSize + 2;
+
   typedef struct packed {
     logic [TagWidth-1:0] tag;
     logic [VrfWidth-1:0] vrf;
@@ -40,7 +42,15 @@ module arl_tb_scoreboard (
     expect_t answer_after;
     logic either;
     logic strict;
+    // Answers with updates in flight, each valid over a range of update numbers
+    int unsigned alternatives;
+    expect_t [MaxAlternatives-1:0] answer_alternative;
+    logic [MaxAlternatives-1:0][31:0] number_low;
+    logic [MaxAlternatives-1:0][31:0] number_high;
   } pending_t;
+
+  // Lookups see updates in ring order, so the update numbers they match never go back
+  int unsigned number_floor;
 
   pending_t pending[$];
   longint unsigned local_cycle;
@@ -61,8 +71,63 @@ module arl_tb_scoreboard (
     return seen == expected;
   endfunction
 
+  // The routes of this VRF and family with each update in flight applied in turn
+  function automatic void add_alternatives(ref pending_t entry);
+    int slot = int'({entry.family, entry.vrf});
+    route_t list[$];
+    int count = 0;
+    entry.alternatives = 0;
+    entry.answer_alternative = '0;
+    entry.number_low = '0;
+    entry.number_high = '0;
+    if (model_now == null) return;
+    if (model_now.poisoned.exists(slot)) return;
+    foreach (flight_slot[n]) if (flight_slot[n] == slot) count++;
+    entry.number_low[0] = applied_number;
+    entry.number_high[0] = 32'hFFFF_FFFF;
+    entry.alternatives = 1;
+    if (count == 0) return;
+    if (model_now.routes.routes.exists(slot)) list = model_now.routes.routes[slot];
+    foreach (flight_slot[n]) begin
+      if (flight_slot[n] == slot && entry.alternatives < MaxAlternatives) begin
+        int index = -1;
+        foreach (list[m]) begin
+          if (list[m].len == flight_route[n].len && list[m].addr == flight_route[n].addr) index = m;
+        end
+        if (flight_op[n] == OpDelete) begin
+          if (index >= 0) list.delete(index);
+        end else if (index >= 0) begin
+          list[index].action = flight_route[n].action;
+        end else begin
+          list.push_back(flight_route[n]);
+        end
+        entry.number_high[entry.alternatives-1] = flight_number[n] - 1;
+        entry.number_low[entry.alternatives] = flight_number[n];
+        entry.number_high[entry.alternatives] = 32'hFFFF_FFFF;
+        entry.answer_alternative[entry.alternatives] = model_now.predict_list(
+            list, entry.key, entry.hash);
+        entry.alternatives++;
+      end
+    end
+  endfunction
+
+  // First answer that matches at or after the floor; -1 when none matches at all,
+  // -2 when only older ones match
+  function automatic int match_alternative(pending_t entry, expect_t seen);
+    bit any = 0;
+    for (int n = 0; n < int'(entry.alternatives); n++) begin
+      expect_t answer = (n == 0) ? entry.answer_before : entry.answer_alternative[n];
+      if (same_answer(seen, answer)) begin
+        any = 1;
+        if (entry.number_high[n] >= number_floor) return n;
+      end
+    end
+    return any ? -2 : -1;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      number_floor = 0;
       pending.delete();
       results_pending = 0;
       local_cycle = 0;
@@ -92,6 +157,7 @@ module arl_tb_scoreboard (
         entry.either = window_open && model_next != null;
         entry.answer_after = entry.either ?
             model_next.predict(req_vrf, req_family, req_addr, req_hash) : entry.answer_before;
+        add_alternatives(entry);
         pending.push_back(entry);
       end
 
@@ -109,6 +175,28 @@ module arl_tb_scoreboard (
           seen.len = res_len;
           seen.action = res_action;
           seen.next_hop = res_next_hop;
+          if (entry.alternatives > 1) begin
+            int chosen;
+            chosen = match_alternative(entry, seen);
+            if (chosen >= 0) begin
+              if (entry.number_low[chosen] > number_floor) number_floor = entry.number_low[chosen];
+              seen = entry.answer_before;
+              window_lookups++;
+            end else if (chosen == -2) begin
+              report_error($sformatf(
+                           "lookup tag %h vrf %0d family %0d key %h: %s matches only a table older than one an earlier lookup saw",
+                           entry.tag, entry.vrf, entry.family, entry.key, show(seen)));
+              seen = entry.answer_before;
+            end else begin
+              report_error($sformatf(
+                           "lookup tag %h vrf %0d family %0d key %h hash %h: seen %s, expected %s or one of %0d answers with updates in flight",
+                           entry.tag, entry.vrf, entry.family, entry.key, entry.hash, show(seen),
+                           show(entry.answer_before), entry.alternatives - 1));
+              seen = entry.answer_before;
+            end
+          end else if (entry.alternatives == 1 && entry.number_low[0] > number_floor) begin
+            number_floor = entry.number_low[0];
+          end
           if (res_tag != entry.tag) begin
             report_error($sformatf("result tag %h, expected %h (order or loss)", res_tag, entry.tag
                          ));

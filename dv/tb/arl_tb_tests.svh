@@ -514,14 +514,19 @@ task automatic test_bad_command();
   run_lookups(3000, 0, 90);
 endtask
 
-// Add and delete complete with not supported, and later commands are skipped
+// Adds and deletes execute, and after a failed one later commands are skipped
 task automatic test_add_delete();
   list_entry_t list[$];
   longint unsigned list_addr;
   arl_tb_resolver_tables tables_after;
+  int unsigned seq;
+  int ipv4_slot = int'({1'b0, 12'd7});
+  int ipv6_slot = int'({1'b1, 12'd7});
+  route_t route = make_route(1'b0, 128'h0A0B_0C00, 24, 20'h00005);
   bring_up();
   load_resolver();
   load_case("skewed_mixed");
+  update_attach_case();
 
   // Budget readback, then run the rest with a budget of 2
   u_cpu.reg_write(RegTwBudget, 32'h0);
@@ -538,29 +543,35 @@ task automatic test_add_delete();
   tables_after.apply(list[0]);
   tables_after.apply(list[1]);
 
-  expect_command(command_add(12'd7, 1'b0, {32'h0A0B_0C00, 96'd0}, 24, 20'h00005), CplNotSupported,
-                 "add");
-  expect_command(command_fence(), CplSkipped, "fence after add");
-  expect_command(command_bulk_load(list_addr, list.size()), CplSkipped, "bulk load after add");
-  expect_command(command_commit(list_addr, 0, 1'b1), CplSkipped, "commit after add");
-  expect_register(RegStatus, 32'h4, 32'h4, "skipping after add");
+  update_done(OpAdd, ipv4_slot, route, -1, 0, "add", seq);
+  expect_register(RegStatus, 32'h4, 32'h0, "not skipping after a done add");
+  update_fails(OpAdd, int'({1'b0, 12'd4000}), route, CplRebuild, "add to a VRF without a trie",
+               seq);
+  expect_command(command_fence(), CplSkipped, "fence after a failed add");
+  expect_command(command_bulk_load(list_addr, list.size()), CplSkipped,
+                 "bulk load after a failed add");
+  expect_command(command_commit(list_addr, 0, 1'b1), CplSkipped, "commit after a failed add");
+  update_fails(OpDelete, ipv4_slot, route, CplSkipped, "delete after a failed add", seq);
+  expect_register(RegStatus, 32'h4, 32'h4, "skipping after a failed add");
   run_lookups(1500, 0, 90);
 
-  u_cpu.reg_write(RegCtrl, 32'h3);
-  expect_register(RegStatus, 32'h4, 32'h0, "skipping after resume");
+  resume_when_idle();
   expect_command(command_bulk_load(list_addr, list.size()), CplDone, "bulk load after resume");
   tables_now = tables_after;
   model_now  = new(routes_now, tables_now);
   run_lookups(1500, 0, 90);
 
-  expect_command(command_delete(12'd7, 1'b1, {32'h2001_0DB8, 96'd0}, 32), CplNotSupported,
-                 "delete");
-  expect_command(command_fence(), CplSkipped, "fence after delete");
-  u_cpu.reg_write(RegCtrl, 32'h3);
+  // A delete whose bounds are not stored is a bad command and starts skipping
+  update_fails(OpDelete, ipv6_slot, make_route(1'b1, 128'h2001_0DB8_0000_0000_0000_0000_0000_1234,
+                                               128, 0), CplBadCommand, "delete of no route", seq);
+  expect_command(command_fence(), CplSkipped, "fence after a bad delete");
+  resume_when_idle();
   expect_command(command_add(12'd7, 1'b0, '0, 33, 20'h00005), CplBadCommand, "add of a /33");
   expect_command(command_fence(), CplSkipped, "fence after a bad add");
-  u_cpu.reg_write(RegCtrl, 32'h3);
+  resume_when_idle();
   expect_command(command_fence(), CplDone, "fence after the last resume");
+  update_done(OpDelete, ipv4_slot, route, -1, 0, "delete", seq);
+  check(ledger.live_count() == 0, "blocks still live after the one route was deleted");
   run_lookups(1500, 0, 90);
 endtask
 
@@ -695,3 +706,5 @@ initial begin
     finish_test();
   end
 end
+
+`include "arl_tb_tests_update.svh"

@@ -6,7 +6,12 @@ build=${BUILD:-build}
 seed=${SEED:-1}
 results=${1:-}
 tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
-  reset_mid_traffic axi_error bad_command add_delete_skip measure"}
+  reset_mid_traffic axi_error bad_command add_delete_skip measure
+  update_random_skewed update_random_uniform update_host_default update_equal_bound
+  update_counter_zero update_pair_forward update_slot_nesting update_commit_order
+  update_pool_empty update_stale_release update_release_regrant update_skipped_commit
+  update_block_reuse update_free_grace update_failed_skip update_churn update_ecc_abort
+  update_scrub_pending update_measure"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
