@@ -71,7 +71,7 @@ covers it. A test marked planned does not exist yet.
      - An add fails, and a delete of the same route that software queued behind it runs anyway. It decrements the counter of a bound that another route shares and removes that route's bound.
      - high
      - After an add or delete ends in anything but done, every later command completes skipped until CTRL.resume.
-     - Model run messages_no_skip fails without the rule, and messages_ring passes. The top-level test add_delete_skip and the cmd_proc unit test check that after an add or delete completes not supported or bad command, every later fence, bulk load, commit and delete completes skipped until CTRL.resume. Top-level tests update_ecc_abort (uncorrectable error injected on the high bound's leaf) and update_failed_skip (no room at spare level 3): a failed add followed by a delete of the same route and by another route on the same bound.
+     - Model run messages_no_skip fails without the rule, and messages_ring passes. The top-level test add_delete_skip checks that after an add to a VRF without a trie (rebuild needed), a delete of no stored route or an add of a /33 (bad command), every later fence, bulk load, commit and delete completes skipped until CTRL.resume, and the cmd_proc unit test checks the same for its own failed commands. Top-level tests update_ecc_abort (uncorrectable error injected on the high bound's leaf) and update_failed_skip (no room at spare level 3): a failed add followed by a delete of the same route and by another route on the same bound.
    * - b
      - A release list names block B with its parent position. B is freed and granted again to the same parent position, and the stale release matches and frees a block that the leaf points to.
      - high
