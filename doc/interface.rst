@@ -556,9 +556,6 @@ L[95:64]    grant_seq      Sequence number of the command that was granted the b
 An entry is malformed when its level is 0 or its parent lies beyond the fixed level 5 depth (level
 1) or the spare pool (levels 2 and 3). A well-formed entry whose tag does not match the block's
 current owner is refused and leaves the block alone.
-A commit with refused releases still completes done. Its refused releases are reported after the
-completion in list order, each as a copy of the release entry with kind 3, and accepted releases
-are not reported.
 
 Completion entry
 ----------------

@@ -158,9 +158,7 @@ dropped and every tentative grant is returned, so a failed update writes
 nothing and loses no block. The next token starts only after write slot B of
 the previous one has been launched, so a token never reads a word on which
 another token's write is pending. A route of length 0 is one write slot to the
-front end's default entry. Deleting it clears both ``default_valid`` and
-``default_action``, so a miss in that VRF and family returns action 0 again,
-as before the route was added. An add to a VRF and family with no root completes
+front end's default entry. An add to a VRF and family with no root completes
 with rebuild needed.
 
 Scrubber

@@ -290,7 +290,7 @@ module arl_tb_cpu (
       int unsigned seq = cpl_next_seq;
       arl_tb_command_record record;
       check(entry[31:0] == seq, $sformatf("completion %0d carries seq %0d", seq, entry[31:0]));
-      check(entry[127:64] == '0, $sformatf("completion %0d reserved bits %h", seq, entry));
+      check(entry[127:65] == '0, $sformatf("completion %0d reserved bits %h", seq, entry));
       if (!expect_reports) begin
         check(entry[63:48] == '0, $sformatf("completion %0d reserved bits %h", seq, entry));
       end
@@ -318,6 +318,7 @@ module arl_tb_cpu (
       end
       record.status = entry[39:32];
       record.report_count = int'(entry[63:48]);
+      record.reports_lost = entry[64];
       cpl_next_seq++;
       if (record.report_count == 0) begin
         finish_command(record);

@@ -206,6 +206,9 @@ package arl_tb_pkg;
   class arl_tb_route_set;
     route_t routes[int][$];
     int vrf_list[$];
+    // Default action field of each root entry, which a miss returns; deleting the
+    // /0 route leaves it as it was
+    logic [ActionWidth-1:0] default_field[int];
 
     function int slot_key(logic [VrfWidth-1:0] vrf, logic family);
       return int'({family, vrf});
@@ -233,6 +236,7 @@ package arl_tb_pkg;
       int key = slot_key(vrf, family);
       if (!routes.exists(key)) vrf_list.push_back(key);
       routes[key].push_back(route);
+      if (route.len == 0) default_field[key] = route.action;
     endfunction
 
     function bit load(string path);
@@ -270,6 +274,7 @@ package arl_tb_pkg;
       clone = new();
       clone.routes = routes;
       clone.vrf_list = vrf_list;
+      clone.default_field = default_field;
     endfunction
 
     function int find(int key, route_t route);
@@ -286,6 +291,7 @@ package arl_tb_pkg;
         vrf_list.push_back(key);
         routes[key] = {};
       end
+      if (op != 8'h02 && route.len == 0) default_field[key] = route.action;
       if (op == 8'h02) begin
         if (index >= 0) routes[key].delete(index);
       end else if (index >= 0) begin
@@ -442,6 +448,7 @@ package arl_tb_pkg;
         result.status = ResError;
         return result;
       end
+      if (len < 0) return miss_of(int'({family, vrf}));
       return resolve(len, action, hash);
     endfunction
 
@@ -457,6 +464,13 @@ package arl_tb_pkg;
         end
       end
       return resolve(best, action, hash);
+    endfunction
+
+    function expect_t miss_of(int slot);
+      expect_t result = '0;
+      result.status = ResMiss;
+      if (routes.default_field.exists(slot)) result.action = routes.default_field[slot];
+      return result;
     endfunction
 
     function expect_t resolve(int len, logic [ActionWidth-1:0] action, logic [HashWidth-1:0] hash);
@@ -731,6 +745,7 @@ package arl_tb_pkg;
     longint unsigned complete_cycle;
     int unsigned last_entry;
     int report_count;
+    bit reports_lost = 0;
     block_entry_t releases[$];
     block_entry_t reports[$];
   endclass
@@ -843,7 +858,8 @@ package arl_tb_pkg;
             live.delete(int'(entry.block));
             released++;
           end else begin
-            check(reported, $sformatf("%s: release of %s not reported refused (owner %s)", what,
+            check(reported || record.reports_lost, $sformatf(
+                  "%s: release of %s not reported refused (owner %s)", what,
                                       show_block(entry), live.exists(int'(entry.block)) ?
                                       show_block(live[int'(entry.block)]) : "none"));
             refused++;

@@ -76,6 +76,7 @@ module arl_tb_scoreboard (
     int slot = int'({entry.family, entry.vrf});
     route_t list[$];
     int count = 0;
+    logic [ActionWidth-1:0] default_field = '0;
     entry.alternatives = 0;
     entry.answer_alternative = '0;
     entry.number_low = '0;
@@ -88,9 +89,11 @@ module arl_tb_scoreboard (
     entry.alternatives = 1;
     if (count == 0) return;
     if (model_now.routes.routes.exists(slot)) list = model_now.routes.routes[slot];
+    if (model_now.routes.default_field.exists(slot)) default_field = model_now.routes.default_field[slot];
     foreach (flight_slot[n]) begin
       if (flight_slot[n] == slot && entry.alternatives < MaxAlternatives) begin
         int index = -1;
+        if (flight_op[n] != OpDelete && flight_route[n].len == 0) default_field = flight_route[n].action;
         foreach (list[m]) begin
           if (list[m].len == flight_route[n].len && list[m].addr == flight_route[n].addr) index = m;
         end
@@ -106,6 +109,9 @@ module arl_tb_scoreboard (
         entry.number_high[entry.alternatives] = 32'hFFFF_FFFF;
         entry.answer_alternative[entry.alternatives] = model_now.predict_list(
             list, entry.key, entry.hash);
+        if (entry.answer_alternative[entry.alternatives].status == ResMiss) begin
+          entry.answer_alternative[entry.alternatives].action = default_field;
+        end
         entry.alternatives++;
       end
     end

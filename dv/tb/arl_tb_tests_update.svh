@@ -1390,6 +1390,71 @@ task automatic test_update_scrub_pending();
   update_lookups(3000, 0, 90);
 endtask
 
+// The directed node words themselves, loaded with lengths and actions in place of
+// updates, so that a directed test cannot fail on its own trie encoding
+task automatic test_update_directed_image();
+  list_entry_t list[$];
+  logic [7:0] bytes[$];
+  logic [TableWriteDataWidth-1:0] lengths;
+  logic [TableWriteDataWidth-1:0] pointers;
+  int three = directed_slot(0, 0);
+  int one = directed_slot(1, 0);
+  int inner = directed_slot(2, 1);
+  route_t routes[$];
+  directed_bring_up();
+  for (int n = 0; n <= 4; n++) bytes = {bytes, 8'h0A, 8'h00, 8'(n)};
+  directed_leaf(three, 0, bytes, 3, 20'h001C0, list);
+  directed_leaf(one, 1, '{8'h0A, 8'h0B}, 1, 0, list);
+  list.push_back(table_entry(8'h50, DirectedInnerBase, node_word('{8'h80}, 1, leaf_address(2), 0)));
+  for (int n = 0; n < 2; n++) begin
+    list.push_back(table_entry(8'h60, leaf_address(2 + n), node_word(
+                   '{}, 1, 0, leaf_action_base(2 + n))));
+  end
+  list.push_back(directed_root(inner, 4, DirectedInnerBase, 1'b0, 0));
+  routes_cpu.add_vrf(inner[VrfWidth-1:0], 1'b1);
+  model_now.routes.add_vrf(inner[VrfWidth-1:0], 1'b1);
+
+  // 10.0.0.0/22 on children 1 to 4 and 10.0.1.0/24 on child 2 of the three-byte leaf
+  routes = {make_route(0, 128'h0A00_0000, 22, 20'h001C1), make_route(0, 128'h0A00_0100, 24,
+                                                                     20'h001C2)};
+  lengths = '0;
+  for (int n = 1; n <= 4; n++) lengths[8*n+:8] = 8'd22;
+  lengths[8*2+:8] = 8'd24;
+  pointers = '0;
+  pointers[5*2+:5] = 5'd1;
+  list.push_back(table_entry(8'h61, leaf_address(0), lengths));
+  list.push_back(table_entry(8'h62, leaf_address(0), pointers));
+  list.push_back(table_entry(8'h63, leaf_action_base(0), TableWriteDataWidth'(routes[0].action)));
+  list.push_back(table_entry(8'h63, leaf_action_base(0) + 1, TableWriteDataWidth'(routes[1].action)));
+  foreach (routes[n]) model_now.routes.add(three[VrfWidth-1:0], 1'b0, routes[n]);
+
+  // 10.0.0.0/8 on child 1 of the one-byte leaf
+  routes = {byte_route(0, 10, 8, 20'h001C3)};
+  lengths = '0;
+  lengths[8*1+:8] = 8'd8;
+  list.push_back(table_entry(8'h61, leaf_address(1), lengths));
+  list.push_back(table_entry(8'h63, leaf_action_base(1), TableWriteDataWidth'(routes[0].action)));
+  model_now.routes.add(one[VrfWidth-1:0], 1'b0, routes[0]);
+
+  // ::/1 and 8000::/1 on the two leaves below the level 4 node
+  routes = {byte_route(1, 0, 1, 20'h001C4), byte_route(1, 128, 1, 20'h001C5)};
+  for (int n = 0; n < 2; n++) begin
+    lengths = '0;
+    lengths[7:0] = 8'd1;
+    list.push_back(table_entry(8'h61, leaf_address(2 + n), lengths));
+    list.push_back(table_entry(8'h63, leaf_action_base(2 + n), TableWriteDataWidth'(
+                   routes[n].action)));
+    model_now.routes.add(inner[VrfWidth-1:0], 1'b1, routes[n]);
+  end
+  u_cpu.bulk_load(list, 64, "directed tries with their routes");
+  routes_cpu = model_now.routes.clone();
+  traffic_sets = {routes_cpu};
+  update_lookups(4000, 0, 100);
+  for (int status = 0; status <= 1; status++) begin
+    check(status_count[status] > 0, $sformatf("no directed lookup ended with status %0d", status));
+  end
+endtask
+
 // Lookup rate, command rate and latency with updates running
 int unsigned measure_results = 0;
 int unsigned measure_update_lookups = 0;
@@ -1659,6 +1724,15 @@ initial begin
   if (test_name == "update_measure") begin
     test_known = 1;
     test_update_measure();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "update_directed_image") begin
+    test_known = 1;
+    test_update_directed_image();
     finish_test();
   end
 end

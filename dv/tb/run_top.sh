@@ -11,7 +11,7 @@ tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_su
   update_counter_zero update_pair_forward update_slot_nesting update_commit_order
   update_pool_empty update_stale_release update_release_regrant update_skipped_commit
   update_block_reuse update_free_grace update_failed_skip update_churn update_ecc_abort
-  update_scrub_pending update_measure"}
+  update_scrub_pending update_measure update_directed_image"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
