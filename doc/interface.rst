@@ -324,6 +324,23 @@ Offset Name              Access           Reset        Contents
 0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
 0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
 0x074  ECC_UNCORRECTABLE RO, write clears 0            Uncorrectable ECC events
+0x100  SCRUB_PASSES      RO               0            Completed scrub passes
+0x104  SCRUB_POSITION    RW               0            Next word the scrubber reads
+0x110  ELOG_STATUS       RO, write clears 0            Error log fill and overflow
+0x140  ELOG_INFO(n)      RO               0            Error log entry n, kind, source and table,
+                                                       at 0x140 + 8n for n from 0 to 7
+0x144  ELOG_ADDR(n)      RO               0            Error log entry n, word address, at
+                                                       0x144 + 8n
+0x200  STATS_CTRL        RW               0            Statistics snapshot request and state
+0x204  STATS_LOOKUPS_LO  RO               0            Snapshot lookup count [31:0]
+0x208  STATS_LOOKUPS_HI  RO               0            Snapshot lookup count [63:32]
+0x20C  STATS_DEFAULT_LO  RO               0            Snapshot default-hit count [31:0]
+0x210  STATS_DEFAULT_HI  RO               0            Snapshot default-hit count [63:32]
+0x240  SPARE_LEVEL1      RO, write resets 0            Spare level 1 blocks and high-water mark
+0x244  SPARE_LEVEL2      RO, write resets 0            Spare level 2 blocks and high-water mark
+0x248  SPARE_LEVEL3      RO, write resets 0            Spare level 3 blocks and high-water mark
+0x24C  SPARE_TOTAL       RO, write resets 0            Blocks of all spare levels and mark
+0x250  SPARE_FREE_PAGES  RO               0            Pages in the shared pool
 ====== ================= ================ ============ =========================================
 
 PARAMS
@@ -386,6 +403,10 @@ value in use. A new value applies to the next grant.
 
 SCRUB_INTERVAL[7:0] reserves one slot in every N for the scrubber when N is not zero. The
 reserved slot takes the place of a lookup, so lookup throughput drops by 1/N.
+SCRUB_INTERVAL[8] (idle) gives the scrubber every cycle that was planned for a lookup but in which
+no request transferred, either because ``req_valid`` was low or because no result credit was
+left. These cycles cost the requester nothing. Both fields reset to 0, so the scrubber is off
+until software turns it on.
 
 Ring registers
 --------------
@@ -416,9 +437,155 @@ ECC counters
 ------------
 
 ECC_CORRECTED and ECC_UNCORRECTABLE count read events from every unit of the block, one per unit
-and cycle in which a correction or an uncorrectable error was seen. They saturate at 0xFFFFFFFF.
+and cycle in which a correction or an uncorrectable error was seen. The scrub reads of a unit are
+counted apart from its lookup and update reads, so a unit can add one event of each in a cycle. They saturate at 0xFFFFFFFF.
 Any write to a counter clears it, whatever the data and strobes, and events that arrive in the
 cycle of the write are counted after the clear.
+
+Per-VRF statistics
+------------------
+
+Every VRF has a 64-bit lookup counter and a 64-bit default-hit counter. A lookup is counted when
+its slot reaches the next-hop resolver, that is once its walk has ended, whatever its status, so
+lookups that end with error are counted too. A default hit is a lookup whose walk ended with the
+VRF's default route as its only match: the root entry had ``default_valid`` set, no trie level
+won, and no uncorrectable read flagged the walk. Its status can still be error when the default
+action is an ECMP group that fails in the resolver. The counters wrap at 2^64 and are zero after
+init.
+
+Software reads the two counters of one VRF as a snapshot:
+
+#. Wait until STATS_CTRL.busy reads 0.
+#. Write STATS_CTRL with the VRF in [11:0], and with clear set to restart the counters from zero.
+#. Poll STATS_CTRL until busy reads 0, then read the four count registers.
+
+====== ====== =============================================================================
+Bits   Field  Meaning
+====== ====== =============================================================================
+[11:0] vrf    VRF of the snapshot. Reads back the last value written.
+[16]   clear  The snapshot also sets both counters of the VRF to zero.
+[30]   error  The counter word read for the last snapshot had an uncorrectable ECC error, so
+              its counts are not valid. Cleared when a new snapshot starts.
+[31]   busy   A snapshot is in progress. Set by the write, cleared when the four count
+              registers have been loaded. Read-only.
+====== ====== =============================================================================
+
+A write to STATS_CTRL while busy is 1 is ignored. The four count registers are loaded together
+from one read of the counter word, so they always belong to the same snapshot and keep it until
+the next snapshot completes.
+
+A snapshot holds every lookup of its VRF that reached the resolver before the cycle in which the
+snapshot took its read. With clear, the counters restart from zero in that same cycle, so each
+lookup is counted either in the snapshot or in the counters after it, never in both and never in
+neither.
+
+The counter table is read and written once per lookup, so a snapshot needs a cycle in which no
+lookup needs the read. A coalescing buffer of one entry provides it: when a snapshot takes the
+read, the lookup counted in that cycle is parked in the buffer and added later. The snapshot takes
+the read in the first cycle in which one of these holds:
+
+* the buffer is empty;
+* the slot reaching the resolver is not a lookup;
+* the parked lookup belongs to the snapshot's VRF (the snapshot then includes it).
+
+The buffer empties at the next slot that is not a lookup, or at the next lookup of the parked
+VRF, whichever comes first. Busy clears 6 cycles after the STATS_CTRL write is accepted when the
+read is taken at once, and the wait above comes on top. With SCRUB_INTERVAL = N (not zero), at
+least one slot in every N is not a lookup, so busy clears within N + 6 cycles. The first snapshot
+after the buffer has emptied never waits. With SCRUB_INTERVAL = 0 and a lookup in every slot,
+every read cycle of the table is needed for counting, and a second snapshot waits for the first
+slot that is not a lookup.
+
+A correctable ECC error in a counter word is corrected and counted in ECC_CORRECTED, and the
+corrected word is written back by the same read-modify-write. An uncorrectable error is counted
+in ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. The word is then written back as decoded, so the
+counters of that VRF stay wrong until software clears them with a snapshot.
+
+Spare occupancy
+---------------
+
+The spare allocator reports its live blocks (tentative, owned or in grace) per spare level and in
+total. The registers sample them one cycle late and keep a high-water mark of each.
+
+======= ========== =========================================================================
+Bits    Field      Meaning
+======= ========== =========================================================================
+[13:0]  blocks     Live blocks of the level (SPARE_LEVEL1 to 3) or of all levels (SPARE_TOTAL)
+[29:16] high_water Largest blocks value since reset or since the last write to this register
+======= ========== =========================================================================
+
+Any write to SPARE_LEVEL1 to 3 or SPARE_TOTAL sets its high_water to the current blocks value,
+whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pages in the shared pool.
+
+
+Scrubber
+--------
+
+The scrubber reads every SECDED word of the block in the order of the table below, each table
+from address 0 to its last word, and then starts again. A word with a correctable error is
+written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
+it ends with status error as before. The page owner table has no SECDED and is not scrubbed.
+
+======= ================================ ========================================
+Order   Tables                           Words
+======= ================================ ========================================
+1       0x00 root and default            8,192
+2 to 25 fixed level L from 0 to 5, node, FixedNodeDepth[L] for node, length and
+        length, pointer and action       pointer, FixedActionDepth[L] for action
+        (table ids 0x10 to 0x63)
+26      0x70 spare node                  65,536
+27      0x71 spare action                524,288
+28      0x80 ECMP member count           4,096
+29      0x83 thresholds 0-31             4,096
+30      0x84 thresholds 32-63            4,096
+31      0x81 ECMP member                 262,144
+32      0x82 next hop                    65,536
+======= ================================ ========================================
+
+Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
+for a write-back, so a pass of the shipped build takes about 13 million scrub slots (24 ms at
+533 MHz with every slot given to the scrubber).
+
+SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
+[31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
+there, after the byte strobes are applied to the current value. A table id that is not in the
+order above leaves the position unchanged, and an address beyond the table's last word starts the
+table at address 0. Software can use this to scrub a region at once, for example after a
+correctable event in the log.
+
+ECC error log
+-------------
+
+The error log keeps the eight newest ECC events with the table, the word address, the kind and
+the source. Each cycle at most one event is logged: the uncorrectable one of the lowest-numbered
+unit if there is any, otherwise the corrected one of the lowest-numbered unit. Entry 0 is the
+newest. The counters above still count every event.
+
+====== ========== =========================================================================
+Bits   Field      Meaning
+====== ========== =========================================================================
+[3:0]  count      ELOG_STATUS: number of valid entries, 0 to 8
+[8]    overflow   ELOG_STATUS: an event was lost since the last clear, because several
+                  arrived in one cycle or because a new event pushed out the oldest entry
+====== ========== =========================================================================
+
+Any write to ELOG_STATUS empties the log and clears overflow, whatever the data and strobes. An
+event that arrives in the cycle of the write is logged after the clear.
+
+====== ============= =====================================================================
+Bits   Field         Meaning
+====== ============= =====================================================================
+[0]    uncorrectable ELOG_INFO: 1 for an uncorrectable event, 0 for a corrected one
+[5:4]  source        ELOG_INFO: 0 lookup, 1 update read pass, 2 scrubber
+[15:8] table         ELOG_INFO: table id of the word (see `Tables`_)
+[31]   valid         ELOG_INFO: the entry holds an event (n below count)
+[23:0] address       ELOG_ADDR: word address within the table
+====== ============= =====================================================================
+
+An invalid entry reads 0. When a word of an ECMP group errs, the table is the one of the three
+group tables (0x80, 0x83, 0x84) whose word erred, the uncorrectable one first. For example, a
+lookup that corrects one bit in level 3's action at address 0x1234 gives ELOG_INFO = 0x80004300
+and ELOG_ADDR = 0x00001234.
 
 
 Command and completion rings
@@ -426,7 +593,7 @@ Command and completion rings
 
 Software drives the block through two rings in host memory. It writes 64-byte commands into the
 command ring and advances CMD_PROD. The block executes them in ring order and writes one 16-byte
-completion per command into the completion ring. Every host structure is little-endian. In a
+completion per command into the completion ring, followed by the command's block reports, if any. Every host structure is little-endian. In a
 64-byte entry E, byte j is E[8j+7:8j], and the same convention holds for the other entries below.
 
 A simple session looks like this: after STATUS.init_done, software programs the ring registers,
@@ -440,10 +607,14 @@ Command n is at CMD_BASE + (n mod CMD_SIZE) * 64. The ring is empty when CMD_PRO
 CMD_CONS. CMD_CONS counts the commands whose ring entries the block no longer needs, so software
 can reuse entry n once CMD_CONS has passed n. The block may read entries ahead of execution.
 
-Completion n is written at CPL_BASE + (n mod CPL_SIZE) * 16, after which CPL_PROD is incremented
-and IRQ_STATUS.completion is set. The ring is full when CPL_PROD - CPL_CONS equals CPL_SIZE, and
-the block then waits until software advances CPL_CONS. Later commands may execute while a
-completion waits, but completions are always written in ring order.
+The completion ring is an array of 16-byte entries, each a completion or a block report. Entry n
+is written at CPL_BASE + (n mod CPL_SIZE) * 16, after which CPL_PROD is incremented and
+IRQ_STATUS.completion is set. CPL_PROD counts every entry, reports included. The ring is full when
+CPL_PROD - CPL_CONS equals CPL_SIZE, and the block then waits until software advances CPL_CONS.
+This holds per entry, so a completion and its reports can be written in two or more steps, and
+CPL_PROD may stop between a completion and its reports. Software reads a report only once
+CPL_PROD has passed it. Later commands may execute while a completion waits, but completions are
+always written in ring order.
 
 Command entry
 -------------
@@ -489,8 +660,10 @@ bulk load
 commit
    Fetches ``count`` target entries from ``list_address`` (table-write list entries) and writes
    them with a single table-write slot, so a lookup sees either all of them or none. The
-   targets are either one VRF root entry (table 0x00), or one to three of the node, length and
-   pointer words of one fixed level at one address, each table at most once. The commit then
+   targets are one VRF root entry (table 0x00), one to three of the node, length and pointer
+   words of one fixed level at one address, or one to three of the member count and threshold
+   words of one ECMP group (tables 0x80, 0x83 and 0x84 at one group address), each table at
+   most once. The commit then
    releases the spare blocks named in its release list. With ``count`` 0 and ``release_only``
    set, it only releases. With ``count`` above 0, ``release_only`` is ignored.
 fence
@@ -555,30 +728,71 @@ L[95:64]    grant_seq      Sequence number of the command that was granted the b
 
 An entry is malformed when its level is 0 or its parent lies beyond the fixed level 5 depth (level
 1) or the spare pool (levels 2 and 3). A well-formed entry whose tag does not match the block's
-current owner is refused and leaves the block alone.
+current owner is refused and leaves the block alone. Other bits of the entry are ignored.
+
+The block reads the release list twice. The first read checks every entry before the commit's
+target is written, so a malformed entry anywhere fails the whole commit with nothing written or
+released. After the target's table-write slot, and every earlier slot, has left the last stage,
+the second read hands the entries to the allocator in list order. A release-only commit waits for
+earlier slots in the same way. An AXI error response on either read halts the command processor
+as a list fetch error, and after resume the whole commit runs again. Releases that were accepted
+before the halt are then refused and reported.
 
 Completion entry
 ----------------
 
-=========== ======== ============================================================
-Bits        Field    Meaning
-=========== ======== ============================================================
-C[31:0]     seq      Ring index n of the command (its value of CMD_CONS)
-C[39:32]    status   See below
-C[47:40]    opcode   E[7:0] of the command, as fetched
-C[127:48]   reserved Zero
-=========== ======== ============================================================
+=========== ============= ============================================================
+Bits        Field         Meaning
+=========== ============= ============================================================
+C[31:0]     seq           Ring index of the command (its value of CMD_CONS)
+C[39:32]    status        See below
+C[47:40]    opcode        E[7:0] of the command, as fetched
+C[63:48]    report_count  Number of report entries that follow this completion
+C[64]       reports_lost  Some refused releases of a commit were not reported
+C[127:65]   reserved      Zero
+=========== ============= ============================================================
 
 ====== ================ ===============================================================
 Code   Status           Meaning
 ====== ================ ===============================================================
 0x00   done             The command took full effect
-0x01   rebuild needed   An add found no room in the spare levels, nothing written
+0x01   rebuild needed   An add or delete found no room in the spare levels, no block, a
+                        counter at its limit, or no trie for its VRF and family (any route
+                        but /0). Nothing written.
 0x02   ECC abort        An update read hit an uncorrectable error, nothing written
-0x03   bad command      The command failed a check (see `Command checks`_)
-0x04   not supported    The command is valid but this build does not execute it
+0x03   bad command      The command failed a check (see `Command checks`_), or a delete
+                        named a route that is not stored
+0x04   not supported    Reserved. This build executes every valid command.
 0x05   skipped          Not executed because of the skipping rule below
 ====== ================ ===============================================================
+
+Report entry
+------------
+
+A report names one spare block whose owner changed, or a release that was refused, and belongs to
+the command whose completion it follows. An add or delete that completes done reports every block
+granted to it and every block it freed. A commit reports every release that the allocator
+refused. A report has the layout of a release list entry, with the kind above it:
+
+=========== ============== ============================================================
+Bits        Field          Meaning
+=========== ============== ============================================================
+R[12:0]     block          Spare block number
+R[17:16]    level          Spare level of the block
+R[51:32]    parent         Parent word of the pointer, as in the release list entry
+R[57:56]    position       Leaf spare pointer for a level 1 block, else 0
+R[95:64]    grant_seq      Sequence number of the command that was granted the block
+R[103:96]   kind           1 grant, 2 free, 3 refused release
+=========== ============== ============================================================
+
+All other bits are zero. Software builds its release lists from these reports. For a grant,
+grant_seq is the seq of the completion that carries the report.
+
+The completion queue holds 32 entries. A command starts only when 16 of them are free, which
+covers every report of an add or delete. A commit with many refused releases can fill the queue
+with its own reports. A refusal that finds no room is not reported and sets reports_lost, and
+with an empty queue a commit still reports its first 31 refusals. A refused release changed
+nothing, so a lost report costs no block.
 
 Skipping rule
 -------------
@@ -870,6 +1084,31 @@ Table id   Bits             Field            Meaning
 A group with n members uses thresholds 0 to n-2. The member and next-hop tables can be rewritten
 while lookups run, one entry per table write.
 
+**Changing a group in service.** The resolver applies every target of one commit in the same
+slot, so a commit of a group's member count and threshold words changes them together: a lookup
+ahead of the commit's slot reads the old count and thresholds, and a lookup behind it the new
+ones. Separate table writes of these words (a bulk load) are not atomic, and a lookup between
+them can combine a new count with old thresholds. Software changes the weights or the members of
+a live group like this:
+
+#. Write each new member into a position that the current thresholds never select, that is a
+   position at or above the member count, or a position m whose range from threshold[m-1] to
+   threshold[m] is empty.
+#. Commit the member count and the threshold words that change, with the group address.
+
+Commands run in ring order, so the commit's slot follows the member writes and no wait is
+needed between them. A lookup between the two steps sees the old group, because it never selects
+a position being written, and a lookup behind the commit sees the new group with its new members.
+Positions that only the old thresholds selected are free once the commit has completed. Replacing
+one member without a weight change is also a single member write: a lookup reads one member
+entry, so it gets the old or the new next-hop index.
+
+For example, group 7 has two members, next hops 10 at position 0 and 11 at position 1, with
+threshold[0] = 0x8000. To replace 11 by 12 and give 12 one third of the flows, software writes 12
+into position 2, which a count of 2 never selects. It then commits member_count = 3 with
+threshold[0] = threshold[1] = 0xAAAB, which leaves position 1 with an empty range for the next
+change. A group that uses all 64 positions first commits thresholds that empty one range.
+
 .. include:: update_rules.rst
 
 
@@ -979,9 +1218,9 @@ ECC
 ---
 
 Every RAM word is protected by SECDED in granules of up to 64 data bits with 8 check bits each.
-A correctable error is corrected on the fly, counted in ECC_CORRECTED, and changes nothing else.
-The stored word is not rewritten except by the scrubber. An uncorrectable error is counted in
-ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
+A correctable error is corrected on the fly, counted in ECC_CORRECTED, logged in the error log,
+and changes nothing else. The stored word is not rewritten except by the scrubber. An
+uncorrectable error is counted in ECC_UNCORRECTABLE, logged, and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
 latency, with status error. On an update read, the update is aborted before any write and
 completes with ECC abort.
 
@@ -1011,11 +1250,3 @@ Not built yet
 
 These parts of the block are specified but not yet present in this build:
 
-* The update walker. Add and delete are checked and complete with not supported, and the
-  statuses rebuild needed and ECC abort are not produced.
-* The spare memory allocator. A commit checks its release count and release address but does
-  not fetch the release list, so no block is released and no release entry is checked.
-  Completions carry no block reports (C[127:64] stays zero).
-* The scrubber. SCRUB_INTERVAL still reserves its slots, which then pass empty.
-* Statistics. The per-VRF lookup and default-hit counters, the spare occupancy high-water mark
-  and the error log of corrected addresses have no registers yet.

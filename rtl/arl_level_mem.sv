@@ -14,33 +14,47 @@ module arl_level_mem #(
     localparam int unsigned NodeRamWidth   = (NodeDepth > 1) ? $clog2(NodeDepth) : 1,
     localparam int unsigned ActionRamWidth = (ActionDepth > 1) ? $clog2(ActionDepth) : 1
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  arl_pkg::table_write_t                                     cp_table_write,
+    input logic clk,
+    input logic rst_n,
+    input arl_pkg::table_write_t cp_table_write,
     // Node access point
-    input  logic                                                      level_mem_node_read,
-    input  logic                    [     arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
-    input  logic                                                      level_mem_node_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    input logic level_mem_node_read,
+    input logic [arl_pkg::NodeAddrWidth-1:0] level_mem_node_addr,
+    input logic level_mem_node_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_node_write_seq,
+    input arl_pkg::access_slot_t level_mem_node_access,
     // Node word, one cycle after the access (two when DeepRead)
-    output arl_pkg::fixed_node_t                                      mem_pe_node,
-    output arl_pkg::leaf_ext_t                                        mem_pe_leaf_ext,
-    output logic                                                      mem_pe_node_error,
+    output arl_pkg::fixed_node_t mem_pe_node,
+    output arl_pkg::leaf_ext_t mem_pe_leaf_ext,
+    output logic mem_pe_node_error,
     // Child words, registered four cycles after the node access (five when DeepRead)
-    output arl_pkg::length_word_t                                     mem_pe_length,
-    output arl_pkg::pointer_word_t                                    mem_pe_pointer,
-    output logic                                                      mem_pe_child_error,
+    output arl_pkg::length_word_t mem_pe_length,
+    output arl_pkg::pointer_word_t mem_pe_pointer,
+    output logic mem_pe_child_error,
     // Action access point
-    input  logic                                                      pe_mem_action_read,
+    input logic pe_mem_action_read,
     // Action bases and slots of a well-formed table stay inside the depth
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    [   arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
+    input logic [arl_pkg::ActionAddrWidth-1:0] pe_mem_action_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                      level_mem_action_write_slot,
-    input  logic                    [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
-    output arl_pkg::action_result_t                                   next_action,
-    output arl_pkg::ecc_event_t                                       ecc_event,
-    output logic                                                      init_done
+    input logic level_mem_action_write_slot,
+    input logic [arl_pkg::TableWriteSeqWidth-1:0] level_mem_action_write_seq,
+    input arl_pkg::access_slot_t level_mem_action_access,
+    output arl_pkg::action_result_t next_action,
+    output arl_pkg::ecc_event_t ecc_event,
+    output arl_pkg::ecc_event_t scrub_event,
+    output logic init_done,
+    // Pending token writes: parked by the walk stage, applied by write slots A and B
+    input logic walk_mem_clear,
+    input logic [1:0] walk_mem_child_park,
+    input arl_walk_pkg::fixed_child_entry_t [1:0] walk_mem_child_entry,
+    // Leaf entries exist at the last level only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] walk_mem_leaf_park,
+    input arl_walk_pkg::fixed_leaf_entry_t [1:0] walk_mem_leaf_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0] level_mem_node_pending_slot,
+    input logic [1:0] level_mem_action_pending_slot
 );
 
   import arl_pkg::*;
@@ -78,6 +92,104 @@ module arl_level_mem #(
       && pointer_clear_done && action_clear_done;
 
   // ---------------------------------------------------------------------------------------------
+  // Pending token writes
+  // ---------------------------------------------------------------------------------------------
+
+  arl_walk_pkg::fixed_child_entry_t [1:0] child_entry_q;
+  logic [1:0] child_pending_q;
+  logic [1:0] action_pending_q;
+  logic [1:0] leaf_pending_q;
+  logic [1:0] child_apply;
+  logic [1:0] action_apply;
+  logic [1:0] leaf_apply;
+  logic child_pending_write;
+  logic child_pending_entry;
+  logic action_pending_write;
+  logic action_pending_entry;
+  logic node_pending_write;
+  logic [NodeWordWidth-1:0] node_pending_data;
+  logic [NodeRamWidth-1:0] node_pending_addr;
+  logic [ChildAccessDelay-1:0][1:0] child_pending_slot_q;
+
+  // Entries are parked during the read pass and applied long after it, so the order below only
+  // settles a clear against a park in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_pending_q  <= '0;
+      action_pending_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_clear) begin
+          child_pending_q[entry]  <= 1'b0;
+          action_pending_q[entry] <= 1'b0;
+        end else if (walk_mem_child_park[entry]) begin
+          child_pending_q[entry]  <= 1'b1;
+          action_pending_q[entry] <= walk_mem_child_entry[entry].action_valid;
+        end else begin
+          if (child_apply[entry]) begin
+            child_pending_q[entry] <= 1'b0;
+          end
+          if (action_apply[entry]) begin
+            action_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (walk_mem_child_park[entry]) begin
+        child_entry_q[entry] <= walk_mem_child_entry[entry];
+      end
+    end
+  end
+
+  assign child_apply = child_pending_slot_q[ChildAccessDelay-1] & child_pending_q;
+  assign child_pending_write = |child_apply;
+  assign child_pending_entry = child_apply[1];
+  assign action_apply = level_mem_action_pending_slot & action_pending_q;
+  assign action_pending_write = |action_apply;
+  assign action_pending_entry = action_apply[1];
+  assign leaf_apply = level_mem_node_pending_slot & leaf_pending_q;
+  assign node_pending_write = |leaf_apply;
+
+  if (LeafLevel) begin : gen_leaf_pending
+    arl_walk_pkg::fixed_leaf_entry_t [1:0] leaf_entry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        leaf_pending_q <= '0;
+      end else begin
+        for (int unsigned entry = 0; entry < 2; entry++) begin
+          if (walk_mem_clear) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end else if (walk_mem_leaf_park[entry]) begin
+            leaf_pending_q[entry] <= 1'b1;
+          end else if (leaf_apply[entry]) begin
+            leaf_pending_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (walk_mem_leaf_park[entry]) begin
+          leaf_entry_q[entry] <= walk_mem_leaf_entry[entry];
+        end
+      end
+    end
+
+    assign node_pending_data = {leaf_entry_q[leaf_apply[1]].ext, leaf_entry_q[leaf_apply[1]].node};
+    assign node_pending_addr = NodeRamWidth'(leaf_entry_q[leaf_apply[1]].node_addr);
+  end else begin : gen_no_leaf_pending
+    assign leaf_pending_q = '0;
+    assign node_pending_data = '0;
+    assign node_pending_addr = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Node table
   // ---------------------------------------------------------------------------------------------
 
@@ -112,9 +224,47 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(NodeWordWidth)
   ) u_node_enc (
-      .data(node_head_data),
+      .data(node_pending_write ? node_pending_data : node_head_data),
       .code(node_write_code)
   );
+
+  // Node scrub port
+  logic node_scrub_read;
+  logic node_scrub_write;
+  logic [NodeRamWidth-1:0] node_scrub_addr;
+  logic [NodeCodeWidth-1:0] node_scrub_wdata;
+  ecc_event_t node_scrub_event;
+
+  // The held word needs no owner check here, so its outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (NodeWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemNode}),
+      .Touches(4)
+  ) u_node_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (level_mem_node_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   ({walk_mem_leaf_park, node_pending_write, node_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_leaf_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_leaf_entry[0].node_addr),
+        node_pending_addr,
+        NodeRamWidth'(node_head_addr)
+      }),
+      .port_mem_read (node_scrub_read),
+      .port_mem_write(node_scrub_write),
+      .port_mem_addr (node_scrub_addr),
+      .port_mem_wdata(node_scrub_wdata),
+      .mem_port_rdata(node_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (node_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(NodeCodeWidth),
@@ -122,13 +272,16 @@ module arl_level_mem #(
   ) u_node_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write),
-      .write      (node_write),
-      .addr       (node_write ? NodeRamWidth'(node_head_addr) : NodeRamWidth'(level_mem_node_addr)),
-      .wdata      (node_write_code),
+      .req        (level_mem_node_read || node_write || node_pending_write || node_scrub_read
+          || node_scrub_write),
+      .write      (node_write || node_pending_write || node_scrub_write),
+      .addr       (node_pending_write ? node_pending_addr : node_write ? NodeRamWidth'(node_head_addr)
+          : (node_scrub_read || node_scrub_write) ? node_scrub_addr
+          : NodeRamWidth'(level_mem_node_addr)),
+      .wdata      (node_scrub_write ? node_scrub_wdata : node_write_code),
       .rdata      (node_rdata),
       .clear_start(clear_start_q),
-      .clear_done (node_clear_done)
+      .clear_done(node_clear_done)
   );
 
   // Read data, registered once more on the deep levels
@@ -139,6 +292,11 @@ module arl_level_mem #(
   logic node_decode_corrected;
   logic node_decode_uncorrectable;
 
+  logic [NodeAddrWidth-1:0] node_addr_q1;
+  logic node_update_q1;
+  logic [NodeAddrWidth-1:0] node_decode_addr;
+  logic node_decode_update;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       node_read_q1 <= 1'b0;
@@ -147,9 +305,18 @@ module arl_level_mem #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (level_mem_node_read) begin
+      node_addr_q1   <= level_mem_node_addr;
+      node_update_q1 <= level_mem_node_access.update;
+    end
+  end
+
   if (DeepRead) begin : gen_node_deep
     logic node_read_q2;
     logic [NodeCodeWidth-1:0] node_rdata_q2;
+    logic [NodeAddrWidth-1:0] node_addr_q2;
+    logic node_update_q2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -161,15 +328,21 @@ module arl_level_mem #(
 
     always_ff @(posedge clk) begin
       if (node_read_q1) begin
-        node_rdata_q2 <= node_rdata;
+        node_rdata_q2  <= node_rdata;
+        node_addr_q2   <= node_addr_q1;
+        node_update_q2 <= node_update_q1;
       end
     end
 
-    assign node_decode_valid = node_read_q2;
-    assign node_decode_code  = node_rdata_q2;
+    assign node_decode_valid  = node_read_q2;
+    assign node_decode_code   = node_rdata_q2;
+    assign node_decode_addr   = node_addr_q2;
+    assign node_decode_update = node_update_q2;
   end else begin : gen_node_direct
-    assign node_decode_valid = node_read_q1;
-    assign node_decode_code  = node_rdata;
+    assign node_decode_valid  = node_read_q1;
+    assign node_decode_code   = node_rdata;
+    assign node_decode_addr   = node_addr_q1;
+    assign node_decode_update = node_update_q1;
   end
 
   arl_secded_dec #(
@@ -199,13 +372,18 @@ module arl_level_mem #(
   logic [ChildAccessDelay-1:0] child_write_slot_q;
   logic [ChildAccessDelay-1:0][NodeAddrWidth-1:0] child_addr_q;
   logic [ChildAccessDelay-1:0][TableWriteSeqWidth-1:0] child_write_seq_q;
+  access_slot_t [ChildAccessDelay-1:0] child_access_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_read_q <= '0;
       child_write_slot_q <= '0;
       child_write_seq_q <= '0;
+      child_pending_slot_q <= '0;
+      child_access_q <= '0;
     end else begin
+      child_pending_slot_q[0] <= level_mem_node_pending_slot;
+      child_access_q[0] <= level_mem_node_access;
       child_read_q[0] <= level_mem_node_read;
       child_write_slot_q[0] <= level_mem_node_write_slot;
       child_write_seq_q[0] <= level_mem_node_write_seq;
@@ -213,6 +391,8 @@ module arl_level_mem #(
         child_read_q[stage] <= child_read_q[stage-1];
         child_write_slot_q[stage] <= child_write_slot_q[stage-1];
         child_write_seq_q[stage] <= child_write_seq_q[stage-1];
+        child_pending_slot_q[stage] <= child_pending_slot_q[stage-1];
+        child_access_q[stage] <= child_access_q[stage-1];
       end
     end
   end
@@ -232,11 +412,13 @@ module arl_level_mem #(
   logic child_write_slot;
   logic [NodeRamWidth-1:0] child_read_addr;
   logic [TableWriteSeqWidth-1:0] child_write_seq;
+  access_slot_t child_access;
 
   assign child_read = child_read_q[ChildAccessDelay-1];
   assign child_write_slot = child_write_slot_q[ChildAccessDelay-1];
   assign child_read_addr = NodeRamWidth'(child_addr_q[ChildAccessDelay-1]);
   assign child_write_seq = child_write_seq_q[ChildAccessDelay-1];
+  assign child_access = child_access_q[ChildAccessDelay-1];
 
   // Length RAM
   logic length_head_valid;
@@ -270,9 +452,46 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(LengthWordWidth)
   ) u_length_enc (
-      .data(length_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].length : length_head_data),
       .code(length_write_code)
   );
+
+  // Length scrub port
+  logic length_scrub_read;
+  logic length_scrub_write;
+  logic [NodeRamWidth-1:0] length_scrub_addr;
+  logic [LengthCodeWidth-1:0] length_scrub_wdata;
+  ecc_event_t length_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (LengthWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemLength}),
+      .Touches(4)
+  ) u_length_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (child_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   ({walk_mem_child_park, child_pending_write, length_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
+        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
+        NodeRamWidth'(length_head_addr)
+      }),
+      .port_mem_read (length_scrub_read),
+      .port_mem_write(length_scrub_write),
+      .port_mem_addr (length_scrub_addr),
+      .port_mem_wdata(length_scrub_wdata),
+      .mem_port_rdata(length_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (length_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(LengthCodeWidth),
@@ -280,13 +499,16 @@ module arl_level_mem #(
   ) u_length_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || length_write),
-      .write      (length_write),
-      .addr       (length_write ? NodeRamWidth'(length_head_addr) : child_read_addr),
-      .wdata      (length_write_code),
+      .req        (child_read || length_write || child_pending_write || length_scrub_read
+          || length_scrub_write),
+      .write      (length_write || child_pending_write || length_scrub_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : length_write ? NodeRamWidth'(length_head_addr)
+          : (length_scrub_read || length_scrub_write) ? length_scrub_addr : child_read_addr),
+      .wdata      (length_scrub_write ? length_scrub_wdata : length_write_code),
       .rdata      (length_rdata),
       .clear_start(clear_start_q),
-      .clear_done (length_clear_done)
+      .clear_done(length_clear_done)
   );
 
   // Pointer RAM
@@ -321,9 +543,46 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(PointerWordWidth)
   ) u_pointer_enc (
-      .data(pointer_head_data),
+      .data(child_pending_write ? child_entry_q[child_pending_entry].pointer : pointer_head_data),
       .code(pointer_write_code)
   );
+
+  // Pointer scrub port
+  logic pointer_scrub_read;
+  logic pointer_scrub_write;
+  logic [NodeRamWidth-1:0] pointer_scrub_addr;
+  logic [PointerCodeWidth-1:0] pointer_scrub_wdata;
+  ecc_event_t pointer_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (PointerWordWidth),
+      .Depth  (NodeDepth),
+      .TableId({LevelUnit, MemPointer}),
+      .Touches(4)
+  ) u_pointer_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (child_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   ({walk_mem_child_park, child_pending_write, pointer_write}),
+      .touch_addr    ({
+        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
+        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
+        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
+        NodeRamWidth'(pointer_head_addr)
+      }),
+      .port_mem_read (pointer_scrub_read),
+      .port_mem_write(pointer_scrub_write),
+      .port_mem_addr (pointer_scrub_addr),
+      .port_mem_wdata(pointer_scrub_wdata),
+      .mem_port_rdata(pointer_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (pointer_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(PointerCodeWidth),
@@ -331,13 +590,16 @@ module arl_level_mem #(
   ) u_pointer_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || pointer_write),
-      .write      (pointer_write),
-      .addr       (pointer_write ? NodeRamWidth'(pointer_head_addr) : child_read_addr),
-      .wdata      (pointer_write_code),
+      .req        (child_read || pointer_write || child_pending_write || pointer_scrub_read
+          || pointer_scrub_write),
+      .write      (pointer_write || child_pending_write || pointer_scrub_write),
+      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
+          : pointer_write ? NodeRamWidth'(pointer_head_addr)
+          : (pointer_scrub_read || pointer_scrub_write) ? pointer_scrub_addr : child_read_addr),
+      .wdata      (pointer_scrub_write ? pointer_scrub_wdata : pointer_write_code),
       .rdata      (pointer_rdata),
       .clear_start(clear_start_q),
-      .clear_done (pointer_clear_done)
+      .clear_done(pointer_clear_done)
   );
 
   // Child read data, registered once more on the deep levels
@@ -345,6 +607,11 @@ module arl_level_mem #(
   logic child_decode_valid;
   logic [LengthCodeWidth-1:0] length_decode_code;
   logic [PointerCodeWidth-1:0] pointer_decode_code;
+
+  logic [NodeRamWidth-1:0] child_addr_q1;
+  logic child_update_q1;
+  logic [NodeRamWidth-1:0] child_decode_addr;
+  logic child_decode_update;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,10 +621,19 @@ module arl_level_mem #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (child_read) begin
+      child_addr_q1   <= child_read_addr;
+      child_update_q1 <= child_access.update;
+    end
+  end
+
   if (DeepRead) begin : gen_child_deep
     logic child_read_q2;
     logic [LengthCodeWidth-1:0] length_rdata_q2;
     logic [PointerCodeWidth-1:0] pointer_rdata_q2;
+    logic [NodeRamWidth-1:0] child_addr_q2;
+    logic child_update_q2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -371,16 +647,22 @@ module arl_level_mem #(
       if (child_read_q1) begin
         length_rdata_q2  <= length_rdata;
         pointer_rdata_q2 <= pointer_rdata;
+        child_addr_q2    <= child_addr_q1;
+        child_update_q2  <= child_update_q1;
       end
     end
 
     assign child_decode_valid  = child_read_q2;
     assign length_decode_code  = length_rdata_q2;
     assign pointer_decode_code = pointer_rdata_q2;
+    assign child_decode_addr   = child_addr_q2;
+    assign child_decode_update = child_update_q2;
   end else begin : gen_child_direct
     assign child_decode_valid  = child_read_q1;
     assign length_decode_code  = length_rdata;
     assign pointer_decode_code = pointer_rdata;
+    assign child_decode_addr   = child_addr_q1;
+    assign child_decode_update = child_update_q1;
   end
 
   logic [LengthWordWidth-1:0] length_decode_data;
@@ -459,9 +741,51 @@ module arl_level_mem #(
   arl_secded_enc #(
       .DataWidth(ActionWidth)
   ) u_action_enc (
-      .data(action_head_data),
+      .data(action_pending_write ? child_entry_q[action_pending_entry].action : action_head_data),
       .code(action_write_code)
   );
+
+  // Action scrub port
+  logic action_scrub_read;
+  logic action_scrub_write;
+  logic [ActionRamWidth-1:0] action_scrub_addr;
+  logic [ActionCodeWidth-1:0] action_scrub_wdata;
+  ecc_event_t action_scrub_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_scrub_port #(
+      .Width  (ActionWidth),
+      .Depth  (ActionDepth),
+      .TableId({LevelUnit, MemAction}),
+      .Touches(4)
+  ) u_action_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (level_mem_action_access),
+      .read_allowed  (1'b1),
+      .write_allowed (1'b1),
+      .touch_valid   ({
+        walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
+            walk_mem_child_entry[0].action_valid},
+        action_pending_write,
+        action_write
+      }),
+      .touch_addr    ({
+        ActionRamWidth'(walk_mem_child_entry[1].action_addr),
+        ActionRamWidth'(walk_mem_child_entry[0].action_addr),
+        ActionRamWidth'(child_entry_q[action_pending_entry].action_addr),
+        ActionRamWidth'(action_head_addr)
+      }),
+      .port_mem_read (action_scrub_read),
+      .port_mem_write(action_scrub_write),
+      .port_mem_addr (action_scrub_addr),
+      .port_mem_wdata(action_scrub_wdata),
+      .mem_port_rdata(action_rdata),
+      .held_valid    (),
+      .held_addr     (),
+      .scrub_event   (action_scrub_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_sram_sp #(
       .Width(ActionCodeWidth),
@@ -469,10 +793,14 @@ module arl_level_mem #(
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write),
-      .write(action_write),
-      .addr(action_write ? ActionRamWidth'(action_head_addr) : ActionRamWidth'(pe_mem_action_addr)),
-      .wdata(action_write_code),
+      .req(pe_mem_action_read || action_write || action_pending_write || action_scrub_read
+          || action_scrub_write),
+      .write(action_write || action_pending_write || action_scrub_write),
+      .addr(action_pending_write ? ActionRamWidth'(child_entry_q[action_pending_entry].action_addr)
+          : action_write ? ActionRamWidth'(action_head_addr)
+          : (action_scrub_read || action_scrub_write) ? action_scrub_addr
+          : ActionRamWidth'(pe_mem_action_addr)),
+      .wdata(action_scrub_write ? action_scrub_wdata : action_write_code),
       .rdata(action_rdata),
       .clear_start(clear_start_q),
       .clear_done(action_clear_done)
@@ -483,11 +811,21 @@ module arl_level_mem #(
   logic action_decode_corrected;
   logic action_decode_uncorrectable;
 
+  logic [ActionRamWidth-1:0] action_addr_q1;
+  logic action_update_q1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       action_read_q1 <= 1'b0;
     end else begin
       action_read_q1 <= pe_mem_action_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pe_mem_action_read) begin
+      action_addr_q1   <= ActionRamWidth'(pe_mem_action_addr);
+      action_update_q1 <= level_mem_action_access.update;
     end
   end
 
@@ -516,17 +854,58 @@ module arl_level_mem #(
   // ECC events
   // ---------------------------------------------------------------------------------------------
 
+  function automatic ecc_source_e read_source(logic update);
+    return update ? EccSourceUpdate : EccSourceLookup;
+  endfunction
+
+  ecc_event_t node_event;
+  ecc_event_t length_event;
+  ecc_event_t pointer_event;
+  ecc_event_t action_event;
+
+  assign node_event = ecc_event_of(
+      node_decode_valid && node_decode_corrected,
+      node_decode_valid && node_decode_uncorrectable,
+      read_source(node_decode_update),
+      {LevelUnit, MemNode},
+      TableWriteAddrWidth'(node_decode_addr)
+  );
+  assign length_event = ecc_event_of(
+      child_decode_valid && length_decode_corrected,
+      child_decode_valid && length_decode_uncorrectable,
+      read_source(child_decode_update),
+      {LevelUnit, MemLength},
+      TableWriteAddrWidth'(child_decode_addr)
+  );
+  assign pointer_event = ecc_event_of(
+      child_decode_valid && pointer_decode_corrected,
+      child_decode_valid && pointer_decode_uncorrectable,
+      read_source(child_decode_update),
+      {LevelUnit, MemPointer},
+      TableWriteAddrWidth'(child_decode_addr)
+  );
+  assign action_event = ecc_event_of(
+      action_read_q1 && action_decode_corrected,
+      action_read_q1 && action_decode_uncorrectable,
+      read_source(action_update_q1),
+      {LevelUnit, MemAction},
+      TableWriteAddrWidth'(action_addr_q1)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_event <= '0;
     end else begin
-      ecc_event.corrected <= (node_decode_valid && node_decode_corrected)
-          || (child_decode_valid && (length_decode_corrected || pointer_decode_corrected))
-          || (action_read_q1 && action_decode_corrected);
-      ecc_event.uncorrectable <= (node_decode_valid && node_decode_uncorrectable)
-          || (child_decode_valid && (length_decode_uncorrectable || pointer_decode_uncorrectable))
-          || (action_read_q1 && action_decode_uncorrectable);
+      ecc_event <= ecc_event_merge(
+          ecc_event_merge(node_event, length_event),
+          ecc_event_merge(pointer_event, action_event)
+      );
     end
   end
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(node_scrub_event, length_scrub_event),
+      ecc_event_merge(pointer_scrub_event, action_scrub_event)
+  );
 
 endmodule

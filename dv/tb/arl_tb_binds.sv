@@ -48,6 +48,20 @@ bind arl_spare_mem arl_spare_mem_checker u_spare_mem_checker (
     .page_node_write    (page_node_write)
 );
 
+bind arl_spare_walk arl_spare_walk_checker #(
+    .SpareLevel(SpareLevel)
+) u_spare_walk_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .walker_walk_token  (walker_walk_token),
+    .walker_walk_control(walker_walk_control),
+    .walk_status        (walk_status),
+    .walk_alloc_request (walk_alloc_request),
+    .alloc_walk_response(alloc_walk_response),
+    .walk_alloc_free    (walk_alloc_free),
+    .walk_mem_pending   (walk_mem_pending)
+);
+
 bind arl_cmd_proc arl_cmd_proc_checker #(
     .RingDepth(RingDepth),
     .ListDepth(ListDepth)
@@ -58,3 +72,40 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding)
 ) u_axi_manager_checker (.*);
+
+bind arl_vrf_stats arl_vrf_stats_checker u_vrf_stats_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .tap_lookup         (tap_lookup),
+    .regs_stats_request (regs_stats_request),
+    .host_q             (host_q),
+    .host_take          (host_take),
+    .park_valid         (park_q.valid),
+    .park_matches_host  (park_matches_host),
+    .copy_read          (copy_read),
+    .copy_write         (copy_write),
+    .stats_regs_snapshot(stats_regs_snapshot)
+);
+
+bind arl_scrub_port arl_scrubber_checker #(
+    .Depth  (Depth),
+    .TableId(TableId),
+    .Touches(Touches)
+) u_scrubber_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .access        (access),
+    .read_allowed  (read_allowed),
+    .write_allowed (write_allowed),
+    .touch_valid   (touch_valid),
+    .touch_addr    (touch_addr),
+    .port_mem_read (port_mem_read),
+    .port_mem_write(port_mem_write),
+    .port_mem_addr (port_mem_addr),
+    .held_valid    (held_valid),
+    .scrub_event   (scrub_event)
+);
+
+bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);
+bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);

@@ -1,10 +1,15 @@
 rtl/arl_pkg.sv
+rtl/arl_walk_pkg.sv
 rtl/arl_ctrl_pkg.sv
+rtl/arl_walk_pkg.sv
+rtl/arl_stats_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
+rtl/arl_cmd_release.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
 dv/checkers/arl_axi_manager_checker.sv
 dv/checkers/arl_cmd_proc_checker.sv
