@@ -335,6 +335,49 @@ task automatic random_stream(int count, bit uniform, int slots[$], output int un
   last = u_cpu.cmd_prod;
 endtask
 
+// Statuses of a run of updates. Rebuild needed is a legal answer when the spare
+// levels have no room for a bound, and every command behind it must then be
+// skipped; the CPU model drops what was skipped and resumes once idle.
+int unsigned stream_rebuilds = 0;
+int unsigned stream_commands = 0;
+
+task automatic settle_stream(int unsigned first, int unsigned last, string what);
+  bit failed = 0;
+  wait_all_complete(400000);
+  for (int unsigned seq = first; seq < last; seq++) begin
+    logic [7:0] status = u_cpu.records[seq].status;
+    stream_commands++;
+    if (!failed && status == CplRebuild && u_cpu.records[seq].opcode == OpAdd) begin
+      failed = 1;
+      stream_rebuilds++;
+      $display("[%0d] %s: rebuild needed for %s", cycle, what, show_route(sent_slot[seq],
+                                                                         sent_route[seq]));
+    end else if (status != (failed ? CplSkipped : CplDone)) begin
+      report_error($sformatf("%s: command %0d (opcode %h%s) completed %h, expected %h", what, seq,
+                             u_cpu.records[seq].opcode, sent_route.exists(seq) ?
+                             {", ", show_route(sent_slot[seq], sent_route[seq])} : "", status,
+                             failed ? CplSkipped : CplDone));
+    end
+  end
+  if (failed) begin
+    routes_cpu = model_now.routes.clone();
+    traffic_sets = {routes_cpu};
+    resume_when_idle();
+  end
+endtask
+
+// Random updates in runs of one ring's worth
+task automatic random_stream_settled(int count, bit uniform, int slots[$], string what);
+  for (int done_count = 0; done_count < count; done_count += CmdSize) begin
+    int unsigned first;
+    int unsigned last;
+    random_stream(CmdSize, uniform, slots, first, last);
+    settle_stream(first, last, what);
+  end
+  check(stream_rebuilds * 20 <= stream_commands, $sformatf(
+        "%s: %0d of %0d updates needed a rebuild", what, stream_rebuilds, stream_commands));
+endtask
+
 task automatic test_update_random(string case_name, bit uniform, int seeds[$]);
   foreach (seeds[s]) begin
     int slots[$];
@@ -346,12 +389,13 @@ task automatic test_update_random(string case_name, bit uniform, int seeds[$]);
     stream_seed(seeds[s]);
     $display("[%0d] stream seed %0d over %0d root slots", cycle, seeds[s], slots.size());
     start_update_traffic(0);
-    random_stream(500, uniform, slots, first, last);
-    wait_all_complete(400000);
-    check_statuses(first, last, CplDone, $sformatf("stream seed %0d", seeds[s]));
+    first = u_cpu.cmd_prod;
+    random_stream_settled(512, uniform, slots, $sformatf("stream seed %0d", seeds[s]));
+    last = u_cpu.cmd_prod;
     drain();
-    $display("[%0d] seed %0d: %0d updates, %0d grants, %0d frees, %0d blocks live", cycle,
-             seeds[s], last - first, ledger.grants, ledger.frees, ledger.live_count());
+    $display("[%0d] seed %0d: %0d updates, %0d rebuilds, %0d grants, %0d frees, %0d blocks live",
+             cycle, seeds[s], last - first, stream_rebuilds, ledger.grants, ledger.frees,
+             ledger.live_count());
     check(ledger.grants > 0, "no spare block was granted in the whole stream");
     update_lookups(3000, 0, 90);
   end
@@ -1211,7 +1255,12 @@ task automatic test_update_churn();
   stream_seed(21);
   first = u_cpu.cmd_prod;
   for (int round = 0; round < 4; round++) begin
-    for (int n = 0; n < 120; n++) begin
+    int unsigned chunk = u_cpu.cmd_prod;
+    for (int n = 0; n < 128; n++) begin
+      if (n % CmdSize == 0 && n > 0) begin
+        settle_stream(chunk, u_cpu.cmd_prod, "churn");
+        chunk = u_cpu.cmd_prod;
+      end
       int slot = slots[stream_range(0, slots.size() - 1)];
       logic family = slot[VrfWidth];
       int size = routes_cpu.routes[slot].size();
@@ -1227,8 +1276,9 @@ task automatic test_update_churn();
       end
     end
 
+    settle_stream(chunk, u_cpu.cmd_prod, "churn");
+
     // Release-only commit of stale tags: freed blocks and a live one with an old sequence
-    wait_all_complete(400000);
     releases.delete();
     foreach (ledger.gone[block]) if (releases.size() < 6) releases.push_back(ledger.gone[block]);
     foreach (ledger.live[block]) begin
@@ -1246,7 +1296,8 @@ task automatic test_update_churn();
     check(ledger.refused - refused_before == releases.size(), $sformatf(
           "%0d of %0d stale releases refused", ledger.refused - refused_before, releases.size()));
   end
-  check_statuses(first, u_cpu.cmd_prod, CplDone, "churn");
+  check(stream_rebuilds * 20 <= stream_commands, $sformatf(
+        "churn: %0d of %0d updates needed a rebuild", stream_rebuilds, stream_commands));
 
   // Withdraw every route, then detach each leaf with the blocks below it
   first = u_cpu.cmd_prod;
@@ -1377,9 +1428,7 @@ task automatic test_update_scrub_pending();
     resume_when_idle();
     start_update_traffic(1);
     stream_seed(31 + round);
-    random_stream(60, 0, slots, first, last);
-    wait_all_complete(200000);
-    check_statuses(first, last, CplDone, "stream while scrubbing");
+    random_stream_settled(64, 0, slots, "stream while scrubbing");
     update_done(OpAdd, split, byte_route(0, 128, 7, 20'h001B2), 2, 0, "two leaves while scrubbing",
                 seq);
     update_done(OpDelete, split, byte_route(0, 128, 7, 0), 0, 2, "two leaves while scrubbing",
