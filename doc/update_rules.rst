@@ -372,6 +372,12 @@ check can fail.
      - the scrubber reads pending entries, and its write-back publishes one word of an update before the write slots
      - fails
 
+Each failing pipeline run has a directed top-level test of the same
+sequence, with every lookup checked: ``update_pair_forward``
+(``pipeline_no_forward``), ``update_free_grace`` (``pipeline_no_grace``),
+``update_commit_order`` (``pipeline_no_command_order``) and
+``update_scrub_pending`` (``pipeline_scrub_writes_pending``).
+
 The models found three cases that the first plan did not handle,
 and the rules above include their fixes:
 
