@@ -376,8 +376,8 @@ package arl_tb_pkg;
       tables = resolver_tables;
     endfunction
 
-    function expect_t predict(logic [VrfWidth-1:0] vrf, logic family, logic [KeyWidth-1:0] key,
-                              logic [HashWidth-1:0] hash);
+    virtual function expect_t predict(logic [VrfWidth-1:0] vrf, logic family,
+                                      logic [KeyWidth-1:0] key, logic [HashWidth-1:0] hash);
       expect_t result = '0;
       logic [ActionWidth-1:0] action;
       int len = routes.longest_match(vrf, family, key, action);

@@ -695,3 +695,5 @@ initial begin
     finish_test();
   end
 end
+
+`include "arl_tb_tests_ecc.svh"

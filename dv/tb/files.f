@@ -15,6 +15,7 @@ dv/checkers/arl_sram_1r1w_checker.sv
 dv/checkers/arl_sram_sp_checker.sv
 dv/checkers/arl_tw_buffer_checker.sv
 dv/tb/arl_tb_pkg.sv
+dv/tb/arl_tb_ecc_pkg.sv
 dv/tb/arl_tb_axi_mem.sv
 dv/tb/arl_tb_cpu.sv
 dv/tb/arl_tb_traffic.sv

@@ -6,7 +6,9 @@ build=${BUILD:-build}
 seed=${SEED:-1}
 results=${1:-}
 tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
-  reset_mid_traffic axi_error bad_command add_delete_skip measure"}
+  reset_mid_traffic axi_error bad_command add_delete_skip measure
+  ecc_correctable ecc_uncorrectable scrub_correct scrub_updates stats_one_vrf stats_random_vrfs
+  ecmp_replace axi_error_commit_list"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
