@@ -852,7 +852,7 @@ task automatic check_vrf_counters(int vrf, bit exact, bit clear, string what);
   end
 endtask
 
-task automatic test_stats(bit one_vrf);
+task automatic test_vrf_counters(bit one_vrf);
   arl_tb_route_set traffic = new();
   int vrfs[$];
   bring_up();
@@ -1128,7 +1128,7 @@ initial begin
   #1;
   if (test_name == "stats_one_vrf") begin
     test_known = 1;
-    test_stats(1);
+    test_vrf_counters(1);
     finish_test();
   end
 end
@@ -1137,7 +1137,7 @@ initial begin
   #1;
   if (test_name == "stats_random_vrfs") begin
     test_known = 1;
-    test_stats(0);
+    test_vrf_counters(0);
     finish_test();
   end
 end
