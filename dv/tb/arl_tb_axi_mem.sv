@@ -72,6 +72,7 @@ module arl_tb_axi_mem (
   bit error_on_read = 0;
   bit error_on_write = 0;
   int unsigned read_errors = 0;
+  int unsigned error_reads_passed = 0;
   int unsigned write_errors = 0;
 
   burst_t read_queue[$];
@@ -161,6 +162,11 @@ module arl_tb_axi_mem (
           bit failed;
           addr   = read_queue[read_active].addr + 16 * read_beat;
           failed = error_on_read && in_error_range(addr);
+          // The first error_reads_passed beats of the range still read clean
+          if (failed && error_reads_passed > 0) begin
+            error_reads_passed--;
+            failed = 1'b0;
+          end
           if (failed) read_errors++;
           rvalid <= 1'b1;
           rid <= read_queue[read_active].id;

@@ -1019,9 +1019,16 @@ task automatic test_ecmp_replace();
   run_lookups(2000, 0, 90);
 endtask
 
-// Error responses on a commit's target list and on its release list
-task automatic commit_list_error(bit on_release, logic [ActionWidth-1:0] action,
-                                 arl_tb_route_set target_routes);
+// Error responses on a commit's target list and on its release list. The release
+// list is read twice: a failed first read leaves everything unwritten, while a
+// failed second read comes after the target was written.
+typedef enum int {
+  ListTarget,
+  ListReleaseCheck,
+  ListReleaseHandOver
+} failed_list_e;
+
+task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1:0] action);
   list_entry_t list[$];
   longint unsigned list_addr;
   longint unsigned release_addr;
@@ -1031,48 +1038,63 @@ task automatic commit_list_error(bit on_release, logic [ActionWidth-1:0] action,
   logic [31:0] upper;
   int unsigned seq;
   arl_tb_route_set routes_after = copy_routes(routes_now);
+  arl_tb_model after;
   route_t route = '0;
+  string what = failed_list.name();
   list.push_back(root_entry(12'd4001, 1'b0, action));
   submit_list(list, list_addr);
   release_addr = host.allocate(64);
   host.write_line(release_addr, release_entry(5, 1, 0, 0, 0), '1);
   route.action = action;
   routes_after.routes[int'({1'b0, 12'd4001})] = '{route};
+  after = new(routes_after, tables_now);
 
-  low  = on_release ? release_addr : list_addr;
-  high = on_release ? release_addr + 16 : list_addr + 80;
+  low  = failed_list == ListTarget ? list_addr : release_addr;
+  high = failed_list == ListTarget ? list_addr + 80 : release_addr + 16;
+  u_mem.error_reads_passed = failed_list == ListReleaseHandOver ? 1 : 0;
   u_mem.set_error(low, high, AxiSlvErr, 1'b1, 1'b0);
-  u_cpu.submit(on_release ? command_commit_release(list_addr, 1, release_addr, 1) :
-               command_commit(list_addr, 1, 1'b0), 0, seq);
-  wait_irq(5000, on_release ? "release list error" : "target list error");
-  expect_register(RegIrqStatus, 32'h2, 32'h2, "list error cause");
-  expect_register(RegErrStatus, 32'h307, 32'h202, "list error log");
+  if (failed_list == ListReleaseHandOver) begin
+    model_next  = after;
+    window_open = 1;
+  end
+  u_cpu.submit(failed_list == ListTarget ? command_commit(list_addr, 1, 1'b0) :
+               command_commit_release(list_addr, 1, release_addr, 1), 0, seq);
+  wait_irq(5000, what);
+  expect_register(RegIrqStatus, 32'h2, 32'h2, {what, ": error cause"});
+  expect_register(RegErrStatus, 32'h307, 32'h202, {what, ": ERR_STATUS"});
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, upper);
   check({upper, value} >= low && {upper, value} < high && value[3:0] == 0, $sformatf(
-        "ERR_ADDR %h is not a beat of the failed list at %h", {upper, value}, low));
-  expect_register(RegStatus, 32'h2, 32'h2, "halted after a list error");
-  expect_register(RegCmdCons, '1, seq, "CMD_CONS at the failed commit");
-  check(!u_cpu.completions.exists(seq), "failed commit completed");
+        "%s: ERR_ADDR %h is not a beat of the failed list at %h", what, {upper, value}, low));
+  expect_register(RegStatus, 32'h2, 32'h2, {what, ": halted"});
+  expect_register(RegCmdCons, '1, seq, {what, ": CMD_CONS at the failed commit"});
+  check(!u_cpu.completions.exists(seq), {what, ": failed commit completed"});
 
-  // Nothing was written: lookups of the VRF keep the old answer while halted
+  // While halted, lookups of the VRF see the old answer, or the new one when the
+  // target was written before the failed read
+  if (failed_list == ListReleaseHandOver) begin
+    model_now   = after;
+    window_open = 0;
+    model_next  = null;
+  end
   run_lookups(1500, 0, 100);
 
   u_mem.set_error(0, 0, AxiOkay, 1'b0, 1'b0);
+  u_mem.error_reads_passed = 0;
   u_cpu.reg_write(RegErrStatus, 32'h302);
   u_cpu.reg_write(RegIrqStatus, 32'h2);
-  model_next = new(routes_after, tables_now);
+  model_next = after;
   window_open = 1;
   u_cpu.window_seq = seq;
   u_cpu.window_armed = 1;
   start_traffic(1, 100);
   u_cpu.reg_write(RegCtrl, 32'h3);
-  u_cpu.expect_completion(seq, CplDone, "commit after the list error and resume");
+  u_cpu.expect_completion(seq, CplDone, {what, ": commit after resume"});
   repeat (200) @(posedge clk);
   drain();
   routes_now = routes_after;
   traffic_sets = {routes_now};
-  expect_register(RegStatus, 32'h2, 32'h0, "running after resume");
+  expect_register(RegStatus, 32'h2, 32'h0, {what, ": running after resume"});
   run_lookups(1500, 0, 90);
 endtask
 
@@ -1082,10 +1104,13 @@ task automatic test_axi_error_commit_list();
   load_resolver();
   load_case("skewed_mixed");
   routes_now.add_vrf(12'd4001, 1'b0);
-  traffic_sets = {routes_now, target};
   target.add_vrf(12'd4001, 1'b0);
-  commit_list_error(0, 20'h00011, target);
-  commit_list_error(1, 20'h80000, target);
+  traffic_sets = {routes_now, target};
+  commit_list_error(ListTarget, 20'h00011);
+  traffic_sets = {routes_now, target};
+  commit_list_error(ListReleaseCheck, 20'h80000);
+  traffic_sets = {routes_now, target};
+  commit_list_error(ListReleaseHandOver, 20'hC0000);
 endtask
 
 initial begin
