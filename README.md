@@ -136,5 +136,5 @@ or a weakness found by a probe or by reasoning.
   in the -O0 build.
 - The top-level testbench is compiled at -O0. An optimized build inlines every control-CPU task
   into one coroutine and did not finish compiling within 27 minutes.
-- The top-level tests inject no ECC error and no AXI error on a commit target list. ECC errors are
-  injected in the unit tests of the fixed and spare levels only.
+- The top-level ECC tests plant errors straight into the behavioural arrays of the RAM wrappers,
+  so they run on the simulation build only, and only page 0 of the spare pool is reachable.
