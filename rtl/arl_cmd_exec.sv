@@ -1,12 +1,15 @@
 // Command executor: takes ring entries in order, checks them and turns them into table writes.
 // A bulk load posts one list entry per table-write slot and a commit posts its 1..3 checked target
-// words under one seq. Every other command only queues its completion. We post a write only while
-// fewer than TW_BUDGET slots are granted and not done, and hold the slot request until the grant,
-// so a command's first slot always follows the previous command's last. The ring entry stays at
-// the head of the prefetch queue until its command has finished issuing.
+// words under one seq. An add or delete goes to the update walker, and we wait for its verdict.
+// A commit with a release list reads the list twice: once to check every entry before anything is
+// written, and again after its slot has left the pipeline to hand each entry to the allocator. We
+// post a write only while fewer than TW_BUDGET slots are granted and not done, and hold the slot
+// request until the grant, so a command's first slot always follows the previous command's last.
+// The ring entry stays at the head of the prefetch queue until its command has finished.
 
 module arl_cmd_exec
   import arl_pkg::*;
+  import arl_walk_pkg::*;
   import arl_ctrl_pkg::*;
 #(
     parameter int unsigned ListDepth = 6
@@ -48,6 +51,25 @@ module arl_cmd_exec
     input  logic [   MaxCommitTargets-1:0][              1:0] list_peek_resp,
     input  logic [   MaxCommitTargets-1:0][HostAddrWidth-1:0] list_peek_error_addr,
 
+    // Release list prefetch
+    output logic                      release_restart,
+    output logic [ HostAddrWidth-1:0] release_base,
+    output logic [RingIndexWidth-1:0] release_limit,
+    input  logic                      release_entry_valid,
+    input  logic [ HostDataWidth-1:0] release_entry_data,
+    input  logic                      release_entry_error,
+    input  logic [               1:0] release_entry_resp,
+    input  logic [ HostAddrWidth-1:0] release_entry_error_addr,
+    output logic                      release_entry_pop,
+
+    // Update walker and allocator
+    output logic                        cp_walker_valid,
+    output walk_command_t               cp_walker_command,
+    input  logic                        walker_cp_done,
+    input  logic                  [7:0] walker_cp_status,
+    output alloc_release_t              cp_alloc_release,
+    input  alloc_release_result_t       alloc_cp_release_result,
+
     // Table writes and slots
     output table_write_t                          cp_table_write,
     output logic                                  cp_fe_tw_valid,
@@ -72,13 +94,20 @@ module arl_cmd_exec
     output ctrl_error_t                      exec_error
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StateIdle,
     StateBulk,
     StateCommitFetch,
     StateCommitPost,
-    StateRequest
+    StateRequest,
+    StateUpdate,
+    StateReleaseCheck,
+    StateReleaseWait,
+    StateRelease,
+    StateReleaseDrain
   } state_e;
+
+
 
   // Table depth check shared by bulk-load entries and commit targets
   function automatic logic table_address_ok(input table_id_t id,
@@ -208,6 +237,21 @@ module arl_cmd_exec
   assign outstanding = grant_count_q - done_count_q;
   assign budget_free = (outstanding < SlotCountWidth'(budget));
 
+  // Add and delete for the walker
+  always_comb begin
+    cp_walker_command.op = (cmd_opcode == OpDelete) ? WalkDelete
+        : (cmd_flags[0] ? WalkReplace : WalkAdd);
+    cp_walker_command.seq = cons_q;
+    cp_walker_command.vrf = ring_entry_data[27:16];
+    cp_walker_command.family = cmd_family;
+    cp_walker_command.address = ring_entry_data[191:64];
+    cp_walker_command.length = cmd_prefix_len;
+    cp_walker_command.action = ring_entry_data[211:192];
+    cp_walker_command.replacement_valid = cmd_flags[1];
+    cp_walker_command.replacement_length = ring_entry_data[47:40];
+    cp_walker_command.replacement_action = ring_entry_data[243:224];
+  end
+
   // Commit target check over the first target_count entries of the list queue
   logic [MaxCommitTargets-1:0] target_present;
   logic                        targets_arrived;
@@ -220,6 +264,7 @@ module arl_cmd_exec
     table_id_t id[MaxCommitTargets];
     logic [TableWriteAddrWidth-1:0] addr[MaxCommitTargets];
     logic fixed_ok;
+    logic group_ok;
     for (int i = 0; i < MaxCommitTargets; i++) begin
       id[i] = list_peek_header[i][7:0];
       addr[i] = list_peek_header[i][55:32];
@@ -250,10 +295,31 @@ module arl_cmd_exec
         end
       end
     end
-    targets_ok = fixed_ok
+
+    // One ECMP group's member count and threshold words at one address, each at most once
+    group_ok = (id[0].unit == UnitResolver) && table_address_ok(id[0], addr[0]);
+    for (int i = 0; i < MaxCommitTargets; i++) begin
+      if (int'(target_count_q) > i) begin
+        if ((id[i].unit != UnitResolver) || (addr[i] != addr[0])) group_ok = 1'b0;
+        if (!(id[i].mem inside {MemEcmpGroup, MemEcmpThresholdLow, MemEcmpThresholdHigh})) begin
+          group_ok = 1'b0;
+        end
+        for (int j = 0; j < i; j++) begin
+          if (id[j].mem == id[i].mem) group_ok = 1'b0;
+        end
+      end
+    end
+
+    targets_ok = fixed_ok || group_ok
         || ((target_count_q == 2'd1) && (id[0].unit == UnitFrontEnd) && (id[0].mem == MemRoot)
             && table_address_ok(id[0], addr[0]));
   end
+
+  // Release list state
+  logic         release_malformed;
+  logic         release_last;
+  logic         release_quiet;
+  logic         release_failed;
 
   // Next-state decisions
   logic         start;
@@ -266,22 +332,33 @@ module arl_cmd_exec
   logic         list_start;
   logic         grant;
   logic         set_skipping;
+  logic         release_start;
+  logic         release_stop;
+  logic         release_send;
+  logic         halt_release;
   state_e       state_d;
 
   assign grant = tw_valid_q && fe_cp_tw_grant;
 
   always_comb begin
-    state_d        = state_q;
-    start          = 1'b0;
-    finish         = 1'b0;
-    finish_status  = CplDone;
-    halt_ring      = 1'b0;
-    halt_list      = 1'b0;
-    post           = 1'b0;
-    list_stop      = 1'b0;
-    list_start     = 1'b0;
-    set_skipping   = 1'b0;
-    list_entry_pop = 1'b0;
+    state_d           = state_q;
+    start             = 1'b0;
+    finish            = 1'b0;
+    finish_status     = CplDone;
+    halt_ring         = 1'b0;
+    halt_list         = 1'b0;
+    post              = 1'b0;
+    list_stop         = 1'b0;
+    list_start        = 1'b0;
+    set_skipping      = 1'b0;
+    list_entry_pop    = 1'b0;
+
+    release_start     = 1'b0;
+    release_stop      = 1'b0;
+    release_send      = 1'b0;
+    halt_release      = 1'b0;
+    release_entry_pop = 1'b0;
+    cp_walker_valid   = 1'b0;
 
     case (state_q)
       StateIdle: begin
@@ -297,16 +374,20 @@ module arl_cmd_exec
             finish_status = CplBadCommand;
             set_skipping = cmd_update;
           end else if (cmd_update) begin
-            finish = 1'b1;
-            finish_status = CplNotSupported;
-            set_skipping = 1'b1;
-          end else if ((cmd_opcode == OpFence) || cmd_release_only) begin
+            cp_walker_valid = 1'b1;
+            state_d = StateUpdate;
+          end else if ((cmd_opcode == OpFence)
+                       || (cmd_release_only && (cmd_release_count == '0))) begin
             finish = 1'b1;
           end else if (cmd_opcode == OpBulkLoad) begin
             list_start = 1'b1;
             state_d = StateBulk;
+          end else if (cmd_release_only) begin
+            release_start = 1'b1;
+            state_d = StateReleaseCheck;
           end else begin
             list_start = 1'b1;
+            release_start = cmd_release_count != '0;
             state_d = StateCommitFetch;
           end
         end
@@ -335,16 +416,77 @@ module arl_cmd_exec
         if (targets_error) begin
           halt_list = 1'b1;
           list_stop = 1'b1;
-          state_d   = StateIdle;
+          release_stop = 1'b1;
+          state_d = StateIdle;
         end else if (targets_arrived) begin
           if (targets_ok) begin
-            state_d = StateCommitPost;
+            state_d = (cmd_release_count != '0) ? StateReleaseCheck : StateCommitPost;
           end else begin
             list_stop = 1'b1;
+            release_stop = 1'b1;
             finish = 1'b1;
             finish_status = CplBadCommand;
             state_d = StateIdle;
           end
+        end
+      end
+
+      // First read of the release list: every entry is checked before the target is written
+      StateReleaseCheck: begin
+        if (release_entry_valid) begin
+          if (release_entry_error) begin
+            halt_release = 1'b1;
+            list_stop = 1'b1;
+            release_stop = 1'b1;
+            state_d = StateIdle;
+          end else if (release_malformed) begin
+            list_stop = 1'b1;
+            release_stop = 1'b1;
+            finish = 1'b1;
+            finish_status = CplBadCommand;
+            state_d = StateIdle;
+          end else begin
+            release_entry_pop = 1'b1;
+            if (release_last) begin
+              release_start = 1'b1;
+              state_d = (cmd_count != '0) ? StateCommitPost : StateReleaseWait;
+            end
+          end
+        end
+      end
+
+      // Released blocks go straight to the recycle FIFOs, so no slot may still be in flight
+      StateReleaseWait: begin
+        if (grant_count_q == done_count_q) state_d = StateRelease;
+      end
+
+      StateRelease: begin
+        if (release_entry_valid) begin
+          if (release_entry_error) begin
+            halt_release = 1'b1;
+            state_d = StateReleaseDrain;
+          end else begin
+            release_send = 1'b1;
+            release_entry_pop = 1'b1;
+            if (release_last) state_d = StateReleaseDrain;
+          end
+        end
+      end
+
+      StateReleaseDrain: begin
+        if (release_quiet) begin
+          release_stop = 1'b1;
+          finish = !release_failed;
+          state_d = StateIdle;
+        end
+      end
+
+      StateUpdate: begin
+        if (walker_cp_done) begin
+          finish = 1'b1;
+          finish_status = walker_cp_status;
+          set_skipping = walker_cp_status != CplDone;
+          state_d = StateIdle;
         end
       end
 
@@ -358,7 +500,10 @@ module arl_cmd_exec
       end
 
       StateRequest: begin
-        if (grant && request_last_q) begin
+        if (grant && request_last_q && (cmd_opcode == OpCommit) && (cmd_release_count != '0)) begin
+          list_stop = 1'b1;
+          state_d   = StateReleaseWait;
+        end else if (grant && request_last_q) begin
           list_stop = 1'b1;
           finish = 1'b1;
           state_d = StateIdle;
@@ -392,7 +537,7 @@ module arl_cmd_exec
       state_q <= state_d;
 
       // Halt and resume
-      if (halt_ring || halt_list || complete_exec_failed) begin
+      if (halt_ring || halt_list || halt_release || complete_exec_failed) begin
         halted_q <= 1'b1;
       end else if (regs_cp_resume) begin
         halted_q <= 1'b0;
@@ -418,6 +563,13 @@ module arl_cmd_exec
             source: ErrSources'(1 << ErrListFetch),
             resp: (state_q == StateCommitFetch) ? targets_resp : list_entry_resp,
             addr: (state_q == StateCommitFetch) ? targets_error_addr : list_entry_error_addr
+        };
+      end else if (halt_release) begin
+        error_q <= '{
+            valid: 1'b1,
+            source: ErrSources'(1 << ErrListFetch),
+            resp: release_entry_resp,
+            addr: release_entry_error_addr
         };
       end
 
@@ -453,6 +605,30 @@ module arl_cmd_exec
       if (resolver_cp_tw_done_valid) done_count_q <= done_count_q + 1'b1;
     end
   end
+
+  // Release list reads and releases
+  arl_cmd_release u_release (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .exec_release_start     (release_start),
+      .exec_release_stop      (release_stop),
+      .exec_release_send      (release_send),
+      .exec_release_fail      (halt_release),
+      .exec_idle              (state_q == StateIdle),
+      .cmd_release_count      (cmd_release_count),
+      .cmd_release_addr       (cmd_release_addr),
+      .release_entry_pop      (release_entry_pop),
+      .release_entry_data     (release_entry_data),
+      .release_malformed      (release_malformed),
+      .release_last           (release_last),
+      .release_quiet          (release_quiet),
+      .release_failed         (release_failed),
+      .release_restart        (release_restart),
+      .release_base           (release_base),
+      .release_limit          (release_limit),
+      .cp_alloc_release       (cp_alloc_release),
+      .alloc_cp_release_result(alloc_cp_release_result)
+  );
 
   // Table-write bus, valid for one cycle per posted word
   always_ff @(posedge clk or negedge rst_n) begin

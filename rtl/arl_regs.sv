@@ -6,6 +6,7 @@
 module arl_regs
   import arl_pkg::*;
   import arl_ctrl_pkg::*;
+  import arl_stats_pkg::*;
 #(
     parameter int unsigned EccSources = 10
 ) (
@@ -37,8 +38,17 @@ module arl_regs
     input  ctrl_status_t cp_regs_status,
     input  logic         all_init_done,
 
-    // Front end
+    // Front end and scrubber
     output logic [7:0] regs_fe_scrub_interval,
+    output logic regs_fe_scrub_idle,
+    input scrub_status_t scrubber_regs_status,
+    output logic regs_scrubber_seek,
+    output scrub_target_t regs_scrubber_seek_target,
+
+    // Statistics and spare occupancy
+    output stats_request_t             regs_stats_request,
+    input  stats_snapshot_t            stats_regs_snapshot,
+    input  arl_walk_pkg::alloc_stats_t alloc_regs_stats,
 
     // ECC events, one per unit
     input ecc_event_t [EccSources-1:0] ecc_event,
@@ -105,6 +115,7 @@ module arl_regs
   logic [      IrqCauses-1:0] irq_enable_q;
   logic [    BudgetWidth-1:0] tw_budget_q;
   logic [                7:0] scrub_interval_q;
+  logic                       scrub_idle_q;
   logic [  HostAddrWidth-1:0] cmd_base_q;
   logic [ RingIndexWidth-1:0] cmd_size_q;
   logic [ RingIndexWidth-1:0] cmd_prod_q;
@@ -159,6 +170,7 @@ module arl_regs
       irq_enable_q        <= '0;
       tw_budget_q         <= BudgetMax;
       scrub_interval_q    <= '0;
+      scrub_idle_q        <= 1'b0;
       cmd_base_q          <= '0;
       cmd_size_q          <= '0;
       cmd_prod_q          <= '0;
@@ -180,6 +192,9 @@ module arl_regs
         tw_budget_q <= clamp_budget(s_axil_wdata[BudgetWidth-1:0]);
       end
       if (write_hits(RegScrubInterval) && s_axil_wstrb[0]) scrub_interval_q <= s_axil_wdata[7:0];
+      if (write_hits(RegScrubInterval) && s_axil_wstrb[1]) begin
+        scrub_idle_q <= s_axil_wdata[ScrubIdleBit];
+      end
 
       // Rings
       if (write_hits(RegCmdBaseLo)) begin
@@ -239,6 +254,149 @@ module arl_regs
     end
   end
 
+  // Statistics snapshot: one request at a time, all four halves latched together
+  logic                          stats_busy_q;
+  logic                          stats_error_q;
+  logic                          stats_clear_q;
+  logic           [VrfWidth-1:0] stats_vrf_q;
+  vrf_counters_t                 stats_counters_q;
+  stats_request_t                stats_request_q;
+  logic                          stats_start;
+  logic           [        31:0] stats_ctrl_value;
+  logic           [        31:0] stats_ctrl_written;
+
+  assign stats_ctrl_value = {stats_busy_q, stats_error_q, 13'd0, stats_clear_q, 4'd0, stats_vrf_q};
+  assign stats_ctrl_written = apply_strobe(stats_ctrl_value, s_axil_wdata, s_axil_wstrb);
+  assign stats_start = write_hits(RegStatsCtrl) && !stats_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_busy_q     <= 1'b0;
+      stats_error_q    <= 1'b0;
+      stats_clear_q    <= 1'b0;
+      stats_vrf_q      <= '0;
+      stats_counters_q <= '0;
+      stats_request_q  <= '0;
+    end else begin
+      stats_request_q <= '0;
+      if (stats_start) begin
+        stats_busy_q <= 1'b1;
+        stats_error_q <= 1'b0;
+        stats_vrf_q <= stats_ctrl_written[VrfWidth-1:0];
+        stats_clear_q <= stats_ctrl_written[StatsCtrlClear];
+        stats_request_q <= '{
+            valid: 1'b1,
+            vrf: stats_ctrl_written[VrfWidth-1:0],
+            clear: stats_ctrl_written[StatsCtrlClear]
+        };
+      end else if (stats_regs_snapshot.valid) begin
+        stats_busy_q     <= 1'b0;
+        stats_error_q    <= stats_regs_snapshot.uncorrectable;
+        stats_counters_q <= stats_regs_snapshot.counters;
+      end
+    end
+  end
+
+  assign regs_stats_request = stats_request_q;
+
+  // Spare occupancy, sampled, with high-water marks that a write resets to the current count
+  arl_walk_pkg::alloc_stats_t                                          occupancy_q;
+  logic                       [   SpareLevels-1:0][OccupancyWidth-1:0] level_high_water_q;
+  logic                       [OccupancyWidth-1:0]                     total_high_water_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q        <= '0;
+      level_high_water_q <= '0;
+      total_high_water_q <= '0;
+    end else begin
+      occupancy_q <= alloc_regs_stats;
+      for (int level = 0; level < SpareLevels; level++) begin
+        if (write_hits(RegSpareLevel1 + RegAddrWidth'(4 * level))) begin
+          level_high_water_q[level] <= occupancy_q.level_blocks[level];
+        end else if (occupancy_q.level_blocks[level] > level_high_water_q[level]) begin
+          level_high_water_q[level] <= occupancy_q.level_blocks[level];
+        end
+      end
+      if (write_hits(RegSpareTotal)) begin
+        total_high_water_q <= occupancy_q.total_blocks;
+      end else if (occupancy_q.total_blocks > total_high_water_q) begin
+        total_high_water_q <= occupancy_q.total_blocks;
+      end
+    end
+  end
+
+  // Only the VRF and clear fields are writable, and the marks are kept here, not by the allocator
+  logic unused_stats_ok;
+  assign unused_stats_ok = ^{
+    stats_ctrl_written[31:StatsCtrlClear+1],
+    stats_ctrl_written[StatsCtrlClear-1:VrfWidth],
+    occupancy_q.level_high_water,
+    occupancy_q.total_high_water
+  };
+
+  // Statistics and occupancy read values
+  logic [31:0] stats_read_value;
+
+  always_comb begin
+    stats_read_value = '0;
+    case ({
+      s_axil_araddr[RegAddrWidth-1:2], 2'b00
+    })
+      RegStatsCtrl: stats_read_value = stats_ctrl_value;
+      RegStatsLookupsLo: stats_read_value = stats_counters_q.lookups[31:0];
+      RegStatsLookupsHi: stats_read_value = stats_counters_q.lookups[63:32];
+      RegStatsDefaultHitsLo: stats_read_value = stats_counters_q.default_hits[31:0];
+      RegStatsDefaultHitsHi: stats_read_value = stats_counters_q.default_hits[63:32];
+      RegSpareLevel1, RegSpareLevel2, RegSpareLevel3: begin
+        for (int level = 0; level < SpareLevels; level++) begin
+          if (s_axil_araddr[3:2] == 2'(level)) begin
+            stats_read_value = {
+              2'd0, level_high_water_q[level], 2'd0, occupancy_q.level_blocks[level]
+            };
+          end
+        end
+      end
+      RegSpareTotal: begin
+        stats_read_value = {2'd0, total_high_water_q, 2'd0, occupancy_q.total_blocks};
+      end
+      RegSpareFreePages: stats_read_value = 32'(occupancy_q.free_pages);
+      default: stats_read_value = '0;
+    endcase
+  end
+  // ECC error log
+  localparam int unsigned LogIndexWidth = $clog2(ErrorLogEntries);
+  localparam int unsigned LogCountWidth = $clog2(ErrorLogEntries + 1);
+
+  logic                     log_read_hit;
+  logic [LogIndexWidth-1:0] log_read_index;
+  ecc_event_t               log_read_entry;
+  logic [             31:0] log_read_word;
+  logic [LogCountWidth-1:0] log_count;
+  logic                     log_overflow;
+
+  assign log_read_hit = (s_axil_araddr >= RegErrorLogFirst)
+      && (s_axil_araddr < RegErrorLogFirst + RegAddrWidth'(8 * ErrorLogEntries));
+  assign log_read_index = s_axil_araddr[3+:LogIndexWidth];
+  assign log_read_word = s_axil_araddr[2] ? 32'(log_read_entry.addr)
+      : {(log_read_entry.corrected || log_read_entry.uncorrectable), 15'd0,
+         log_read_entry.table_id, 2'd0, log_read_entry.source, 3'd0,
+         log_read_entry.uncorrectable};
+
+  arl_error_log #(
+      .Sources(EccSources),
+      .Entries(ErrorLogEntries)
+  ) u_error_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ecc_event (ecc_event),
+      .clear     (write_hits(RegErrorLogStatus)),
+      .read_index(log_read_index),
+      .read_entry(log_read_entry),
+      .count     (log_count),
+      .overflow  (log_overflow)
+  );
+
   // Read channel
   logic        rvalid_q;
   logic [31:0] rdata_q;
@@ -267,7 +425,7 @@ module arl_regs
       RegIrqStatus: read_value = 32'(irq_status_q);
       RegIrqEnable: read_value = 32'(irq_enable_q);
       RegTwBudget: read_value = 32'(tw_budget_q);
-      RegScrubInterval: read_value = 32'(scrub_interval_q);
+      RegScrubInterval: read_value = {23'd0, scrub_idle_q, scrub_interval_q};
       RegCmdBaseLo: read_value = cmd_base_q[31:0];
       RegCmdBaseHi: read_value = cmd_base_q[63:32];
       RegCmdSize: read_value = cmd_size_q;
@@ -283,8 +441,12 @@ module arl_regs
       RegErrAddrHi: read_value = err_addr_q[63:32];
       RegEccCorrected: read_value = ecc_corrected_q;
       RegEccUncorrectable: read_value = ecc_uncorrectable_q;
-      default: read_value = '0;
+      RegScrubPasses: read_value = scrubber_regs_status.passes;
+      RegScrubPosition: read_value = scrubber_regs_status.position;
+      RegErrorLogStatus: read_value = {23'd0, log_overflow, 4'd0, 4'(log_count)};
+      default: read_value = log_read_hit ? log_read_word : '0;
     endcase
+    read_value = read_value | stats_read_value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,6 +479,11 @@ module arl_regs
   assign unused_ok = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0], write_mask[31:10],
                        write_mask[7:IrqCauses]};
   assign regs_fe_scrub_interval = scrub_interval_q;
+  assign regs_fe_scrub_idle = scrub_idle_q;
+  assign regs_scrubber_seek = write_hits(RegScrubPosition);
+  assign regs_scrubber_seek_target = apply_strobe(
+      scrubber_regs_status.position, s_axil_wdata, s_axil_wstrb
+  );
   assign irq = irq_q;
 
 endmodule

@@ -514,7 +514,16 @@ task automatic test_bad_command();
   run_lookups(3000, 0, 90);
 endtask
 
-// Add and delete complete with not supported, and later commands are skipped
+// Removes the /0 route of one VRF and family from the current route set
+function automatic void drop_default_routes(int key);
+  route_t kept[$];
+  foreach (routes_now.routes[key][n]) begin
+    if (routes_now.routes[key][n].len != 0) kept.push_back(routes_now.routes[key][n]);
+  end
+  routes_now.routes[key] = kept;
+endfunction
+
+// A /0 add and delete complete done, and a failed add or delete makes later commands skipped
 task automatic test_add_delete();
   list_entry_t list[$];
   longint unsigned list_addr;
@@ -538,8 +547,33 @@ task automatic test_add_delete();
   tables_after.apply(list[0]);
   tables_after.apply(list[1]);
 
-  expect_command(command_add(12'd7, 1'b0, {32'h0A0B_0C00, 96'd0}, 24, 20'h00005), CplNotSupported,
-                 "add");
+  // A /0 add and delete rewrite the default route of a loaded VRF and complete done. The action
+  // is one that the case already uses, so it resolves.
+  begin
+    int key;
+    route_t route;
+    logic [511:0] command;
+    key = routes_now.vrf_list[0];
+    route = '0;
+    route.action = routes_now.routes[key][0].action;
+    drop_default_routes(key);
+    command = command_add(VrfWidth'(key), key[VrfWidth], '0, 0, route.action);
+    command[8] = 1'b1;
+    expect_command(command, CplDone, "add of a default route");
+    routes_now.add(VrfWidth'(key), key[VrfWidth], route);
+    model_now = new(routes_now, tables_now);
+    run_lookups(1500, 0, 90);
+    expect_register(RegStatus, 32'h4, 32'h0, "no skipping after a done add");
+
+    expect_command(command_delete(VrfWidth'(key), key[VrfWidth], '0, 0), CplDone,
+                   "delete of the default route");
+    drop_default_routes(key);
+    model_now = new(routes_now, tables_now);
+    run_lookups(1500, 0, 90);
+  end
+
+  // A failed add or delete starts skipping, which only resume ends
+  expect_command(command_add(12'd7, 1'b1, '0, 129, 20'h00005), CplBadCommand, "add of a /129");
   expect_command(command_fence(), CplSkipped, "fence after add");
   expect_command(command_bulk_load(list_addr, list.size()), CplSkipped, "bulk load after add");
   expect_command(command_commit(list_addr, 0, 1'b1), CplSkipped, "commit after add");
@@ -553,8 +587,8 @@ task automatic test_add_delete();
   model_now  = new(routes_now, tables_now);
   run_lookups(1500, 0, 90);
 
-  expect_command(command_delete(12'd7, 1'b1, {32'h2001_0DB8, 96'd0}, 32), CplNotSupported,
-                 "delete");
+  expect_command(command_delete(12'd7, 1'b0, {32'h2001_0DB8, 96'd0}, 40), CplBadCommand,
+                 "delete of a /40");
   expect_command(command_fence(), CplSkipped, "fence after delete");
   u_cpu.reg_write(RegCtrl, 32'h3);
   expect_command(command_add(12'd7, 1'b0, '0, 33, 20'h00005), CplBadCommand, "add of a /33");
@@ -580,6 +614,83 @@ task automatic test_measure();
   check(latency_min == ExpectedLatency && latency_max == ExpectedLatency, "latency not constant");
   check(results_checked == 20000 && last_result_cycle - first_result_cycle == 19999,
         "fewer than one result per cycle");
+endtask
+
+// Snapshot of one VRF's counters through the registers
+task automatic stats_snapshot(int unsigned vrf, bit clear, output longint unsigned lookups,
+                              output longint unsigned default_hits);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  int polls = 0;
+  u_cpu.reg_write(arl_stats_pkg::RegStatsCtrl, {15'd0, clear, 4'd0, VrfWidth'(vrf)});
+  do begin
+    u_cpu.reg_read(arl_stats_pkg::RegStatsCtrl, value);
+    polls++;
+  end while (value[31] && polls < 100);
+  check(!value[31], $sformatf("statistics snapshot of VRF %0d still busy", vrf));
+  check(!value[30], $sformatf("statistics snapshot of VRF %0d flagged an ECC error", vrf));
+  check(value[11:0] == VrfWidth'(vrf), $sformatf("STATS_CTRL reads VRF %0d", value[11:0]));
+  u_cpu.reg_read(arl_stats_pkg::RegStatsLookupsLo, low);
+  u_cpu.reg_read(arl_stats_pkg::RegStatsLookupsHi, high);
+  lookups = {high, low};
+  u_cpu.reg_read(arl_stats_pkg::RegStatsDefaultHitsLo, low);
+  u_cpu.reg_read(arl_stats_pkg::RegStatsDefaultHitsHi, high);
+  default_hits = {high, low};
+endtask
+
+// Per-VRF counters against the lookups checked by the scoreboard, with a clear under traffic
+task automatic test_stats();
+  longint unsigned lookups;
+  longint unsigned default_hits;
+  longint unsigned cleared_lookups;
+  longint unsigned cleared_default_hits;
+  longint unsigned before_clear;
+  int unsigned busiest;
+  int unsigned checked = 0;
+  bring_up();
+  load_resolver();
+  load_case("skewed_mixed");
+  run_lookups(3000, 1, 100);
+  run_lookups(2000, 0, 80);
+
+  busiest = 0;
+  foreach (vrf_lookups[vrf]) begin
+    stats_snapshot(vrf, 1'b0, lookups, default_hits);
+    check(lookups == vrf_lookups[vrf], $sformatf(
+          "VRF %0d counted %0d lookups, expected %0d", vrf, lookups, vrf_lookups[vrf]));
+    check(default_hits == (vrf_default_hits.exists(vrf) ? vrf_default_hits[vrf] : 0), $sformatf(
+          "VRF %0d counted %0d default hits", vrf, default_hits));
+    if (!vrf_lookups.exists(busiest) || vrf_lookups[vrf] > vrf_lookups[busiest]) busiest = vrf;
+    checked++;
+  end
+  check(checked > 20, "too few VRFs with lookups");
+  check(vrf_default_hits.size() > 5, "too few VRFs with default hits");
+  $display("[%0d] counters of %0d VRFs checked, %0d with default hits", cycle, checked,
+           vrf_default_hits.size());
+  if (!vrf_lookups.exists(4095)) begin
+    stats_snapshot(4095, 1'b0, lookups, default_hits);
+    check(lookups == 0 && default_hits == 0, "VRF 4095 counted lookups it never had");
+  end
+
+  // Read and clear the busiest VRF while lookups run at full rate, then read it again
+  before_clear = vrf_lookups[busiest];
+  start_traffic(1, 100);
+  repeat (500) @(posedge clk);
+  stats_snapshot(busiest, 1'b1, cleared_lookups, cleared_default_hits);
+  repeat (500) @(posedge clk);
+  drain();
+  stats_snapshot(busiest, 1'b0, lookups, default_hits);
+  check(cleared_lookups + lookups == vrf_lookups[busiest], $sformatf(
+        "VRF %0d: %0d lookups before the clear and %0d after, expected %0d in all",
+        busiest,
+        cleared_lookups,
+        lookups,
+        vrf_lookups[busiest]
+        ));
+  check(cleared_default_hits + default_hits == vrf_default_hits[busiest], $sformatf(
+        "VRF %0d: default hits before and after the clear do not add up", busiest));
+  check(lookups != 0 && cleared_lookups > before_clear, "clear did not fall inside the traffic");
 endtask
 
 // Test selection. Every test runs from its own initial block, which keeps each
@@ -692,6 +803,15 @@ initial begin
   if (test_name == "measure") begin
     test_known = 1;
     test_measure();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "vrf_stats") begin
+    test_known = 1;
+    test_stats();
     finish_test();
   end
 end
