@@ -454,6 +454,7 @@ task automatic test_ecc_correctable();
     u_cpu.reg_read(EccUncorrectableReg, uncorrectable);
     $display("[%0d] table %02h: %0d words planted, ECC_CORRECTED %0d, %0d log entries", cycle,
              table_id, words.size(), corrected, entries.size());
+    $fflush();
     check(corrected > 0, $sformatf("table %02h: no corrected event counted", table_id));
     if (table_id == 8'h00) begin
       check(corrected >= watched_accepts, $sformatf(
@@ -522,6 +523,7 @@ task automatic test_ecc_uncorrectable();
   check(root_slot >= 0 && node_slot >= 0 && next_hop >= 0, "no word found for every fault");
   $display("[%0d] faults: root %h, root node of %h, next hop %0d, group %0d, member %0d.%0d",
            cycle, root_slot, node_slot, next_hop, group, member_group, member_position);
+  $fflush();
 
   clear_ecc_counters();
   clear_error_log();
@@ -546,6 +548,7 @@ task automatic test_ecc_uncorrectable();
   read_error_log(entries, overflow);
   drain();
   $display("[%0d] %0d lookups read a planted word", cycle, faults.fault_hits);
+  $fflush();
   check(faults.fault_hits > 0, "no lookup read a planted word");
   u_cpu.reg_read(EccUncorrectableReg, value);
   // Resolver events of two lookups can merge in one cycle, so only the walk reads are
@@ -707,6 +710,8 @@ task automatic windowed_command(logic [511:0] command, arl_tb_model after, strin
   window_open = 0;
   model_next  = null;
   check(status == CplDone, $sformatf("%s: command %0d completed with %h", what, seq, status));
+  $display("[%0d] %s: command %0d completed with %h", cycle, what, seq, status);
+  $fflush();
 endtask
 
 task automatic resume_when_idle();
@@ -807,6 +812,7 @@ task automatic test_scrub_updates();
   end
   $display("[%0d] %0d adds, %0d deletes and %0d table writes under scrub slots", cycle, adds,
            deletes, writes);
+  $fflush();
   check(adds > 0 && deletes > 0, "no add or delete took effect under scrub slots");
 
   u_cpu.reg_write(RegScrubInterval, 32'd0);
@@ -1013,6 +1019,7 @@ task automatic test_ecmp_replace();
   model_compare = null;
   $display("[%0d] %0d group changes, %0d lookups in their windows, %0d answers changed", cycle,
            changes, window_lookups, changed_lookups);
+  $fflush();
   check(changes == 12, $sformatf("%0d of 12 group commits took effect", changes));
   check(window_lookups > 0, "no lookup inside a group commit window");
   check(changed_lookups > 0, "no lookup saw a changed group");
