@@ -304,14 +304,26 @@ task automatic wait_stats_idle(output logic [31:0] control);
   check(!control[31], "STATS_CTRL.busy still set after 2000 polls");
 endtask
 
+// Longest wait of a snapshot that the scrub interval in use allows, 0 when unbounded
+int stats_wait_limit = 0;
+
 task automatic read_vrf_counters(int vrf, bit clear, output longint unsigned lookups,
                                  output longint unsigned defaults);
   logic [31:0] control;
   logic [31:0] low;
   logic [31:0] high;
+  longint unsigned requested;
   wait_stats_idle(control);
   u_cpu.reg_write(StatsCtrlReg, (clear ? StatsClear : 32'h0) | 32'(vrf));
+  requested = cycle;
   wait_stats_idle(control);
+
+  // The last poll can start up to one register read after busy fell
+  if (stats_wait_limit > 0) begin
+    check(cycle - requested <= longint'(stats_wait_limit + 12), $sformatf(
+          "snapshot of VRF %0d busy for %0d cycles, limit %0d", vrf, cycle - requested,
+          stats_wait_limit));
+  end
   check(control[11:0] == 12'(vrf) && !control[30], $sformatf(
         "STATS_CTRL reads %h after a snapshot of VRF %0d", control, vrf));
   u_cpu.reg_read(StatsLookupsLowReg, low);
@@ -896,7 +908,10 @@ task automatic test_vrf_counters(bit one_vrf);
   vrf_cleared_default.delete();
   foreach (vrfs[n]) check_vrf_counters(vrfs[n], 1, 0, "before traffic");
 
-  // Full rate, snapshots with and without clear
+  // Full rate, snapshots with and without clear. With no scrub slot a snapshot can
+  // wait for as long as every slot carries a lookup, so one slot in 64 is reserved.
+  u_cpu.reg_write(RegScrubInterval, 32'd64);
+  stats_wait_limit = 64 + 6;
   start_traffic(1, 100);
   for (int read = 0; read < 16; read++) begin
     repeat ($urandom_range(600, 100)) @(posedge clk);
@@ -907,6 +922,7 @@ task automatic test_vrf_counters(bit one_vrf);
 
   // Requests with gaps and scrub slots, which give the snapshot its read cycle at once
   u_cpu.reg_write(RegScrubInterval, ScrubIdle | 32'd16);
+  stats_wait_limit = 16 + 6;
   start_traffic(0, 80);
   for (int read = 0; read < 6; read++) begin
     repeat ($urandom_range(600, 100)) @(posedge clk);
@@ -915,6 +931,7 @@ task automatic test_vrf_counters(bit one_vrf);
   end
   drain();
   u_cpu.reg_write(RegScrubInterval, 32'd0);
+  stats_wait_limit = 0;
   foreach (vrfs[n]) check_vrf_counters(vrfs[n], 1, 0, "at the end");
   if (one_vrf) begin
     check(vrf_accepted_default[vrfs[0]] > 0, "no default hit in the single VRF");
