@@ -1083,7 +1083,15 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   end
   u_cpu.submit(failed_list == ListTarget ? command_commit(list_addr, 1, 1'b0) :
                command_commit_release(list_addr, 1, release_addr, 1), 0, seq);
-  wait_irq(5000, what);
+  // Other causes may be pending, so wait for the error cause itself
+  begin
+    int polls = 0;
+    do begin
+      u_cpu.reg_read(RegIrqStatus, value);
+      polls++;
+    end while (!value[1] && polls < 2000);
+  end
+  check(irq, {what, ": irq low with the error cause enabled"});
   expect_register(RegIrqStatus, 32'h2, 32'h2, {what, ": error cause"});
   expect_register(RegErrStatus, 32'h307, 32'h202, {what, ": ERR_STATUS"});
   u_cpu.reg_read(RegErrAddrLo, value);
