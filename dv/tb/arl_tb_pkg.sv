@@ -443,8 +443,8 @@ package arl_tb_pkg;
     // VRF slots whose keys from this value up reach a word with an uncorrectable error
     logic [KeyWidth-1:0] poisoned[int];
 
-    function expect_t predict(logic [VrfWidth-1:0] vrf, logic family, logic [KeyWidth-1:0] key,
-                              logic [HashWidth-1:0] hash);
+    virtual function expect_t predict(logic [VrfWidth-1:0] vrf, logic family,
+                                      logic [KeyWidth-1:0] key, logic [HashWidth-1:0] hash);
       logic [ActionWidth-1:0] action;
       int len = routes.longest_match(vrf, family, key, action);
       if (poisoned.exists(int'({family, vrf})) && key >= poisoned[int'({family, vrf})]) begin

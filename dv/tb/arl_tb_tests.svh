@@ -794,3 +794,4 @@ initial begin
 end
 
 `include "arl_tb_tests_update.svh"
+`include "arl_tb_tests_ecc.svh"
