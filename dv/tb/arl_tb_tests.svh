@@ -231,6 +231,22 @@ task automatic test_corner();
 endtask
 
 // Commit of a shadow image under full traffic
+// Routes of one set that the other set does not hold, per VRF and family
+function automatic arl_tb_route_set route_difference(arl_tb_route_set from_set,
+                                                     arl_tb_route_set other);
+  arl_tb_route_set result = new();
+  foreach (from_set.routes[slot]) begin
+    foreach (from_set.routes[slot][n]) begin
+      bit held = 0;
+      if (other.routes.exists(slot)) begin
+        foreach (other.routes[slot][m]) if (other.routes[slot][m] == from_set.routes[slot][n]) held = 1;
+      end
+      if (!held) result.add(slot[VrfWidth-1:0], slot[VrfWidth], from_set.routes[slot][n]);
+    end
+  end
+  return result;
+endfunction
+
 task automatic test_commit(string case_name);
   arl_tb_route_set routes_before;
   arl_tb_route_set routes_after;
@@ -267,6 +283,10 @@ task automatic test_commit(string case_name);
 
   $display("[%0d] %0d lookups inside the commit window", cycle, window_result_count);
 
+  // Half the keys come from routes that the commit added or removed, so lookups reach the
+  // replaced subtree whatever the random stream drew before
+  traffic_sets = {routes_now, routes_after, route_difference(routes_after, routes_before),
+                  route_difference(routes_before, routes_after)};
   run_lookups(3000, 0, 90);
   check(changed_lookups > 0, "no lookup after the commit had an answer the commit changed");
   $display("[%0d] %0d lookups after the commit saw a changed answer", cycle, changed_lookups);
