@@ -1245,10 +1245,3 @@ In each case ERR_STATUS and ERR_ADDR record the access, STATUS.halted and IRQ_ST
 set, and lookups continue as before. Writing CTRL.resume clears the halt and the skipping state.
 The block then fetches the command at CMD_CONS again, or retries the completion write. Software
 should clear ERR_STATUS before it resumes.
-
-
-Not built yet
-=============
-
-These parts of the block are specified but not yet present in this build:
-
