@@ -332,6 +332,42 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Walker head
+-----------
+
+The head takes one add or delete at a time from the command executor and answers with the
+completion status. In the cycle after it takes the command it computes both bounds in key space,
+where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
+address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
+head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
+``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
+255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+
+The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
+runs like this, counted from the cycle C in which the executor hands over the command:
+
+=============================== ============ =================================================
+Event                           Cycle        Note
+=============================== ============ =================================================
+bounds registered               C+1
+``walk_control.start``          C+2          token broadcast valid from here
+token request                   C+3          scheduler grants in C+4 at the earliest
+token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
+statuses sampled                H+8          VerdictDelay
+settle, or drop and cancel      H+9          a failed pass completes here
+write request                   H+10         held until write slot A is granted (G_w)
+grace end and completion        G_w+62       write B has left the resolver
+=============================== ============ =================================================
+
+This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
+and the executor starts the next command in the cycle after the completion. On retry the head
+pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
+which the allocator has not seen yet) and starts again with the same token.
+
+The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
+uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
+slot A rewrites that entry's default fields at the root table's access point.
+
 Fixed walk stage
 ----------------
 
@@ -384,59 +420,57 @@ pointer words, the action address and value, and at level 5 the leaf word. Write
 applies its entry at each memory's access point, the same cycle in which a table-write slot would
 write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
 clear both entries.
-Walker head
------------
 
-The head takes one add or delete at a time from the command executor and answers with the
-completion status. In the cycle after it takes the command it computes both bounds in key space,
-where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
-address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
-head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
-``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
-255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
+meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
+slack is 341 ps, from a token input through the storing rule into the first judge cycle's
+registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
+only.
 
-The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
-runs like this, counted from the cycle C in which the executor hands over the command:
+Spare walk stage
+----------------
 
-=============================== ============ =================================================
-Event                           Cycle        Note
-=============================== ============ =================================================
-bounds registered               C+1
-``walk_control.start``          C+2          token broadcast valid from here
-token request                   C+3          scheduler grants in C+4 at the earliest
-token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
-statuses sampled                H+8          VerdictDelay
-settle, or drop and cancel      H+9          a failed pass completes here
-write request                   H+10         held until write slot A is granted (G_w)
-grace end and completion        G_w+62       write B has left the resolver
-=============================== ============ =================================================
+``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
+response in the PE's compare cycle) and the walk info of both slots. It judges the pair in cycle
+J, the cycle after the token high slot was on the level's ``next_slot``, and it samples
+``prev_walk_bound`` in that cycle. Spare level 1 therefore samples fixed level 5's bounds six
+cycles after the token high slot left level 5, which leaves a margin over the four cycles that
+level 5 takes to complete its spare node numbers. Two ``arl_spare_node_edit``
+instances do the work: edit A takes the low bound's node (with the high bound when both share it)
+and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
+edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
+and is written whole.
 
-This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
-and the executor starts the next command in the cycle after the completion. On retry the head
-pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
-which the allocator has not seen yet) and starts again with the same token.
+===== =========================================================================================
+Cycle Step
+===== =========================================================================================
+J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
+J+1   Counters, insertion (high bound first), occupancy bits of created nodes, request of edit A
+J+2   Update set, storing rule, first free action slot, request of edit B
+J+3   Removal of bounds whose counter fell to zero, answer to request A
+J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
+J+5   Entries loaded into the spare memory
+===== =========================================================================================
 
-The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
-uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
-slot A rewrites that entry's default fields at the root table's access point.
+A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
+number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
+stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
+no amendment and no free, because the pass will be dropped anyway.
 
-Command side
-------------
+``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
+the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
+its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
+first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
+the last free is sent at J+12. That is eight cycles after the token high slot is on spare level
+3's ``next_slot``, in the cycle of the verdict and ahead of the settle that follows it.
 
-The executor hands an add or delete to the walker only when the previous command has issued its
-last slot, and it holds the command until the walker's status comes back, so no table-write slot
-can fall between a token and its write pair. A status other than done starts skipping.
+The spare memory holds the entries of every level raw and encodes them when a write slot applies
+them. A node entry is written at the level's node access point (``level_mem_node_req`` with
+``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
+drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
+edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
+kept.
 
-A commit with a release list reads the list twice through its own prefetch queue (16-byte
-entries, third AXI read ID). The first read checks every entry while the targets are checked,
-and the target is posted only when both are clean. The executor then waits until every granted
-table-write slot is done, reads the list again and sends one release per cycle to the allocator.
-It finishes two cycles after the last answer, which leaves room for the report of a refusal.
-
-The completion queue holds ring entries rather than completions. Reports of the running command
-are written behind a place kept for its completion, and the completion is filled in with the
-report count when the command finishes. The writer then treats the group like any other run of
-entries, and a report becomes ready as soon as the completion before it is.
 Spare allocator
 ---------------
 
@@ -519,47 +553,27 @@ when the last state read has returned, and until then they count as blocks in gr
 RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128
 cycles after reset.
 
-Per-VRF statistics
-------------------
-
-``arl_vrf_stats`` taps the slot entering the resolver (``spare_slot[SpareLevels]`` in the top),
-where the walk has ended and ``default_hit`` is final. Both counters of a VRF are one 128-bit
-word (144 bits with SECDED), so a lookup costs one read-modify-write whatever it matched. The
-word is kept in two one-port copies with a flop per VRF (``copy_current_q``, reset to copy 0)
-naming the copy that holds its current word. Each cycle reads the current copy of one VRF and
-writes the word of an earlier operation into the other copy, then points that VRF's flop at the
-copy it wrote. The two accesses of a cycle therefore always go to different copies, which the
-checker asserts.
-
-One operation enters per cycle and passes four registered stages:
-
-===== ===================== ===============================================================
-Stage Register              Work
-===== ===================== ===============================================================
-pick  ``op_r``              Choose a lookup count, a parked count or a snapshot, merge
-                            counts of one VRF
-R     ``op_d``              Read the current copy (flop select of 4,096, RAM address)
-D     ``op_a``              SECDED decode, forwarding match against the three ops ahead
-A     ``write_word_w``      Select the newest word, add both counts, clear for a snapshot
-                            with clear, load the snapshot register
-W                           Encode and write into the copy not read in this cycle
-===== ===================== ===============================================================
-
-An operation reads in R and writes three cycles later, so the three operations ahead of it may
-still be writing its VRF when it reads. Stage D compares its VRF with the operation in A, the one
-in W and the one written in the previous cycle, and stage A takes the youngest matching word
-(``write_word_w`` or one of the two ``history_word_q`` entries) instead of the RAM word. A
-snapshot is an operation like a count, with no increment, so forwarding keeps it exact and its
-clear is seen by the counts behind it.
-
-The pick stage owns the coalescing buffer (``park_q``). A pending snapshot takes the cycle when
-the buffer is empty, when no lookup arrives, or when the parked count is of its VRF, and an
-arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
-when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
-most two per counter, hence the 2-bit increments.
-
 The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
 block counts, because a register write must reset them, and leave the allocator's marks unused.
+
+Command side
+------------
+
+The executor hands an add or delete to the walker only when the previous command has issued its
+last slot, and it holds the command until the walker's status comes back, so no table-write slot
+can fall between a token and its write pair. A status other than done starts skipping.
+
+A commit with a release list reads the list twice through its own prefetch queue (16-byte
+entries, third AXI read ID). The first read checks every entry while the targets are checked,
+and the target is posted only when both are clean. The executor then waits until every granted
+table-write slot is done, reads the list again and sends one release per cycle to the allocator.
+It finishes two cycles after the last answer, which leaves room for the report of a refusal.
+
+The completion queue holds ring entries rather than completions. Reports of the running command
+are written behind a place kept for its completion, and the completion is filled in with the
+report count when the command finishes. The writer then treats the group like any other run of
+entries, and a report becomes ready as soon as the completion before it is.
+
 Scrubber
 --------
 
@@ -609,54 +623,45 @@ rather than carrying the target in its stage registers.
 The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
 sources per unit. It registers one pick per cycle and writes it over the oldest of eight entries.
 
-The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
-meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
-slack is 341 ps, from a token input through the storing rule into the first judge cycle's
-registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
-only.
-Spare walk stage
-~~~~~~~~~~~~~~~~
+Per-VRF statistics
+------------------
 
-``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
-response in the PE's compare cycle) and the walk info of both slots. It judges the pair in cycle
-J, the cycle after the token high slot was on the level's ``next_slot``, and it samples
-``prev_walk_bound`` in that cycle. Spare level 1 therefore samples fixed level 5's bounds six
-cycles after the token high slot left level 5, which leaves a margin over the four cycles that
-level 5 takes to complete its spare node numbers. Two ``arl_spare_node_edit``
-instances do the work: edit A takes the low bound's node (with the high bound when both share it)
-and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
-edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
-and is written whole.
+``arl_vrf_stats`` taps the slot entering the resolver (``spare_slot[SpareLevels]`` in the top),
+where the walk has ended and ``default_hit`` is final. Both counters of a VRF are one 128-bit
+word (144 bits with SECDED), so a lookup costs one read-modify-write whatever it matched. The
+word is kept in two one-port copies with a flop per VRF (``copy_current_q``, reset to copy 0)
+naming the copy that holds its current word. Each cycle reads the current copy of one VRF and
+writes the word of an earlier operation into the other copy, then points that VRF's flop at the
+copy it wrote. The two accesses of a cycle therefore always go to different copies, which the
+checker asserts.
 
-===== =========================================================================================
-Cycle Step
-===== =========================================================================================
-J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
-J+1   Counters, insertion (high bound first), occupancy bits of created nodes, request of edit A
-J+2   Update set, storing rule, first free action slot, request of edit B
-J+3   Removal of bounds whose counter fell to zero, answer to request A
-J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
-J+5   Entries loaded into the spare memory
-===== =========================================================================================
+One operation enters per cycle and passes four registered stages:
 
-A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
-number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
-stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
-no amendment and no free, because the pass will be dropped anyway.
+===== ===================== ===============================================================
+Stage Register              Work
+===== ===================== ===============================================================
+pick  ``op_r``              Choose a lookup count, a parked count or a snapshot, merge
+                            counts of one VRF
+R     ``op_d``              Read the current copy (flop select of 4,096, RAM address)
+D     ``op_a``              SECDED decode, forwarding match against the three ops ahead
+A     ``write_word_w``      Select the newest word, add both counts, clear for a snapshot
+                            with clear, load the snapshot register
+W                           Encode and write into the copy not read in this cycle
+===== ===================== ===============================================================
 
-``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
-the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
-its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
-first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
-the last free is sent at J+12. That is eight cycles after the token high slot is on spare level
-3's ``next_slot``, in the cycle of the verdict and ahead of the settle that follows it.
+An operation reads in R and writes three cycles later, so the three operations ahead of it may
+still be writing its VRF when it reads. Stage D compares its VRF with the operation in A, the one
+in W and the one written in the previous cycle, and stage A takes the youngest matching word
+(``write_word_w`` or one of the two ``history_word_q`` entries) instead of the RAM word. A
+snapshot is an operation like a count, with no increment, so forwarding keeps it exact and its
+clear is seen by the counts behind it.
 
-The spare memory holds the entries of every level raw and encodes them when a write slot applies
-them. A node entry is written at the level's node access point (``level_mem_node_req`` with
-``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
-drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
-edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
-kept.
+The pick stage owns the coalescing buffer (``park_q``). A pending snapshot takes the cycle when
+the buffer is empty, when no lookup arrives, or when the parked count is of its VRF, and an
+arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
+when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
+most two per counter, hence the 2-bit increments.
+
 
 Memories
 ========
