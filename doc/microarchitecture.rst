@@ -157,9 +157,11 @@ Module                       Contents
 ============================ ==================================================================
 ``arl_key_front_end``        Request register, root and default table (8,192 entries), slot
                              scheduler (``arl_slot_scheduler``), credits, init gating
-``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win) and
-                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
-                             and table-write buffers)
+``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win),
+                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC,
+                             table-write buffers and pending entries A and B) and
+                             ``arl_walk_stage`` (update walk stage, with
+                             ``arl_walk_stage_leaf`` at level 5)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
                              and ``arl_spare_walk`` (update walk stage, two
                              ``arl_spare_node_edit``)
@@ -173,14 +175,14 @@ Module                       Contents
                              (``arl_cmd_release``), completions and block reports
                              (``arl_cmd_complete``)
 ``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
-``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
-                             counted from the slot entering the resolver
-``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
-                             commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
+``arl_spare_alloc``          Spare pages and blocks, recycle FIFOs (``arl_spare_alloc_fifo``),
+                             block state and pass lists (``arl_spare_alloc_blocks``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
 ``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters,
                              statistics snapshot and spare occupancy registers, ECC error
                              log (``arl_error_log``)
+``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
+                             counted from the slot entering the resolver
 ``arl_scrubber``             Scrub walk over every SECDED table, pass count and position
 ``arl_scrub_port``           One per memory in its owner: scrub read, correction and
                              write-back at the memory's access point
@@ -596,7 +598,7 @@ an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and
 #. writes it back in the next free slot that does not read this memory, which at the latest is
    the empty scrub slot after the next read.
 
-Every write the owner makes to the memory (table write now, write slots of an update later) and
+Every write the owner makes to the memory (a table write or an update's write slot) and
 every new pending entry of an update is a "touch" with its word address. A touch of the address
 from the read cycle on marks the read in flight, and a touch of the held word drops it. A marked
 read is not held. This is the rule of the update semantics that a write-back never puts an older
@@ -754,8 +756,8 @@ the command processor start fetching.
 Timing
 ======
 
-The full-size build is synthesized and timed whole for ASAP7 at 533 MHz (1876 ps). The rows
-below are filled in from that run.
+The full-size build is to be synthesized and timed whole for ASAP7 at 533 MHz (1876 ps). That
+run has not been made yet, so the table below is still empty.
 
 ===================================== ===================== ===================== =====================
 Unit or path                          Setup slack, WC (ps)  Hold slack, BC (ps)   Critical path
