@@ -131,14 +131,14 @@ and are never removed by a delete.
 
 A delete decrements the counter of each of its spare bounds. At zero the bound
 is removed if its node has no child block, and the two child entries it
-separated merge (by then they are equal, and the left one is kept). A delete
-that finds a counter already at zero completes with bad command, and so does a
-replace whose bound is not stored. Otherwise the bound stays with a
-zero count until software rebuilds that range. A node left with no bounds
-clears its bit in the parent's occupancy mask. When the mask becomes zero, the
-parent's pointer is cleared and the block is freed. This is the one case in
-which a level amends the pending write of the level above, so the write slots
-are requested only after the high bound has left the last spare level.
+separated merge (by then they are equal, and the left one is kept). Otherwise
+the bound stays with a zero count until software rebuilds that range. A delete
+that finds a counter already at zero completes with bad command. A node left
+with no bounds clears its bit in the parent's occupancy mask. When the mask
+becomes zero, the parent's pointer is cleared and the block is freed. This is
+the one case in which a level amends the pending write of the level above, so
+the write slots are requested only after the high bound has left the last
+spare level.
 
 Verdicts and write slots
 ------------------------
@@ -184,8 +184,8 @@ any other delete                           0               0
 =========================================  ==============  ==========================
 
 
-Scrubber
---------
+Scrubbing
+---------
 
 The scrubber walks every RAM word. It reads a word in a slot in which that
 memory is idle, and writes the corrected word back in a later idle slot. An
@@ -386,7 +386,7 @@ and the rules above include their fixes:
   write slot A publishes one word of the update early, so a lookup can see the new
   leaf word with the old action word. If the update then fails, the word is
   never undone, and lookups follow its pointer into a block that went back to
-  the allocator. The scrubber therefore reads memory only, as `Scrubber`_
+  the allocator. The scrubber therefore reads memory only, as `Scrubbing`_
   states.
 * Resuming as soon as the failed completion is seen lets a queued delete run,
   so resume is written only when the block is idle.
@@ -404,4 +404,5 @@ and runs longer than five commands. Each page holds one block. The page
 generation is compared in full and does not wrap in these runs. In the
 hardware it can wrap only if one page returns to the pool once per
 generation value while an entry of that page waits in a FIFO. The allocator
-design must bound this, and no model covers it.
+prevents it by keeping such a page in the pool (see `Spare block
+allocation`_), and no model covers that rule.
