@@ -437,10 +437,10 @@ ECC counters
 ------------
 
 ECC_CORRECTED and ECC_UNCORRECTABLE count read events from every unit of the block, one per unit
-and cycle in which a correction or an uncorrectable error was seen. The scrub reads of a unit are
-counted apart from its lookup and update reads, so a unit can add one event of each in a cycle. They saturate at 0xFFFFFFFF.
-Any write to a counter clears it, whatever the data and strobes, and events that arrive in the
-cycle of the write are counted after the clear.
+and cycle in which a correction or an uncorrectable error was seen. The scrub reads of a unit
+are counted apart from its lookup and update reads, so a unit can add one event of each in a
+cycle. They saturate at 0xFFFFFFFF. Any write to a counter clears it, whatever the data and
+strobes, and events that arrive in the cycle of the write are counted after the clear.
 
 Per-VRF statistics
 ------------------
@@ -595,8 +595,9 @@ Command and completion rings
 
 Software drives the block through two rings in host memory. It writes 64-byte commands into the
 command ring and advances CMD_PROD. The block executes them in ring order and writes one 16-byte
-completion per command into the completion ring, followed by the command's block reports, if any. Every host structure is little-endian. In a
-64-byte entry E, byte j is E[8j+7:8j], and the same convention holds for the other entries below.
+completion per command into the completion ring, followed by the command's block reports, if
+any. Every host structure is little-endian. In a 64-byte entry E, byte j is E[8j+7:8j], and the
+same convention holds for the other entries below.
 
 A simple session looks like this: after STATUS.init_done, software programs the ring registers,
 sets CTRL.enable, bulk-loads the tables of a VRF, commits the VRF's root entry and waits for the
@@ -1222,9 +1223,9 @@ ECC
 Every RAM word is protected by SECDED in granules of up to 64 data bits with 8 check bits each.
 A correctable error is corrected on the fly, counted in ECC_CORRECTED, logged in the error log,
 and changes nothing else. The stored word is not rewritten except by the scrubber. An
-uncorrectable error is counted in ECC_UNCORRECTABLE, logged, and sets IRQ_STATUS.ecc. On a lookup read, the lookup still leaves at its fixed
-latency, with status error. On an update read, the update is aborted before any write and
-completes with ECC abort.
+uncorrectable error is counted in ECC_UNCORRECTABLE, logged, and sets IRQ_STATUS.ecc. On a
+lookup read, the lookup still leaves at its fixed latency, with status error. On an update read,
+the update is aborted before any write and completes with ECC abort.
 
 AXI error responses
 -------------------

@@ -709,8 +709,9 @@ The page owner table (64 entries of 3 bits) is held in flops with reset and has 
 
 Summed over every level and all 64 pages, this build has 11,103 macros and 788 Mbit of coded
 SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool, 14 Mbit in the
-resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
-us, because every write replaces a whole word.
+resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit.
+The fakeram7 macros have no write mask, which suits us, because every write replaces a whole
+word.
 
 The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its
 8,192 action slots. A page belongs to one spare level at a time (the page owner table), so the
