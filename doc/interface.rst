@@ -442,6 +442,77 @@ are counted apart from its lookup and update reads, so a unit can add one event 
 cycle. They saturate at 0xFFFFFFFF. Any write to a counter clears it, whatever the data and
 strobes, and events that arrive in the cycle of the write are counted after the clear.
 
+Scrubber
+--------
+
+The scrubber reads every SECDED word of the block in the order of the table below, each table
+from address 0 to its last word, and then starts again. A word with a correctable error is
+written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
+it ends with status error as before. The page owner table has no SECDED and is not scrubbed.
+
+======= ================================ ========================================
+Order   Tables                           Words
+======= ================================ ========================================
+1       0x00 root and default            8,192
+2 to 25 fixed level L from 0 to 5, node, FixedNodeDepth[L] for node, length and
+        length, pointer and action       pointer, FixedActionDepth[L] for action
+        (table ids 0x10 to 0x63)
+26      0x70 spare node                  65,536
+27      0x71 spare action                524,288
+28      0x80 ECMP member count           4,096
+29      0x83 thresholds 0-31             4,096
+30      0x84 thresholds 32-63            4,096
+31      0x81 ECMP member                 262,144
+32      0x82 next hop                    65,536
+======= ================================ ========================================
+
+Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
+for a write-back, so a pass of the shipped build takes about 13 million scrub slots (24 ms at
+533 MHz with every slot given to the scrubber).
+
+SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
+[31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
+there, after the byte strobes are applied to the current value. A table id that is not in the
+order above leaves the position unchanged, and an address beyond the table's last word starts the
+table at address 0. Software can use this to scrub a region at once, for example after a
+correctable event in the log.
+
+ECC error log
+-------------
+
+The error log keeps the eight newest ECC events with the table, the word address, the kind and
+the source. Each cycle at most one event is logged: the first uncorrectable event if there is
+any, otherwise the first corrected one. Lookup and update reads come before scrub reads, and
+within each the units are taken in pipeline order (front end, fixed levels 0 to 5, spare pool,
+resolver, then the allocator and the statistics table). Entry 0 is the newest. The counters
+above still count every event.
+
+====== ========== =========================================================================
+Bits   Field      Meaning
+====== ========== =========================================================================
+[3:0]  count      ELOG_STATUS: number of valid entries, 0 to 8
+[8]    overflow   ELOG_STATUS: an event was lost since the last clear, because several
+                  arrived in one cycle or because a new event pushed out the oldest entry
+====== ========== =========================================================================
+
+Any write to ELOG_STATUS empties the log and clears overflow, whatever the data and strobes. An
+event that arrives in the cycle of the write is logged after the clear.
+
+====== ============= =====================================================================
+Bits   Field         Meaning
+====== ============= =====================================================================
+[0]    uncorrectable ELOG_INFO: 1 for an uncorrectable event, 0 for a corrected one
+[5:4]  source        ELOG_INFO: 0 lookup, 1 update read pass, 2 scrubber
+[15:8] table         ELOG_INFO: table id of the word (see `Tables`_)
+[31]   valid         ELOG_INFO: the entry holds an event (n below count)
+[23:0] address       ELOG_ADDR: word address within the table
+====== ============= =====================================================================
+
+An invalid entry reads 0. When a word of an ECMP group errs, the table is the one of the three
+group tables (0x80, 0x83, 0x84) whose word erred, the uncorrectable one first. For example, a
+lookup that corrects one bit in level 3's action at address 0x1234 gives ELOG_INFO = 0x80004300
+and ELOG_ADDR = 0x00001234.
+
 Per-VRF statistics
 ------------------
 
@@ -516,78 +587,6 @@ Bits    Field      Meaning
 
 Any write to SPARE_LEVEL1 to 3 or SPARE_TOTAL sets its high_water to the current blocks value,
 whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pages in the shared pool.
-
-
-Scrubber
---------
-
-The scrubber reads every SECDED word of the block in the order of the table below, each table
-from address 0 to its last word, and then starts again. A word with a correctable error is
-written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
-it ends with status error as before. The page owner table has no SECDED and is not scrubbed.
-
-======= ================================ ========================================
-Order   Tables                           Words
-======= ================================ ========================================
-1       0x00 root and default            8,192
-2 to 25 fixed level L from 0 to 5, node, FixedNodeDepth[L] for node, length and
-        length, pointer and action       pointer, FixedActionDepth[L] for action
-        (table ids 0x10 to 0x63)
-26      0x70 spare node                  65,536
-27      0x71 spare action                524,288
-28      0x80 ECMP member count           4,096
-29      0x83 thresholds 0-31             4,096
-30      0x84 thresholds 32-63            4,096
-31      0x81 ECMP member                 262,144
-32      0x82 next hop                    65,536
-======= ================================ ========================================
-
-Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
-for a write-back, so a pass of the shipped build takes about 13 million scrub slots (24 ms at
-533 MHz with every slot given to the scrubber).
-
-SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
-[31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
-there, after the byte strobes are applied to the current value. A table id that is not in the
-order above leaves the position unchanged, and an address beyond the table's last word starts the
-table at address 0. Software can use this to scrub a region at once, for example after a
-correctable event in the log.
-
-ECC error log
--------------
-
-The error log keeps the eight newest ECC events with the table, the word address, the kind and
-the source. Each cycle at most one event is logged: the first uncorrectable event if there is
-any, otherwise the first corrected one. Lookup and update reads come before scrub reads, and
-within each the units are taken in pipeline order (front end, fixed levels 0 to 5, spare pool,
-resolver, then the allocator and the statistics table). Entry 0 is the newest. The counters
-above still count every event.
-
-====== ========== =========================================================================
-Bits   Field      Meaning
-====== ========== =========================================================================
-[3:0]  count      ELOG_STATUS: number of valid entries, 0 to 8
-[8]    overflow   ELOG_STATUS: an event was lost since the last clear, because several
-                  arrived in one cycle or because a new event pushed out the oldest entry
-====== ========== =========================================================================
-
-Any write to ELOG_STATUS empties the log and clears overflow, whatever the data and strobes. An
-event that arrives in the cycle of the write is logged after the clear.
-
-====== ============= =====================================================================
-Bits   Field         Meaning
-====== ============= =====================================================================
-[0]    uncorrectable ELOG_INFO: 1 for an uncorrectable event, 0 for a corrected one
-[5:4]  source        ELOG_INFO: 0 lookup, 1 update read pass, 2 scrubber
-[15:8] table         ELOG_INFO: table id of the word (see `Tables`_)
-[31]   valid         ELOG_INFO: the entry holds an event (n below count)
-[23:0] address       ELOG_ADDR: word address within the table
-====== ============= =====================================================================
-
-An invalid entry reads 0. When a word of an ECMP group errs, the table is the one of the three
-group tables (0x80, 0x83, 0x84) whose word erred, the uncorrectable one first. For example, a
-lookup that corrects one bit in level 3's action at address 0x1234 gives ELOG_INFO = 0x80004300
-and ELOG_ADDR = 0x00001234.
 
 
 Command and completion rings
