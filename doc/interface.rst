@@ -799,16 +799,11 @@ nothing, so a lost report costs no block.
 Skipping rule
 -------------
 
-When an add or delete completes with any status other than done, every later command (fence and
-commit included) completes with skipped and is not executed, and STATUS.skipping is set, until
-software writes CTRL.resume. We skip rather than continue because later updates were usually
-written against the table as it would have been, and a delete queued behind a failed add could
-remove a bound that another route still needs. A bad command of another opcode does not start
-skipping.
-
-Software writes CTRL.resume only while STATUS.idle is set, so that every command queued behind the
-failed one has completed as skipped (see `Skipping after a failed update`_). It then writes again
-the commands that it still wants.
+When an add or delete completes with any status other than done, STATUS.skipping is set, and
+every later command (fence and commit included) completes with skipped and is not executed until
+software writes CTRL.resume. A bad command of another opcode does not start skipping. The reason
+for the rule, and when software may write CTRL.resume, are given in `Skipping after a failed
+update`_.
 
 
 Tables
