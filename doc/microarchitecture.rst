@@ -157,9 +157,11 @@ Module                       Contents
 ============================ ==================================================================
 ``arl_key_front_end``        Request register, root and default table (8,192 entries), slot
                              scheduler (``arl_slot_scheduler``), credits, init gating
-``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win) and
-                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
-                             and table-write buffers)
+``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win),
+                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC,
+                             table-write buffers and pending entries A and B) and
+                             ``arl_walk_stage`` (update walk stage, with
+                             ``arl_walk_stage_leaf`` at level 5)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
                              and ``arl_spare_walk`` (update walk stage, two
                              ``arl_spare_node_edit``)
@@ -173,14 +175,14 @@ Module                       Contents
                              (``arl_cmd_release``), completions and block reports
                              (``arl_cmd_complete``)
 ``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair
-``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
-                             counted from the slot entering the resolver
-``arl_cmd_proc``             Ring fetch (``arl_cmd_fetch``), decode, checks, bulk load and
-                             commit (``arl_cmd_exec``), completions (``arl_cmd_complete``)
+``arl_spare_alloc``          Spare pages and blocks, recycle FIFOs (``arl_spare_alloc_fifo``),
+                             block state and pass lists (``arl_spare_alloc_blocks``)
 ``arl_axi_manager``          128-bit AXI4 manager shared by fetches and completion writes
 ``arl_regs``                 AXI4-Lite subordinate, register file, interrupt, ECC counters,
                              statistics snapshot and spare occupancy registers, ECC error
                              log (``arl_error_log``)
+``arl_vrf_stats``            Per-VRF lookup and default-hit counters in two one-port copies,
+                             counted from the slot entering the resolver
 ``arl_scrubber``             Scrub walk over every SECDED table, pass count and position
 ``arl_scrub_port``           One per memory in its owner: scrub read, correction and
                              write-back at the memory's access point
@@ -332,6 +334,42 @@ block in grace and no stale FIFO entry. A route of length 0 takes one write slot
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
 
+Walker head
+-----------
+
+The head takes one add or delete at a time from the command executor and answers with the
+completion status. In the cycle after it takes the command it computes both bounds in key space,
+where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
+address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
+head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
+``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
+255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+
+The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
+runs like this, counted from the cycle C in which the executor hands over the command:
+
+=============================== ============ =================================================
+Event                           Cycle        Note
+=============================== ============ =================================================
+bounds registered               C+1
+``walk_control.start``          C+2          token broadcast valid from here
+token request                   C+3          scheduler grants in C+4 at the earliest
+token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
+statuses sampled                H+8          VerdictDelay
+settle, or drop and cancel      H+9          a failed pass completes here
+write request                   H+10         held until write slot A is granted (G_w)
+grace end and completion        G_w+62       write B has left the resolver
+=============================== ============ =================================================
+
+This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
+and the executor starts the next command in the cycle after the completion. On retry the head
+pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
+which the allocator has not seen yet) and starts again with the same token.
+
+The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
+uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
+slot A rewrites that entry's default fields at the root table's access point.
+
 Fixed walk stage
 ----------------
 
@@ -384,59 +422,57 @@ pointer words, the action address and value, and at level 5 the leaf word. Write
 applies its entry at each memory's access point, the same cycle in which a table-write slot would
 write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
 clear both entries.
-Walker head
------------
 
-The head takes one add or delete at a time from the command executor and answers with the
-completion status. In the cycle after it takes the command it computes both bounds in key space,
-where an IPv4 prefix sits in key[127:96]. With h the host bits below the prefix, lb is the
-address with h cleared and hb = (lb | h) + 1. A carry out of the key means hb = 2^W, and the
-head then sends the family's all-ones key (IPv4 all ones in key[127:96], zeros below) with
-``high_is_top`` set. For example, 10.255.255.255/8 gives lb = 10.0.0.0 and hb = 11.0.0.0, and
-255.0.0.0/8 gives lb = 255.0.0.0 with a top high bound.
+The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
+meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
+slack is 341 ps, from a token input through the storing rule into the first judge cycle's
+registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
+only.
 
-The head watches the slot kind on spare level 3's ``next_slot``. A pass with prompt grants then
-runs like this, counted from the cycle C in which the executor hands over the command:
+Spare walk stage
+----------------
 
-=============================== ============ =================================================
-Event                           Cycle        Note
-=============================== ============ =================================================
-bounds registered               C+1
-``walk_control.start``          C+2          token broadcast valid from here
-token request                   C+3          scheduler grants in C+4 at the earliest
-token high leaves spare level 3 H = C+56     G_t + 52, with G_t the token grant
-statuses sampled                H+8          VerdictDelay
-settle, or drop and cancel      H+9          a failed pass completes here
-write request                   H+10         held until write slot A is granted (G_w)
-grace end and completion        G_w+62       write B has left the resolver
-=============================== ============ =================================================
+``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
+response in the PE's compare cycle) and the walk info of both slots. It judges the pair in cycle
+J, the cycle after the token high slot was on the level's ``next_slot``, and it samples
+``prev_walk_bound`` in that cycle. Spare level 1 therefore samples fixed level 5's bounds six
+cycles after the token high slot left level 5, which leaves a margin over the four cycles that
+level 5 takes to complete its spare node numbers. Two ``arl_spare_node_edit``
+instances do the work: edit A takes the low bound's node (with the high bound when both share it)
+and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
+edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
+and is written whole.
 
-This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
-and the executor starts the next command in the cycle after the completion. On retry the head
-pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
-which the allocator has not seen yet) and starts again with the same token.
+===== =========================================================================================
+Cycle Step
+===== =========================================================================================
+J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
+J+1   Counters, insertion (high bound first), occupancy bits of created nodes, request of edit A
+J+2   Update set, storing rule, first free action slot, request of edit B
+J+3   Removal of bounds whose counter fell to zero, answer to request A
+J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
+J+5   Entries loaded into the spare memory
+===== =========================================================================================
 
-The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
-uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write
-slot A rewrites that entry's default fields at the root table's access point.
+A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
+number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
+stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
+no amendment and no free, because the pass will be dropped anyway.
 
-Command side
-------------
+``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
+the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
+its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
+first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
+the last free is sent at J+12. That is eight cycles after the token high slot is on spare level
+3's ``next_slot``, in the cycle of the verdict and ahead of the settle that follows it.
 
-The executor hands an add or delete to the walker only when the previous command has issued its
-last slot, and it holds the command until the walker's status comes back, so no table-write slot
-can fall between a token and its write pair. A status other than done starts skipping.
+The spare memory holds the entries of every level raw and encodes them when a write slot applies
+them. A node entry is written at the level's node access point (``level_mem_node_req`` with
+``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
+drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
+edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
+kept.
 
-A commit with a release list reads the list twice through its own prefetch queue (16-byte
-entries, third AXI read ID). The first read checks every entry while the targets are checked,
-and the target is posted only when both are clean. The executor then waits until every granted
-table-write slot is done, reads the list again and sends one release per cycle to the allocator.
-It finishes two cycles after the last answer, which leaves room for the report of a refusal.
-
-The completion queue holds ring entries rather than completions. Reports of the running command
-are written behind a place kept for its completion, and the completion is filled in with the
-report count when the command finishes. The writer then treats the group like any other run of
-entries, and a report becomes ready as soon as the completion before it is.
 Spare allocator
 ---------------
 
@@ -519,6 +555,76 @@ when the last state read has returned, and until then they count as blocks in gr
 RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128
 cycles after reset.
 
+The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
+block counts, because a register write must reset them, and leave the allocator's marks unused.
+
+Command side
+------------
+
+The executor hands an add or delete to the walker only when the previous command has issued its
+last slot, and it holds the command until the walker's status comes back, so no table-write slot
+can fall between a token and its write pair. A status other than done starts skipping.
+
+A commit with a release list reads the list twice through its own prefetch queue (16-byte
+entries, third AXI read ID). The first read checks every entry while the targets are checked,
+and the target is posted only when both are clean. The executor then waits until every granted
+table-write slot is done, reads the list again and sends one release per cycle to the allocator.
+It finishes two cycles after the last answer, which leaves room for the report of a refusal.
+
+The completion queue holds ring entries rather than completions. Reports of the running command
+are written behind a place kept for its completion, and the completion is filled in with the
+report count when the command finishes. The writer then treats the group like any other run of
+entries, and a report becomes ready as soon as the completion before it is.
+
+Scrubber
+--------
+
+The scrubber (``arl_scrubber``) only names targets. It holds the next table and word address of
+its walk, and the front end copies that target into key[31:0] of every scrub slot it launches, as
+a ``scrub_target_t`` with the table id in [31:24] (the ids of the table-write bus) and the word
+address in [23:0]. Every read slot is followed by a scrub slot whose table id is 0xFF, which names
+no memory. The walk advances when a scrub slot is launched (``fe_scrubber_take``), so a reserved
+scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it.
+
+The reads and writes happen in the memory owners. Each SECDED RAM has an ``arl_scrub_port`` at
+its access point, the same point where a table-write slot writes it, so a scrub slot has the
+memory to itself exactly as a table-write slot does. The owner turns the slot at that point into
+an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and the port:
+
+#. reads the word when the slot is a scrub slot naming its table;
+#. registers the code in the next cycle, corrects it in the one after, and reports the scrub
+   event with table, address and source scrub;
+#. holds a corrected word, re-encoded, in one register;
+#. writes it back in the next free slot that does not read this memory, which at the latest is
+   the empty scrub slot after the next read.
+
+Every write the owner makes to the memory (a table write or an update's write slot) and
+every new pending entry of an update is a "touch" with its word address. A touch of the address
+from the read cycle on marks the read in flight, and a touch of the held word drops it. A marked
+read is not held. This is the rule of the update semantics that a write-back never puts an older
+word over a newer one. The level controllers feed their new pending entries into the port's
+``touch_valid``/``touch_addr`` vector, which has one lane per writer.
+
+Only one word is held per memory. The register takes a new word in the cycle in which the old
+one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
+every one of them back. A correction that finishes while another word still waits for a free slot
+(because lookups fill the slots in between) is reported and counted but not written back, and the
+next pass finds it again.
+
+The spare pool has three ports per RAM kind, one per spare level, because a page may only be
+accessed at the access point of the level that owns it. Port L reads a word whose page level L
+owns (level 1 also takes the pages without an owner) and writes back only while that is still
+true, so a page that changes owner between the read and the write-back loses the write-back. A
+page with a table write in the same cycle is left to the write. The read data comes back through
+the same 64-way page mux as a lookup's.
+
+The resolver delays the access slot to its three access points (third cycle for the group
+tables, sixth for the member table, eighth for the next-hop table) with a small shift register
+rather than carrying the target in its stage registers.
+
+The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
+sources per unit. It registers one pick per cycle and writes it over the oldest of eight entries.
+
 Per-VRF statistics
 ------------------
 
@@ -558,105 +664,6 @@ arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the
 when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
 most two per counter, hence the 2-bit increments.
 
-The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
-block counts, because a register write must reset them, and leave the allocator's marks unused.
-Scrubber
---------
-
-The scrubber (``arl_scrubber``) only names targets. It holds the next table and word address of
-its walk, and the front end copies that target into key[31:0] of every scrub slot it launches, as
-a ``scrub_target_t`` with the table id in [31:24] (the ids of the table-write bus) and the word
-address in [23:0]. Every read slot is followed by a scrub slot whose table id is 0xFF, which names
-no memory. The walk advances when a scrub slot is launched (``fe_scrubber_take``), so a reserved
-scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it.
-
-The reads and writes happen in the memory owners. Each SECDED RAM has an ``arl_scrub_port`` at
-its access point, the same point where a table-write slot writes it, so a scrub slot has the
-memory to itself exactly as a table-write slot does. The owner turns the slot at that point into
-an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and the port:
-
-#. reads the word when the slot is a scrub slot naming its table;
-#. registers the code in the next cycle, corrects it in the one after, and reports the scrub
-   event with table, address and source scrub;
-#. holds a corrected word, re-encoded, in one register;
-#. writes it back in the next free slot that does not read this memory, which at the latest is
-   the empty scrub slot after the next read.
-
-Every write the owner makes to the memory (table write now, write slots of an update later) and
-every new pending entry of an update is a "touch" with its word address. A touch of the address
-from the read cycle on marks the read in flight, and a touch of the held word drops it. A marked
-read is not held. This is the rule of the update semantics that a write-back never puts an older
-word over a newer one. The level controllers feed their new pending entries into the port's
-``touch_valid``/``touch_addr`` vector, which has one lane per writer.
-
-Only one word is held per memory. The register takes a new word in the cycle in which the old
-one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
-every one of them back. A correction that finishes while another word still waits for a free slot
-(because lookups fill the slots in between) is reported and counted but not written back, and the
-next pass finds it again.
-
-The spare pool has three ports per RAM kind, one per spare level, because a page may only be
-accessed at the access point of the level that owns it. Port L reads a word whose page level L
-owns (level 1 also takes the pages without an owner) and writes back only while that is still
-true, so a page that changes owner between the read and the write-back loses the write-back. A
-page with a table write in the same cycle is left to the write. The read data comes back through
-the same 64-way page mux as a lookup's.
-
-The resolver delays the access slot to its three access points (third cycle for the group
-tables, sixth for the member table, eighth for the next-hop table) with a small shift register
-rather than carrying the target in its stage registers.
-
-The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
-sources per unit. It registers one pick per cycle and writes it over the oldest of eight entries.
-
-The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
-meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
-slack is 341 ps, from a token input through the storing rule into the first judge cycle's
-registers, and the netlist has 18,012 cells (2,332 µm²). As for the engines, this is synthesis
-only.
-Spare walk stage
-~~~~~~~~~~~~~~~~
-
-``arl_spare_walk`` keeps the node words that the token's two slots read (taken from the memory
-response in the PE's compare cycle) and the walk info of both slots. It judges the pair in cycle
-J, the cycle after the token high slot was on the level's ``next_slot``, and it samples
-``prev_walk_bound`` in that cycle. Spare level 1 therefore samples fixed level 5's bounds six
-cycles after the token high slot left level 5, which leaves a margin over the four cycles that
-level 5 takes to complete its spare node numbers. Two ``arl_spare_node_edit``
-instances do the work: edit A takes the low bound's node (with the high bound when both share it)
-and edit B the high bound's node otherwise. A bound that arrives with ``PathCreate`` is fed to its
-edit as an all-zero node, so a created node gets its bounds by the same insertion as any other
-and is written whole.
-
-===== =========================================================================================
-Cycle Step
-===== =========================================================================================
-J     Judge: found, equal, new, room, counter limits, where each bound goes, need for a block
-J+1   Counters, insertion (high bound first), occupancy bits of created nodes, request of edit A
-J+2   Update set, storing rule, first free action slot, request of edit B
-J+3   Removal of bounds whose counter fell to zero, answer to request A
-J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
-J+5   Entries loaded into the spare memory
-===== =========================================================================================
-
-A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
-number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
-stage whose status is set hands every bound down with ``PathEnd`` and parks nothing, and it sends
-no amendment and no free, because the pass will be dropped anyway.
-
-``prev_walk_amend`` is set from J+5 until the next start. The stage above acts on each bit once, in
-the first cycle it sees it: it clears the occupancy bit of the child that bound went to, reloads
-its entries in the next cycle, and sends one free per entry whose mask became zero (entry A
-first, entry B one cycle later). At spare level 2 the amendment from level 3 arrives at J+10 and
-the last free is sent at J+12. That is eight cycles after the token high slot is on spare level
-3's ``next_slot``, in the cycle of the verdict and ahead of the settle that follows it.
-
-The spare memory holds the entries of every level raw and encodes them when a write slot applies
-them. A node entry is written at the level's node access point (``level_mem_node_req`` with
-``write_a`` or ``write_b``), and an action entry at its action access point. ``clear`` (start or
-drop) empties them unwritten. ``alloc_mem_owner_write`` sets a page's owner entry at the next
-edge, and when a table-write slot changes an owner in the same cycle the allocator's value is
-kept.
 
 Memories
 ========
@@ -702,8 +709,9 @@ The page owner table (64 entries of 3 bits) is held in flops with reset and has 
 
 Summed over every level and all 64 pages, this build has 11,103 macros and 788 Mbit of coded
 SRAM: 726 Mbit in the fixed levels and the root table, 47 Mbit in the spare pool, 14 Mbit in the
-resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit. The fakeram7 macros have no write mask, which suits
-us, because every write replaces a whole word.
+resolver and 1.2 Mbit in the two copies of the statistics table. Level 5 alone takes 660 Mbit.
+The fakeram7 macros have no write mask, which suits us, because every write replaces a whole
+word.
 
 The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for nodes and for its
 8,192 action slots. A page belongs to one spare level at a time (the page owner table), so the
@@ -749,8 +757,8 @@ the command processor start fetching.
 Timing
 ======
 
-The full-size build is synthesized and timed whole for ASAP7 at 533 MHz (1876 ps). The rows
-below are filled in from that run.
+The full-size build is to be synthesized and timed whole for ASAP7 at 533 MHz (1876 ps). That
+run has not been made yet, so the table below is still empty.
 
 ===================================== ===================== ===================== =====================
 Unit or path                          Setup slack, WC (ps)  Hold slack, BC (ps)   Critical path
