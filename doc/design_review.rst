@@ -4,9 +4,12 @@ Design review
 The architecture was reviewed before any design work by engineers who had no
 part in it. They worked concrete cases through it and reported only faults
 that they could show. The update protocol was then checked with the Murphi
-models in ``model/``, and their counterexamples are rows f to h. Each row
-gives the failing case, its severity, the fix, and the test or run that
-covers it. A test marked planned does not exist yet.
+models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
+18 come from a later review of the update path, the allocator, the scrubber
+and the statistics, done the same way on their design. Each row gives the
+failing case, its severity, the fix, and the test or run that covers it. A
+fix marked open is not made yet, and a test marked planned does not exist
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +110,43 @@ covers it. A test marked planned does not exist yet.
      - high
      - A release list names only blocks under leaves detached by a commit that completed done or is still ahead in the ring.
      - Found by messages_ring while writing the host rules. The cmd_proc unit test checks that a skipped commit and a skipped bulk load post no table write. Top-level test update_skipped_commit: a detaching commit skipped behind a failed add leaves its block owned and in use.
+   * - 11
+     - Add A of 10.1.0.0/16 fails with rebuild needed, and the ring still holds delete D of the same route, whose bounds are shared with other stored routes. The ring fetch of D gets SLVERR, so the processor halts with CMD_CONS at D and STATUS.idle clear. Only CTRL.resume clears the halt, and it clears the skipping state too, so D is fetched again and executed. It decrements the counters of the shared bounds and removes another route's bound. A completion write error behind a failed add ends the same way, and in both cases the rule of row g (resume only when idle) cannot be kept.
+     - high
+     - Open. A resume written while STATUS.idle is clear should clear only the halt, so the commands behind the failed one still complete skipped, and a second resume at idle clears skipping.
+     - Planned: top-level test add_fail_fetch_error, a failed add followed by SLVERR on the next ring fetch and on a later completion write, checking that the queued delete completes skipped and that the other route still resolves. The models leave out AXI errors, so no model run covers it.
+   * - 12
+     - After init, software bulk-loads a level 1 spare node at node 0, sets page 0's owner entry (table 0x72) to level 1 and commits a leaf whose spare_block[0] is 0 with occupancy bit 0 set. The allocator never sees table writes and still holds page 0 in its pool. The first add that needs a level 1 block takes the lowest pool page, which is page 0, and writes block 0 whole, so lookups under the committed leaf read the add's node. A later delete frees block 0 while the leaf still points to it.
+     - high
+     - Open. Either the spare tables 0x70 to 0x72 are refused in bulk loads and commits (bad command), so the walker alone creates spare nodes, or the interface gives software a way to take pages out of the allocator's pool.
+     - Planned: top-level test update_software_spare_page, this sequence with lookups under both leaves.
+   * - 13
+     - A bulk load's list read has 16 beats outstanding when rst_n is asserted for the block alone, and the host memory, which is not reset, keeps the remaining beats queued. After init the block fetches the ring and then a new bulk load's list with the same read ID, takes the stale beats as list entries and writes them into the tables. A register write accepted by the AXI4-Lite port just before the reset never gets its response either. The interface does not say what a reset does to transfers still outstanding on either port.
+     - high
+     - Open. The interface must state that rst_n is asserted only together with the reset of both AXI4 interconnects, or only while STATUS.idle is set with CTRL.enable at 0 and no register access pending.
+     - Planned: top-level test reset_mid_bulk_load with the host memory model not reset. The testbench's host memory takes the block's rst_n, so reset_mid_traffic cannot show it.
+   * - 14
+     - Adding 10.0.0.0/22 gives children c0 to c3 of one node slot 0. Adding 10.0.2.0/23 moves c2 and c3 to slot 1, and deleting it with replacement 10.0.0.0/22 gives c2 and c3 a new slot holding the /22's action, so two slots hold it. An add of the /22 with the replace flag then rewrites, as the update semantics state it, the action entry of each matching child's slot, but an entry holds one action write per node, so c2 and c3 keep the old action. A builder-loaded node whose routes share a slot by action value is changed for every route on that slot.
+     - medium
+     - Open. The storing rule for a replace should read like the one for an add, with every matching child repointed to one new slot from the first-zero encoder and the new action written there. The walk stages already do this.
+     - Planned: top-level test update_replace_two_slots, this sequence at a fixed level and at a spare level with lookups in all four children.
+   * - 15
+     - A block is owned under a stable route for days, and its allocator state word is never read because no scrub slot names the allocator's RAMs. After two upsets the delete that frees it reads the word uncorrectable and ignores the free, so the block stays live and its page never returns to the pool. A waiting recycle FIFO entry that reads back uncorrectable is dropped, but its page number is in the lost word, so that page's count of waiting entries never reaches zero and it is parked for good after 255 further returns. The two statistics copies are missing from the scrub order as well, although the interface says every SECDED word is scrubbed.
+     - low
+     - Open. The allocator state RAM and both statistics copies should join the scrub order, and the waiting-entry counts should be kept without relying on the data of a dropped entry.
+     - Planned: top-level test update_ecc_allocator, a double error planted in an owned block's state word and in a waiting FIFO entry, and the allocator's formal proof with a 2-bit generation.
+   * - 16
+     - An add's token low slot wins at fixed level 5, and its action read is uncorrectable. The error is merged into the slot at spare level 1, whose walk stage checks only its own node read, and a spare level's action error is merged at the next spare level or in the resolver, which no stage checks. The add completes done, although an uncorrectable read anywhere in the read pass must give ECC abort. The walker uses no action value that it reads, so no table word is wrong.
+     - low
+     - Open. Each spare walk stage sets ecc_abort when a token slot leaves it with its error flag set, and the head checks the flag of both token slots after the resolver's merge, which is before the verdict at H+8.
+     - Planned: top-level test update_ecc_abort with the error in the level 5 action word and in a spare level 3 action word that a token slot reads.
+   * - 17
+     - SCRUB_INTERVAL is 0 and every slot is a lookup apart from token slots. Snapshot 1 of VRF 5 takes its read at once and parks a lookup of VRF 9. Snapshot 2 of VRF 7 then takes the next token slot, so the parked count is not added there. The interface says the buffer empties at that slot and that the first snapshot after it never waits, but snapshot 3 waits for the next slot that is not a lookup.
+     - low
+     - Open. The interface should say that the buffer empties at the next slot that is not a lookup and is not taken by a snapshot. The counts stay exact.
+     - Planned: vrf_stats unit test case of three snapshots at full rate, checking each wait against the stated bound.
+   * - 18
+     - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
+     - low
+     - Open. A request that finds only parked pages in the pool answers stale for the FIFO that holds their entries, so the drain runs and the command runs again.
+     - Planned: the allocator's formal proof with a 2-bit generation, where three returns park a page.
