@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 seed=${SEED:-1}
-jobs=${JOBS:-4}
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
 
@@ -22,7 +22,7 @@ ls dv/unit | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed"
 
 # Top-level tests, one build
 if [ -x dv/tb/run_top.sh ]; then
-  BUILD=$build SEED=$seed dv/tb/run_top.sh "$build/results"
+  BUILD=$build SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results"
 else
   echo "missing dv/tb/run_top.sh" >"$build/results/top_runner.out"
   echo fail >"$build/results/top_runner.status"

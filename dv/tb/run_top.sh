@@ -4,6 +4,7 @@ set -u
 cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 seed=${SEED:-1}
+limit=${TIMEOUT:-1800}
 results=${1:-}
 tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
   reset_mid_traffic axi_error bad_command add_delete_skip measure
@@ -31,23 +32,26 @@ fi
 
 # Tests run side by side from the one binary
 run_one() {
-  local test=$1 build=$2 obj=$3 seed=$4 built=$5
+  local test=$1 build=$2 obj=$3 seed=$4 built=$5 limit=$6
   local log=$build/tb_top_$test.log
+  local start=$SECONDS
   if [ "$built" = 1 ]; then
-    timeout 1800 "$obj/sim" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    timeout "$limit" "$obj/sim" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       >"$log" 2>&1
+    [ $? -eq 124 ] && echo "TEST FAILED $test: timed out after $limit s" >>"$log"
+    echo "TIME $test $((SECONDS - start)) s" >>"$log"
   else
     echo "TEST FAILED $test: testbench did not build" >"$log"
   fi
 }
 export -f run_one
-printf '%s\n' $tests | xargs -P "${JOBS:-4}" -I{} bash -c "run_one {} $build $obj $seed $built"
+printf '%s\n' $tests | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c "run_one {} $build $obj $seed $built $limit"
 
 passed=0
 failed=0
 for test in $tests; do
   log=$build/tb_top_$test.log
-  grep -h "^MEASURE" "$log"
+  grep -h "^MEASURE\|^TIME" "$log"
   if grep -q "^TEST PASSED $test\$" "$log"; then
     passed=$((passed + 1))
     status=pass
