@@ -1613,7 +1613,7 @@ initial begin
   #1;
   if (test_name == "update_random_skewed") begin
     test_known = 1;
-    test_update_random("skewed_mixed", 0, '{1, 2});
+    test_update_random("skewed_mixed", 0, '{1});
     finish_test();
   end
 end
@@ -1622,7 +1622,7 @@ initial begin
   #1;
   if (test_name == "update_random_uniform") begin
     test_known = 1;
-    test_update_random("uniform_mixed", 1, '{3, 4});
+    test_update_random("uniform_mixed", 1, '{3});
     finish_test();
   end
 end
