@@ -726,7 +726,8 @@ task automatic windowed_command(logic [511:0] command, arl_tb_model after, strin
   $fflush();
 endtask
 
-task automatic resume_when_idle();
+// CTRL.resume after a failed update in the scrubber test
+task automatic scrub_resume_when_idle();
   logic [31:0] status;
   int polls = 0;
   do begin
@@ -792,7 +793,7 @@ task automatic test_scrub_updates();
           deletes++;
         end else begin
           updates_work = 0;
-          resume_when_idle();
+          scrub_resume_when_idle();
         end
       end else begin
         logic [VrfWidth-1:0] vrf;
@@ -814,7 +815,7 @@ task automatic test_scrub_updates();
           adds++;
         end else begin
           updates_work = 0;
-          resume_when_idle();
+          scrub_resume_when_idle();
         end
       end
     end
