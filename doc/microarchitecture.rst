@@ -360,6 +360,11 @@ A bound that did not read at a fixed level is handed on from ``prev_walk_bound``
 register. A bound that read leaves with ``path`` PathRead at levels 0 to 4 (PathEnd after a read
 error) and ``node`` 0, since the fixed levels below address their nodes through the slot.
 
+Level 5 hands a bound that did not read there on with ``path`` PathEnd, because spare level 1 is
+reached only from a leaf read. This happens for a VRF without a root, where the head's PathRead
+passes every fixed level untouched. Spare level 1 would otherwise take the missing read for an
+ECC abort, which outranks the rebuild needed that the head reports for a missing root.
+
 When either token read at a level has an uncorrectable error, the stage parks nothing at that
 level and asks for no block, because the node's words are unknown. It also sets ``ecc_abort``
 when a token slot leaves the level with its ``error`` flag set, so an action read error merged

@@ -442,6 +442,11 @@ module arl_walk_stage #(
         next_walk_bound[bound].placed = placed_q[bound];
       end else begin
         next_walk_bound[bound] = pass_bound_q[bound];
+        // A bound that skipped the leaf ends here. Spare level 1 would take a PathRead passed
+        // down from a VRF without a root for a failed read and abort the token.
+        if (LeafLevel) begin
+          next_walk_bound[bound].path = PathEnd;
+        end
       end
     end
   end

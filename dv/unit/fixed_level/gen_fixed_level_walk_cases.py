@@ -413,6 +413,11 @@ class WalkModel(LevelModel):
 
         # Bounds for the level below
         out = [bound_state(**prev[0]), bound_state(**prev[1])]
+        # Spare level 1 is reached only from a leaf read, so a bound that skips the leaf ends
+        if self.leaf:
+            for b in (0, 1):
+                if not info[b]:
+                    out[b]["path"] = PATH_END
         check_node = [0, 0]
         for b in (0, 1):
             if not info[b]:
@@ -734,11 +739,19 @@ def leaf_passes(model):
     model.run_pass(token(WALK_DELETE, v4("10.3.5.0"), v4("10.4.2.0"), 24),
                    [P(remembered_len=8), P(remembered_len=8)],
                    [(9, v4("10.3.5.0")), (10, v4("10.4.2.0"))], amends=[(0, 1)])
-    # No root: the token slots pass without reading the leaf level
+    # No root: the token slots pass without reading the leaf level, still carrying the
+    # head's PathRead, and both bounds must leave the leaf level ending
     slots = (model.plain_slot(SLOT_TOKEN_LOW, key=v4("10.9.0.0"), level=LEVEL_NONE),
              model.plain_slot(SLOT_TOKEN_HIGH, key=v4("10.9.1.0"), level=LEVEL_NONE))
     model.run_pass(token(WALK_ADD, v4("10.9.0.0"), v4("10.9.1.0"), 24, 0x13024),
-                   [P(found=1, remembered_len=3), P()], [None, None], slots=slots)
+                   [P(path=PATH_READ, found=1, remembered_len=3), P(path=PATH_READ)], [None, None],
+                   slots=slots)
+    # The same for a /0, which a missing root does not fail
+    slots = (model.plain_slot(SLOT_TOKEN_LOW, key=0, level=LEVEL_NONE),
+             model.plain_slot(SLOT_TOKEN_HIGH, key=v4("255.255.255.255"), level=LEVEL_NONE, top=1))
+    model.run_pass(token(WALK_ADD, 0, v4("255.255.255.255"), 0, 0x13000, top=1),
+                   [P(path=PATH_READ, found=1), P(path=PATH_READ, found=1)], [None, None],
+                   slots=slots)
 
 
 def random_passes(model, rng, passes):
