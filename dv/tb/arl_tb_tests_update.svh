@@ -710,10 +710,12 @@ task automatic test_update_commit_order();
   routes_cpu.add_vrf(tree[VrfWidth-1:0], 1'b1);
   model_now.routes.add_vrf(tree[VrfWidth-1:0], 1'b1);
 
-  // Shadow images: the leaf holding /22 and /24 at action base 4, leaf 3 holding
-  // 2000::/8 at action base 3
+  // Shadow images: the leaf holding the /22 at action base 4, the leaf holding /22 and /24 at
+  // action base 5, leaf 3 holding 2000::/8 at action base 3. The second leaf needs its own action
+  // area because base 4 is live once the first commit has run, and updates rewrite its slots.
   list.push_back(table_entry(8'h63, leaf_action_base(4), TableWriteDataWidth'(wide.action)));
-  list.push_back(table_entry(8'h63, leaf_action_base(4) + 1, TableWriteDataWidth'(narrow.action)));
+  list.push_back(table_entry(8'h63, leaf_action_base(5), TableWriteDataWidth'(wide.action)));
+  list.push_back(table_entry(8'h63, leaf_action_base(5) + 1, TableWriteDataWidth'(narrow.action)));
   list.push_back(table_entry(8'h63, leaf_action_base(3), TableWriteDataWidth'(outer.action)));
   list.push_back(table_entry(8'h60, leaf_address(3), node_word('{8'h20, 8'h21}, 1, 0,
                                                                leaf_action_base(3))));
@@ -744,7 +746,7 @@ task automatic test_update_commit_order();
   lengths[8*2+:8] = 8'd24;
   pointers = '0;
   pointers[5*2+:5] = 5'd1;
-  targets = {table_entry(8'h60, leaf_address(0), node_word(bytes, 3, 0, leaf_action_base(4))),
+  targets = {table_entry(8'h60, leaf_address(0), node_word(bytes, 3, 0, leaf_action_base(5))),
              table_entry(8'h61, leaf_address(0), lengths), table_entry(
              8'h62, leaf_address(0), pointers)};
   send_update(OpDelete, slot, narrow, 1, seq);
