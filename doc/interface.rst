@@ -96,8 +96,10 @@ Code  Status   Meaning
 5..7           Never produced
 ===== ======== ==================================================================
 
-For a miss, ``res_action`` carries the default-action field of the VRF's root entry (zero unless
-software wrote it). For an error, ``res_len`` and ``res_action`` carry whatever the lookup had
+For a miss, ``res_action`` carries the default-action field of the VRF's root entry. The field is
+zero unless software wrote it or an add of a /0 route set it. A delete of the /0 route without a
+replacement of length 0 clears it together with ``default_valid``, and a miss after that delete
+returns action 0. For an error, ``res_len`` and ``res_action`` carry whatever the lookup had
 matched before the error and must not be used.
 
 Latency

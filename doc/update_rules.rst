@@ -183,6 +183,11 @@ delete with a valid replacement of len 0   1               the replacement's act
 any other delete                           0               0
 =========================================  ==============  ==========================
 
+Clearing ``default_action`` on a delete matters because a miss returns the
+field whether or not ``default_valid`` is set. A lookup that matches nothing
+after the /0 route was deleted therefore returns action 0 rather than the
+action of a route that no longer exists.
+
 
 Scrubber
 --------

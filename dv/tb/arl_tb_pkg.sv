@@ -210,8 +210,8 @@ package arl_tb_pkg;
   class arl_tb_route_set;
     route_t routes[int][$];
     int vrf_list[$];
-    // Default action field of each root entry, which a miss returns; deleting the
-    // /0 route leaves it as it was
+    // Default action field of each root entry, which a miss returns. Deleting the /0 route
+    // clears it, since no route of the model is shorter than a /0 and can replace it
     logic [ActionWidth-1:0] default_field[int];
 
     function int slot_key(logic [VrfWidth-1:0] vrf, logic family);
@@ -295,7 +295,7 @@ package arl_tb_pkg;
         vrf_list.push_back(key);
         routes[key] = {};
       end
-      if (op != 8'h02 && route.len == 0) default_field[key] = route.action;
+      if (route.len == 0) default_field[key] = (op == 8'h02) ? '0 : route.action;
       if (op == 8'h02) begin
         if (index >= 0) routes[key].delete(index);
       end else if (index >= 0) begin

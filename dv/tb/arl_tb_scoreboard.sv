@@ -93,7 +93,9 @@ module arl_tb_scoreboard (
     foreach (flight_slot[n]) begin
       if (flight_slot[n] == slot && entry.alternatives < MaxAlternatives) begin
         int index = -1;
-        if (flight_op[n] != OpDelete && flight_route[n].len == 0) default_field = flight_route[n].action;
+        if (flight_route[n].len == 0) begin
+          default_field = (flight_op[n] == OpDelete) ? '0 : flight_route[n].action;
+        end
         foreach (list[m]) begin
           if (list[m].len == flight_route[n].len && list[m].addr == flight_route[n].addr) index = m;
         end
