@@ -3,43 +3,52 @@
 Annecy-LPM is a longest-prefix-match route lookup engine for a router forwarding ASIC, written in
 SystemVerilog. It holds IPv4 and IPv6 routes of 4,096 VRFs in on-chip SRAM as range tries
 (*Longest Prefix Match and Incremental Updates for Range Tries*, chapters 2 to 4), takes one
-lookup per clock at 533 MHz and returns every result after the same 61 cycles. Software loads the
-tables through a command ring in host memory and swaps in replacement subtrees with one committed
-word while lookups run at full rate.
+lookup per clock at 533 MHz and returns every result after the same 61 cycles. Routes are added
+and deleted in hardware while lookups run: an update travels down the pipeline as a token, parks
+its writes in the level controllers and applies them with two write slots, so every lookup sees
+the table wholly before or wholly after it. Software can also swap in replacement subtrees with
+one committed word.
 
 ```
  req ─► key front end ─► fixed level 0 ─ … ─ fixed level 5 ─► spare 1 ─ spare 2 ─ spare 3 ─► NH/ECMP ─► result ─► res
         root/default       compressed 256-bit nodes,            full-width nodes,            resolver     FIFO
-        table, slot        lengths and action pointers          64 pages of 1K nodes                     (credits back
-        scheduler,         at the parent, per-level             shared by the three                       to the
-        credits            action tables                        levels                                    front end)
-              ▲                     ▲                                   ▲                       ▲
-              └──── table-write slots from the command processor (bulk load, commit) ──────────┘
- AXI4 manager ◄─► command processor (ring fetch, bulk load, commit, fence, completions, irq)
- AXI4-Lite    ◄─► registers (control, status, rings, interrupts, errors, ECC counters)
+        table, slot        lengths and action pointers          64 pages of 1K nodes         │           (credits back
+        scheduler,         at the parent, per-level             shared by the three          └► per-VRF   to the
+        credits            action tables, walk stage            levels, walk stage              counters  front end)
+          ▲   ▲                   ▲  pending writes                 ▲  pending writes ▲
+          │   │                   └────── update walker head ───────┘     spare block allocator
+          │   └─ table-write slots from the command processor (bulk load, commit)      (pages, recycle FIFOs, grace)
+          └───── scrub slots from the scrubber (idle and reserved slots)
+ AXI4 manager ◄─► command processor (ring fetch, add, delete, bulk load, commit with release list, fence, completions, irq)
+ AXI4-Lite    ◄─► registers (control, status, rings, interrupts, ECC counters and error log, statistics, occupancy)
 ```
 
 ## Features
 
 - One lookup slot per cycle, no stall anywhere in the pipeline, 61-cycle constant latency for
-  every key and family.
+  every key and family, with or without updates.
 - Fixed levels with all five node compression rules: up to 28 IPv4 bounds in a 256-bit compare
   block, IPv6 nodes with floor(28 / g) bounds of g-byte parts.
 - Prefix lengths and action pointers held at the parent, one action table per level, a /0 route
   in the per-VRF root and default table.
-- Three full-width spare levels on a pool of 64 pages of 1K nodes, descended only through set
-  occupancy bits.
+- Hardware add, replace and delete: the two-bound walk with the storing rule and a first-zero
+  action slot finder at every level, sorted insertion and removal with per-bound counters in
+  three full-width spare levels, and a capacity check in the read pass so that an add that cannot
+  be placed fails with rebuild needed before any write.
+- Spare block allocator: 64 pages of 1K nodes shared by the three spare levels, blocks of eight,
+  a recycle FIFO per level, page return to a shared pool, owner tags with the granting command's
+  sequence number, tentative grants settled at the verdict, and frees held until every lookup that
+  could reach them has left.
+- Command ring over a 128-bit AXI4 manager: add, delete, bulk load, commit (hitless, one
+  table-write slot, with a checked release list), fence, completion ring with block reports, and
+  interrupt; AXI4-Lite registers.
 - Next hop, drop, trap and ECMP actions: 4,096 groups of up to 64 weighted members chosen by the
-  flow hash, 65,536 next-hop records.
-- SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected and
-  counted, uncorrectable ones flag the lookup result.
-- Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
-  snapshots, and ECMP groups whose count and thresholds change in one commit.
+  flow hash, 65,536 next-hop records, group count and thresholds changed together by one commit.
 - SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected,
-  counted and logged with their address, uncorrectable ones flag the lookup result, and a
-  background scrubber writes corrected words back.
-- Command ring over a 128-bit AXI4 manager: bulk load, commit (hitless, with a table-write slot
-  ordered against lookups), fence, completion ring and interrupt; AXI4-Lite registers.
+  counted and logged with table and address, uncorrectable ones flag the lookup result or abort
+  the update, and a scrubber that writes corrected words back in idle and reserved slots.
+- Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
+  snapshots, and spare occupancy with high-water marks.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
   brute-force reference model, and Murphi models of the update protocol.
 
