@@ -726,16 +726,6 @@ task automatic windowed_command(logic [511:0] command, arl_tb_model after, strin
   $fflush();
 endtask
 
-task automatic resume_when_idle();
-  logic [31:0] status;
-  int polls = 0;
-  do begin
-    u_cpu.reg_read(RegStatus, status);
-    polls++;
-  end while (!status[3] && polls < 1000);
-  u_cpu.reg_write(RegCtrl, 32'h3);
-endtask
-
 task automatic test_scrub_updates();
   route_t added[$];
   int added_slot[$];
