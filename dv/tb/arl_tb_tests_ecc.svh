@@ -1046,6 +1046,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   list_entry_t list[$];
   longint unsigned list_addr;
   longint unsigned release_addr;
+  logic [127:0] release_line = release_entry(5, 1, 0, 0, 0);
   longint unsigned low;
   longint unsigned high;
   logic [31:0] value;
@@ -1058,7 +1059,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   list.push_back(root_entry(12'd4001, 1'b0, action));
   submit_list(list, list_addr);
   release_addr = host.allocate(64);
-  host.write_line(release_addr, release_entry(5, 1, 0, 0, 0), '1);
+  host.write_line(release_addr, release_line, '1);
   route.action = action;
   routes_after.routes[int'({1'b0, 12'd4001})] = '{route};
   after = new(routes_after, tables_now);
@@ -1073,6 +1074,8 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   end
   u_cpu.submit(failed_list == ListTarget ? command_commit(list_addr, 1, 1'b0) :
                command_commit_release(list_addr, 1, release_addr, 1), 0, seq);
+  // The block was never granted, so the ledger expects its release refused and reported
+  if (failed_list != ListTarget) u_cpu.records[seq].releases = '{decode_block_entry(release_line)};
   // Other causes may be pending, so wait for the error cause itself
   begin
     int polls = 0;
