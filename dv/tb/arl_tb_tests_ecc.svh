@@ -738,6 +738,9 @@ task automatic test_scrub_updates();
   load_case("skewed_mixed");
 
   for (int phase = 0; phase < 2; phase++) begin
+    logic [31:0] position_before;
+    logic [31:0] position_after;
+    u_cpu.reg_read(ScrubPositionReg, position_before);
     u_cpu.reg_write(RegScrubInterval, ScrubIdle | (phase == 0 ? 32'd1 : 32'd2));
     start_traffic(0, 100);
     for (int step = 0; step < 24; step++) begin
@@ -811,6 +814,10 @@ task automatic test_scrub_updates();
     // A scrub slot in every slot leaves no room for a lookup, so the drain needs the register at 0
     u_cpu.reg_write(RegScrubInterval, 32'd0);
     drain();
+    // Far less than a pass, so a scrubber that moved never comes back to the same word
+    u_cpu.reg_read(ScrubPositionReg, position_after);
+    check(position_after != position_before, $sformatf(
+          "scrub position still %h after phase %0d", position_after, phase));
   end
   $display("[%0d] %0d adds, %0d deletes and %0d table writes under scrub slots", cycle, adds,
            deletes, writes);
