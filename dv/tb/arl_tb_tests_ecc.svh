@@ -738,6 +738,9 @@ task automatic test_scrub_updates();
   load_case("skewed_mixed");
 
   for (int phase = 0; phase < 2; phase++) begin
+    logic [31:0] position_before;
+    logic [31:0] position_after;
+    u_cpu.reg_read(ScrubPositionReg, position_before);
     u_cpu.reg_write(RegScrubInterval, ScrubIdle | (phase == 0 ? 32'd1 : 32'd2));
     start_traffic(0, 100);
     for (int step = 0; step < 24; step++) begin
@@ -811,6 +814,10 @@ task automatic test_scrub_updates();
     // A scrub slot in every slot leaves no room for a lookup, so the drain needs the register at 0
     u_cpu.reg_write(RegScrubInterval, 32'd0);
     drain();
+    // Far less than a pass, so a scrubber that moved never comes back to the same word
+    u_cpu.reg_read(ScrubPositionReg, position_after);
+    check(position_after != position_before, $sformatf(
+          "scrub position still %h after phase %0d", position_after, phase));
   end
   $display("[%0d] %0d adds, %0d deletes and %0d table writes under scrub slots", cycle, adds,
            deletes, writes);
@@ -1046,6 +1053,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   list_entry_t list[$];
   longint unsigned list_addr;
   longint unsigned release_addr;
+  logic [127:0] release_line = release_entry(5, 1, 0, 0, 0);
   longint unsigned low;
   longint unsigned high;
   logic [31:0] value;
@@ -1058,7 +1066,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   list.push_back(root_entry(12'd4001, 1'b0, action));
   submit_list(list, list_addr);
   release_addr = host.allocate(64);
-  host.write_line(release_addr, release_entry(5, 1, 0, 0, 0), '1);
+  host.write_line(release_addr, release_line, '1);
   route.action = action;
   routes_after.routes[int'({1'b0, 12'd4001})] = '{route};
   after = new(routes_after, tables_now);
@@ -1073,6 +1081,8 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   end
   u_cpu.submit(failed_list == ListTarget ? command_commit(list_addr, 1, 1'b0) :
                command_commit_release(list_addr, 1, release_addr, 1), 0, seq);
+  // The block was never granted, so the ledger expects its release refused and reported
+  if (failed_list != ListTarget) u_cpu.records[seq].releases = '{decode_block_entry(release_line)};
   // Other causes may be pending, so wait for the error cause itself
   begin
     int polls = 0;
