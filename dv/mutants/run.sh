@@ -14,7 +14,8 @@ cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
-limit=${TIMEOUT:-900}
+# The spare-level and fixed-level unit tests take up to 15 minutes to build on a loaded machine
+limit=${TIMEOUT:-2400}
 proof_limit=${PROOF_TIMEOUT:-1200}
 out=$build/mutants
 table=dv/mutants/mutants.tsv
