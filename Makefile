@@ -55,5 +55,5 @@ cases:
 
 # One unit through the flow's synthesis and per-stage timing at the slow corner, outside CI
 synth-unit:
-	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 1; }
-	syn/synth_unit.sh $(UNIT) $(BUILD)/synth_$(UNIT)
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [PARAMS=Name=Value]"; exit 1; }
+	syn/synth_unit.sh $(UNIT) $(BUILD)/synth_$(UNIT) $(PARAMS)
