@@ -574,6 +574,11 @@ corrected word is written back by the same read-modify-write. An uncorrectable e
 in ECC_UNCORRECTABLE and sets IRQ_STATUS.ecc. The word is then written back as decoded, so the
 counters of that VRF stay wrong until software clears them with a snapshot.
 
+An erroneous word gives one event, at the read-modify-write that reads it. Lookups and snapshots
+of the same VRF in the next three cycles take the word in flight instead of the table, so they
+report no event. A snapshot among them has error clear, and after an uncorrectable word its
+counts are wrong like any later snapshot before the clear.
+
 Spare occupancy
 ---------------
 

@@ -66,6 +66,7 @@ module arl_tb_vrf_stats;
 
   expected_t expected[int unsigned];
   logic expect_uncorrectable[int unsigned];
+  logic counts_spoiled[int unsigned];
 
   // Coverage
   int unsigned cycle;
@@ -81,11 +82,16 @@ module arl_tb_vrf_stats;
   int unsigned seen_corrected;
   int unsigned expected_uncorrectable;
   int unsigned seen_uncorrectable;
+  int unsigned errored_forwards;
 
   always @(posedge clk) begin
     if (rst_n && ecc_event.corrected) seen_corrected <= seen_corrected + 1;
     if (rst_n && ecc_event.uncorrectable) seen_uncorrectable <= seen_uncorrectable + 1;
     if (rst_n && u_dut.op_a.valid && (|u_dut.forward_a)) forwards <= forwards + 1;
+    if (rst_n && u_dut.op_a.valid && (|u_dut.forward_a)
+        && (u_dut.ram_corrected_a || u_dut.ram_uncorrectable_a)) begin
+      errored_forwards <= errored_forwards + 1;
+    end
   end
 
   function automatic void model_reset();
@@ -97,6 +103,21 @@ module arl_tb_vrf_stats;
     pending = 1'b0;
     pending_wait = 0;
     expected.delete();
+    expect_uncorrectable.delete();
+    counts_spoiled.delete();
+  endfunction
+
+  // A read-modify-write that reads the RAM word of the VRF uses up an injected error. Later
+  // operations in flight take the forwarded word, and the write-back carries fresh check bits.
+  function automatic logic read_word(input int unsigned vrf);
+    if (!expect_uncorrectable.exists(vrf)) return 1'b0;
+    expect_uncorrectable.delete(vrf);
+    return 1'b1;
+  endfunction
+
+  // An uncorrectable word is written back as decoded, so the counts stay wrong until a clear
+  function automatic void count_word(input int unsigned vrf);
+    if (read_word(vrf)) counts_spoiled[vrf] = 1'b1;
   endfunction
 
   // One cycle: check the snapshot port, drive the tap and a request, and advance the model
@@ -119,8 +140,9 @@ module arl_tb_vrf_stats;
         if (stats_regs_snapshot.uncorrectable) begin
           fail($sformatf("cycle %0d: snapshot flagged uncorrectable", cycle));
         end
-        if (stats_regs_snapshot.counters.lookups !== expected[cycle].lookups
-            || stats_regs_snapshot.counters.default_hits !== expected[cycle].defaults) begin
+        if (expected[cycle].check_counts
+            && (stats_regs_snapshot.counters.lookups !== expected[cycle].lookups
+            || stats_regs_snapshot.counters.default_hits !== expected[cycle].defaults)) begin
           fail($sformatf(
                "cycle %0d: VRF %0d snapshot %0d/%0d, expected %0d/%0d",
                cycle,
@@ -159,12 +181,14 @@ module arl_tb_vrf_stats;
       entry.vrf = pending_vrf;
       entry.lookups = model_lookups[pending_vrf];
       entry.defaults = model_defaults[pending_vrf];
-      entry.uncorrectable = expect_uncorrectable.exists(pending_vrf);
+      entry.uncorrectable = read_word(pending_vrf);
+      entry.check_counts = !counts_spoiled.exists(pending_vrf);
       expected[cycle+SnapshotLatency] = entry;
-      expect_uncorrectable.delete(pending_vrf);
+      if (entry.uncorrectable) counts_spoiled[pending_vrf] = 1'b1;
       if (pending_clear) begin
         model_lookups[pending_vrf]  = 0;
         model_defaults[pending_vrf] = 0;
+        counts_spoiled.delete(pending_vrf);
         clears++;
       end
       if (park_valid && park_vrf == pending_vrf) begin
@@ -184,8 +208,10 @@ module arl_tb_vrf_stats;
         park_valid = 1'b0;
         merges++;
       end else if (!lookup) begin
+        if (park_valid) count_word(park_vrf);
         park_valid = 1'b0;
       end
+      if (lookup) count_word(slot.vrf);
     end
     if (lookup) begin
       model_lookups[slot.vrf]++;
@@ -304,6 +330,7 @@ module arl_tb_vrf_stats;
     seen_corrected = 0;
     expected_uncorrectable = 0;
     seen_uncorrectable = 0;
+    errored_forwards = 0;
     since_free = 0;
     model_reset();
     tap_slot = '0;
@@ -367,6 +394,52 @@ module arl_tb_vrf_stats;
       snapshot(vrf, 1'b0);
     end
 
+    // Errored words read again by forwarded operations of the same VRF
+    for (int unsigned round = 0; round < 32; round++) begin
+      int unsigned vrf;
+      int unsigned burst;
+      logic twice;
+      logic snapshot_behind;
+      int unsigned corrected_before;
+      int unsigned uncorrectable_before;
+      vrf = $urandom_range(0, Vrfs - 1);
+      twice = round[0];
+      burst = 1 + round[2:1];
+      snapshot_behind = round[3];
+      drain();
+      corrected_before = seen_corrected;
+      uncorrectable_before = seen_uncorrectable;
+      inject(vrf, twice);
+      if (twice) begin
+        expect_uncorrectable[vrf] = 1'b1;
+        expected_uncorrectable++;
+      end else begin
+        expected_corrected++;
+      end
+
+      // Back-to-back lookups, and the snapshot in the cycle after the last one
+      for (int unsigned index = 0; index < burst; index++) begin
+        step(lookup_slot(vrf), snapshot_behind && index == burst - 1, vrf, twice);
+      end
+      step(other_slot(), 1'b0, 0, 1'b0);
+      drain();
+      if (twice && !snapshot_behind) snapshot(vrf, 1'b1);
+      snapshot(vrf, 1'b0);
+
+      if (seen_corrected - corrected_before != (twice ? 0 : 1)
+          || seen_uncorrectable - uncorrectable_before != (twice ? 1 : 0)) begin
+        fail($sformatf(
+             "VRF %0d, burst of %0d: %0d corrected, %0d uncorrectable events, expected %0d, %0d",
+             vrf,
+             burst,
+             seen_corrected - corrected_before,
+             seen_uncorrectable - uncorrectable_before,
+             twice ? 0 : 1,
+             twice ? 1 : 0
+             ));
+      end
+    end
+
     // Reset in mid-traffic clears every counter
     traffic(500, 0, 63, 100, 10, 0);
     @(negedge clk);
@@ -395,6 +468,9 @@ module arl_tb_vrf_stats;
       fail($sformatf("only %0d snapshots took a parked increment", takes_absorbing));
     if (merges < 100) fail($sformatf("only %0d parked increments merged", merges));
     if (forwards < 1000) fail($sformatf("only %0d forwarded words", forwards));
+    if (errored_forwards < 24) begin
+      fail($sformatf("only %0d forwarded words over an errored RAM word", errored_forwards));
+    end
     if (max_wait >= FreeSlotGap) fail($sformatf("a request waited %0d cycles", max_wait));
     if (seen_corrected != expected_corrected) begin
       fail($sformatf("corrected events %0d, expected %0d", seen_corrected, expected_corrected));
