@@ -113,7 +113,7 @@ measure are `measure` (lookups only) and `update_measure` (lookups with adds and
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | compare engines alone meet 1876 ps with 384 ps worst slack (fixed engine) and 343 ps (spare engine); the level 5 walk stage alone with 341 ps; synthesis only | `make synth-unit UNIT=arl_fixed_pe`, `UNIT=arl_spare_pe`, `UNIT=arl_walk_stage PARAMS=Level=5` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | see the known issues for the rows of the latest draw | `make mutants` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | the 30 earlier rows: 26 killed and 4 proved before this build; the 20 new rows: see the known issues | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -147,6 +147,13 @@ weakness found by a probe, a review or by reasoning.
   rewrites that the walk stages do not do; the allocator RAMs and the statistics copies are not
   scrubbed; an uncorrectable action read of a token at level 5 or a spare level does not abort
   the update; the statistics snapshot wait is stated too tightly; a parked page can fail an add.
+- Of the 20 mutant rows of the latest draw, m31 to m34, m36, m39 to m43 and m48 were seen killed
+  (m34 proved equivalent) in runs of their unit tests. The spare-level rows (m35, m37, m38, m44
+  to m47, m49, m50), the fixed-level row m46 and the older spare-level rows m13, m15 and m20 have
+  no result yet: under load their runs outlasted the former 900 s limit, which is now 2400 s.
+- The random update streams (`update_random_skewed`, `update_random_uniform`) and the churn test
+  with commits (`update_churn`) have no complete passing run yet; earlier runs timed out or
+  failed on a testbench fault since fixed.
 - Timing of the update path is known only for the level 5 walk stage alone. The spare walk's
   storing rule with its first-zero encoder (one cycle), the allocator's decision cycle, the read
   path of levels 0 to 3 and the deep levels' unregistered action read are not timed, and
