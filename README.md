@@ -148,9 +148,10 @@ weakness found by a probe, a review or by reasoning.
   scrubbed; an uncorrectable action read of a token at level 5 or a spare level does not abort
   the update; the statistics snapshot wait is stated too tightly; a parked page can fail an add.
 - Of the 20 mutant rows of the latest draw, m31 to m34, m36, m39 to m43 and m48 were seen killed
-  (m34 proved equivalent) in runs of their unit tests. The spare-level rows (m35, m37, m38, m44
-  to m47, m49, m50), the fixed-level row m46 and the older spare-level rows m13, m15 and m20 have
-  no result yet: under load their runs outlasted the former 900 s limit, which is now 2400 s.
+  (m34 proved equivalent) in runs of their unit tests. The spare-level rows (m35, m37, m38, m44,
+  m45, m47, m49, m50) and the fixed-level row m46 have no result yet. Under load the spare-level
+  runs outlasted the former 900 s limit, which is now 2400 s; with it the older spare-level rows
+  m13, m15 and m20 were killed again.
 - The random update streams (`update_random_skewed`, `update_random_uniform`) and the churn test
   with commits (`update_churn`) have no complete passing run yet; earlier runs timed out or
   failed on a testbench fault since fixed.
