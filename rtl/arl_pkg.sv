@@ -356,6 +356,14 @@ package arl_pkg;
     scrub_target_t position;
   } scrub_status_t;
 
+  // Table ids of the allocator RAMs and the statistics copies. Only the scrubber and the error
+  // log name them, and a table write to one of them is a bad command.
+  localparam logic [3:0] UnitAlloc = 4'h9;
+  localparam logic [3:0] UnitStats = 4'hA;
+  localparam logic [3:0] MemAllocState = 4'h0;
+  localparam logic [3:0] MemAllocFifoFirst = 4'h1;
+  localparam logic [3:0] MemStatsCopyFirst = 4'h0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -16,7 +16,9 @@ module arl_scrubber
     output scrub_status_t scrubber_regs_status
 );
 
-  localparam int unsigned Tables = 1 + 4 * FixedLevels + 2 + 5;
+  localparam int unsigned AllocTables = 1 + SpareLevels;
+  localparam int unsigned StatsCopies = 2;
+  localparam int unsigned Tables = 1 + 4 * FixedLevels + 2 + 5 + AllocTables + StatsCopies;
   localparam int unsigned TableIndexWidth = $clog2(Tables);
   localparam int unsigned AddrWidth = TableWriteAddrWidth;
 
@@ -25,7 +27,7 @@ module arl_scrubber
     logic [AddrWidth-1:0] last_addr;
   } walk_entry_t;
 
-  // Walk order: root, fixed levels top down, spare pool, resolver
+  // Walk order: root, fixed levels top down, spare pool, resolver, allocator, statistics
   function automatic walk_entry_t walk_entry(int unsigned index);
     walk_entry_t entry;
     int unsigned level;
@@ -63,9 +65,21 @@ module arl_scrubber
           entry.table_id = {UnitResolver, MemEcmpMember};
           depth = EcmpGroups * EcmpMaxMembers;
         end
-        default: begin
+        6: begin
           entry.table_id = {UnitResolver, MemNextHop};
           depth = NextHops;
+        end
+        7: begin
+          entry.table_id = {UnitAlloc, MemAllocState};
+          depth = SpareNodes / SpareBlockNodes;
+        end
+        8, 9, 10: begin
+          entry.table_id = {UnitAlloc, 4'(MemAllocFifoFirst + 4'(index - 4 * FixedLevels - 9))};
+          depth = SpareNodes / SpareBlockNodes;
+        end
+        default: begin
+          entry.table_id = {UnitStats, 4'(MemStatsCopyFirst + 4'(index - 4 * FixedLevels - 12))};
+          depth = 1 << VrfWidth;
         end
       endcase
     end

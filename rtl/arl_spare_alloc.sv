@@ -3,7 +3,8 @@
 // FIFO when that entry is current, else from the next unused block of the level's current page,
 // else from the first page of the shared pool, which then becomes the level's current page. Every
 // page counts its live blocks, and a page other than its level's current page goes back to the
-// pool with a new generation once that count is zero, which makes its FIFO entries stale.
+// pool with a new generation once that count is zero, which makes its FIFO entries stale. The
+// state RAM and the three FIFO rings are scrubbed when a scrub slot naming them passes the tap.
 module arl_spare_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -23,8 +24,10 @@ module arl_spare_alloc
     output alloc_report_t                           alloc_cp_report,
     output owner_write_t                            alloc_mem_owner_write,
     output alloc_stats_t                            alloc_regs_stats,
+    input  scrub_target_t                           tap_alloc_target,
     output logic                                    init_done,
-    output ecc_event_t                              ecc_event
+    output ecc_event_t                              ecc_event,
+    output ecc_event_t                              scrub_event
 );
 
   localparam int unsigned LevelIndexWidth = 2;
@@ -68,13 +71,45 @@ module arl_spare_alloc
   logic [SparePages-1:0] page_owned_q;
   logic [SparePages-1:0][PageLiveWidth-1:0] page_live_q;
   logic [SparePages-1:0][GenerationWidth-1:0] page_generation_q;
-  logic [SparePages-1:0][PageQueuedWidth-1:0] page_queued_q;
   logic [SparePages-1:0][GenerationWidth-1:0] page_returns_q;
 
   // Current page of every level
   logic [SpareLevels-1:0] current_valid_q;
   logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
   logic [SpareLevels-1:0][PageLiveWidth-1:0] current_next_q;
+
+  // Scrub target, held until the RAM it names has a free read port or the next target comes
+  logic scrub_pending_q;
+  scrub_target_t scrub_target_q;
+  access_slot_t scrub_access;
+  logic [SpareLevels:0] scrub_taken;
+  logic tap_names_alloc;
+
+  assign tap_names_alloc = tap_alloc_target.table_id.unit == UnitAlloc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pending_q <= 1'b0;
+    end else if (tap_names_alloc) begin
+      scrub_pending_q <= 1'b1;
+    end else if (|scrub_taken) begin
+      scrub_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_names_alloc) begin
+      scrub_target_q <= tap_alloc_target;
+    end
+  end
+
+  // The allocator RAMs are off the lookup path, so every cycle is free for a write-back
+  assign scrub_access = '{
+          free: 1'b1,
+          update: 1'b0,
+          target: scrub_pending_q ? scrub_target_q
+              : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})
+      };
 
   // Recycle FIFOs
   block_push_t blocks_fifo_push;
@@ -91,11 +126,12 @@ module arl_spare_alloc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Only the kind of each internal event is passed on
-  /* verilator lint_off UNUSEDSIGNAL */
   ecc_event_t [SpareLevels-1:0] fifo_ecc_event;
+  ecc_event_t [SpareLevels-1:0] fifo_scrub_event;
+  logic [SpareLevels-1:0] fifo_init_done;
   ecc_event_t blocks_ecc_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  ecc_event_t blocks_scrub_event;
+  logic blocks_init_done;
 
   assign push_entry = '{
           block: blocks_fifo_push.block,
@@ -106,18 +142,24 @@ module arl_spare_alloc
     assign fifo_push[level] = blocks_fifo_push.valid
         && (blocks_fifo_push.level == SpareLevelWidth'(level + 1));
 
-    arl_spare_alloc_fifo u_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (fifo_push[level]),
-        .push_entry(push_entry),
-        .pop       (fifo_pop[level]),
-        .head_valid(fifo_head_valid[level]),
-        .head_entry(fifo_head[level]),
-        .head_error(fifo_head_error[level]),
-        .empty     (fifo_empty[level]),
-        .count     (fifo_count[level]),
-        .ecc_event (fifo_ecc_event[level])
+    arl_spare_alloc_fifo #(
+        .TableId({UnitAlloc, 4'(MemAllocFifoFirst + 4'(level))})
+    ) u_fifo (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push        (fifo_push[level]),
+        .push_entry  (push_entry),
+        .pop         (fifo_pop[level]),
+        .head_valid  (fifo_head_valid[level]),
+        .head_entry  (fifo_head[level]),
+        .head_error  (fifo_head_error[level]),
+        .empty       (fifo_empty[level]),
+        .count       (fifo_count[level]),
+        .scrub_access(scrub_access),
+        .init_done   (fifo_init_done[level]),
+        .ecc_event   (fifo_ecc_event[level]),
+        .scrub_event (fifo_scrub_event[level]),
+        .scrub_taken (scrub_taken[level+1])
     );
 
     // An entry whose page went back to the pool since it was pushed is stale. An entry that
@@ -250,20 +292,59 @@ module arl_spare_alloc
 
   assign page_return = return_found && !request_valid_q;
 
-  // Page counters
-  logic [SparePages-1:0][PageQueuedWidth-1:0] page_queued_d;
+  // Waiting FIFO entries of every page. Each FIFO numbers its pushes and pops, and a page keeps
+  // the number of its newest entry in each FIFO until the pop with that number. A dropped entry
+  // therefore clears its page without its data, which may be the part that read back wrong.
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] push_number_q;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] pop_number_q;
+  logic [SparePages-1:0][SpareLevels-1:0] page_waiting_q;
+  logic [SparePages-1:0][SpareLevels-1:0][FifoCountWidth-1:0] page_newest_q;
+  logic [SparePages-1:0][SpareLevels-1:0] page_waiting_d;
+  logic [SparePages-1:0][SpareLevels-1:0] page_newest_load;
+  logic [SpareLevels-1:0] fifo_pop_accept;
 
   always_comb begin
+    for (int index = 0; index < SpareLevels; index++) begin
+      fifo_pop_accept[index] = fifo_pop[index] && fifo_head_valid[index];
+    end
     for (int page = 0; page < SparePages; page++) begin
-      page_queued_d[page] = page_queued_q[page];
-      if (blocks_fifo_push.valid && block_page(
-              blocks_fifo_push.block
-          ) == SparePageWidth'(page)) begin
-        page_queued_d[page] = page_queued_d[page] + PageQueuedWidth'(1);
-      end
       for (int index = 0; index < SpareLevels; index++) begin
-        if (fifo_pop[index] && block_page(fifo_head[index].block) == SparePageWidth'(page)) begin
-          page_queued_d[page] = page_queued_d[page] - PageQueuedWidth'(1);
+        page_newest_load[page][index] = fifo_push[index]
+            && (block_page(blocks_fifo_push.block) == SparePageWidth'(page));
+        page_waiting_d[page][index] = page_waiting_q[page][index];
+        if (fifo_pop_accept[index] && page_newest_q[page][index] == pop_number_q[index]) begin
+          page_waiting_d[page][index] = 1'b0;
+        end
+        if (page_newest_load[page][index]) begin
+          page_waiting_d[page][index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_number_q  <= '0;
+      pop_number_q   <= '0;
+      page_waiting_q <= '0;
+    end else begin
+      page_waiting_q <= page_waiting_d;
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (fifo_push[index]) begin
+          push_number_q[index] <= push_number_q[index] + FifoCountWidth'(1);
+        end
+        if (fifo_pop_accept[index]) begin
+          pop_number_q[index] <= pop_number_q[index] + FifoCountWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int page = 0; page < SparePages; page++) begin
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (page_newest_load[page][index]) begin
+          page_newest_q[page][index] <= push_number_q[index];
         end
       end
     end
@@ -274,10 +355,8 @@ module arl_spare_alloc
       page_owned_q <= '0;
       page_live_q <= '0;
       page_generation_q <= '0;
-      page_queued_q <= '0;
       page_returns_q <= '0;
     end else begin
-      page_queued_q <= page_queued_d;
       for (int page = 0; page < SparePages; page++) begin
         if (grant_valid && block_page(grant_block) == SparePageWidth'(page)) begin
           if (!(blocks_fifo_push.valid && block_page(
@@ -290,7 +369,7 @@ module arl_spare_alloc
             ) == SparePageWidth'(page)) begin
           page_live_q[page] <= page_live_q[page] - PageLiveWidth'(1);
         end
-        if (page_queued_d[page] == '0) begin
+        if (!(|page_waiting_d[page])) begin
           page_returns_q[page] <= '0;
         end else if (page_return && return_page == SparePageWidth'(page)) begin
           page_returns_q[page] <= page_returns_q[page] + GenerationWidth'(1);
@@ -372,9 +451,14 @@ module arl_spare_alloc
       .alloc_cp_report        (alloc_cp_report),
       .blocks_fifo_push       (blocks_fifo_push),
       .blocks_waiting         (blocks_waiting),
-      .init_done              (init_done),
-      .ecc_event              (blocks_ecc_event)
+      .scrub_access           (scrub_access),
+      .init_done              (blocks_init_done),
+      .ecc_event              (blocks_ecc_event),
+      .scrub_event            (blocks_scrub_event),
+      .scrub_taken            (scrub_taken[0])
   );
+
+  assign init_done = blocks_init_done && (&fifo_init_done);
 
   // Retry once nothing is in grace or on its way to a FIFO and no drain runs
   assign alloc_walker_retry_ready = !blocks_waiting && !(|draining_q);
@@ -435,15 +519,15 @@ module arl_spare_alloc
           free_pages: free_pages_q
       };
 
-  // One event per cycle at most, so the allocator reports kind only, without a location
-  assign ecc_event = '{
-          source: EccSourceUpdate,
-          table_id: '0,
-          addr: '0,
-          corrected: blocks_ecc_event.corrected || fifo_ecc_event[0].corrected
-              || fifo_ecc_event[1].corrected || fifo_ecc_event[2].corrected,
-          uncorrectable: blocks_ecc_event.uncorrectable || fifo_ecc_event[0].uncorrectable
-              || fifo_ecc_event[1].uncorrectable || fifo_ecc_event[2].uncorrectable
-      };
+  // One event per cycle leaves, with the location of the uncorrectable one if any
+  assign ecc_event = ecc_event_merge(
+      ecc_event_merge(blocks_ecc_event, fifo_ecc_event[0]),
+      ecc_event_merge(fifo_ecc_event[1], fifo_ecc_event[2])
+  );
+
+  assign scrub_event = ecc_event_merge(
+      ecc_event_merge(blocks_scrub_event, fifo_scrub_event[0]),
+      ecc_event_merge(fifo_scrub_event[1], fifo_scrub_event[2])
+  );
 
 endmodule

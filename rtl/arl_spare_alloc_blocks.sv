@@ -3,7 +3,8 @@
 // pass wait in small flop lists until the walker settles or cancels the pass, and settled frees
 // wait in one of two grace banks until their grace end. One list operation runs per cycle: a
 // settle writes the state words and sends the block reports, a cancel or a grace end sends blocks
-// back to their recycle FIFOs. Releases take a fixed two-cycle path through the state RAM.
+// back to their recycle FIFOs. Releases take a fixed two-cycle path through the state RAM. The
+// scrubber reads and writes back state words on the RAM ports in cycles that the owner leaves free.
 module arl_spare_alloc_blocks
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -24,14 +25,18 @@ module arl_spare_alloc_blocks
     output alloc_report_t                               alloc_cp_report,
     output block_push_t                                 blocks_fifo_push,
     output logic                                        blocks_waiting,
+    input  access_slot_t                                scrub_access,
     output logic                                        init_done,
-    output ecc_event_t                                  ecc_event
+    output ecc_event_t                                  ecc_event,
+    output ecc_event_t                                  scrub_event,
+    output logic                                        scrub_taken
 );
 
   localparam int unsigned WordWidth = $bits(block_word_t);
   localparam int unsigned CodeWidth = ecc_code_width(WordWidth);
   localparam int unsigned GraceEntries = GraceBanks * ListEntries;
   localparam int unsigned GraceIndexWidth = $clog2(GraceEntries);
+  localparam logic [7:0] TableId = {UnitAlloc, MemAllocState};
 
   // State RAM clear after reset
   logic clear_started_q;
@@ -492,12 +497,52 @@ module arl_spare_alloc_blocks
   assign blocks_waiting = free_settle_q || (|grace_valid_q) || (|grant_return_q) || push_q.valid;
 
   // State RAM
+  logic [CodeWidth-1:0] owner_code;
+
   arl_secded_enc #(
       .DataWidth(WordWidth)
   ) u_encoder (
       .data(ram_write_word),
-      .code(ram_wdata)
+      .code(owner_code)
   );
+
+  // Scrub port, on the read port when no release or free lookup reads and on the write port when
+  // no list operation or release writes
+  logic                       scrub_read;
+  logic                       scrub_write;
+  logic [SpareBlockWidth-1:0] scrub_addr;
+  logic [      CodeWidth-1:0] scrub_wdata;
+  // The held word is only used by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       scrub_held_valid;
+  logic [SpareBlockWidth-1:0] scrub_held_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  arl_scrub_port #(
+      .Width  (WordWidth),
+      .Depth  (SpareBlocks),
+      .TableId(TableId),
+      .Touches(1)
+  ) u_scrub_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (scrub_access),
+      .read_allowed  (!ram_read),
+      .write_allowed (!ram_write),
+      .touch_valid   (ram_write),
+      .touch_addr    (ram_write_block),
+      .port_mem_read (scrub_read),
+      .port_mem_write(scrub_write),
+      .port_mem_addr (scrub_addr),
+      .port_mem_wdata(scrub_wdata),
+      .mem_port_rdata(ram_rdata),
+      .held_valid    (scrub_held_valid),
+      .held_addr     (scrub_held_addr),
+      .scrub_event   (scrub_event)
+  );
+
+  assign scrub_taken = scrub_read;
+  assign ram_wdata = ram_write ? owner_code : scrub_wdata;
 
   arl_sram_1r1w #(
       .Width    (CodeWidth),
@@ -506,11 +551,11 @@ module arl_spare_alloc_blocks
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rd_req     (ram_read),
-      .rd_addr    (ram_read_block),
+      .rd_req     (ram_read || scrub_read),
+      .rd_addr    (ram_read ? ram_read_block : scrub_addr),
       .rdata      (ram_rdata),
-      .wr_req     (ram_write),
-      .wr_addr    (ram_write_block),
+      .wr_req     (ram_write || scrub_write),
+      .wr_addr    (ram_write ? ram_write_block : scrub_addr),
       .wdata      (ram_wdata),
       .clear_start(!clear_started_q),
       .clear_done (init_done)
@@ -525,18 +570,21 @@ module arl_spare_alloc_blocks
       .uncorrectable(ram_read_uncorrectable)
   );
 
-  assign ecc_event = '{
-          source: EccSourceUpdate,
-          table_id: '0,
-          addr: '0,
-          corrected:
-          (
-          release_q.valid || lookup_pending_q
-          ) && !
-          forward_valid_q
-          &&
-          ram_read_corrected,
-          uncorrectable: (release_q.valid || lookup_pending_q) && read_uncorrectable
-      };
+  // Address of the owner's last read, for the event
+  logic [SpareBlockWidth-1:0] read_block_q;
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      read_block_q <= ram_read_block;
+    end
+  end
+
+  assign ecc_event = ecc_event_of(
+      (release_q.valid || lookup_pending_q) && !forward_valid_q && ram_read_corrected,
+      (release_q.valid || lookup_pending_q) && read_uncorrectable,
+      EccSourceUpdate,
+      TableId,
+      TableWriteAddrWidth'(read_block_q)
+  );
 
 endmodule

@@ -1,13 +1,15 @@
 // Recycle FIFO of one spare level.
 // The entries sit in a RAM ring buffer with SECDED, and the oldest three are kept in a flop head
 // buffer, so the head is valid whenever the FIFO holds an entry and one entry can be popped every
-// cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer.
+// cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer. The ring is
+// cleared after reset and scrubbed through its own port in cycles that leave the RAM ports free.
 module arl_spare_alloc_fifo
   import arl_pkg::*;
   import arl_alloc_pkg::*;
 #(
     parameter int unsigned Depth = SpareBlocks,
     parameter int unsigned TileDepth = AllocTileDepth,
+    parameter logic [7:0] TableId = {UnitAlloc, MemAllocFifoFirst},
     localparam int unsigned PtrWidth = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -21,7 +23,11 @@ module arl_spare_alloc_fifo
     output logic                            head_error,
     output logic                            empty,
     output logic           [CountWidth-1:0] count,
-    output ecc_event_t                      ecc_event
+    input  access_slot_t                    scrub_access,
+    output logic                            init_done,
+    output ecc_event_t                      ecc_event,
+    output ecc_event_t                      scrub_event,
+    output logic                            scrub_taken
 );
 
   localparam int unsigned EntryWidth = $bits(recycle_entry_t);
@@ -52,6 +58,7 @@ module arl_spare_alloc_fifo
   logic [HeadCountWidth-1:0] head_count_d;
 
   // RAM port
+  logic [CodeWidth-1:0] push_code;
   logic [CodeWidth-1:0] ram_wdata;
   logic [CodeWidth-1:0] ram_rdata;
   recycle_entry_t read_entry;
@@ -131,10 +138,57 @@ module arl_spare_alloc_fifo
       .DataWidth(EntryWidth)
   ) u_encoder (
       .data(push_entry),
-      .code(ram_wdata)
+      .code(push_code)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Ring clear after reset, so that every word is a codeword for the scrubber
+  logic clear_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_started_q <= 1'b0;
+    end else begin
+      clear_started_q <= 1'b1;
+    end
+  end
+
+  // Scrub port, on the read port when no refill reads and on the write port when no push writes
+  logic                 scrub_read;
+  logic                 scrub_write;
+  logic [ PtrWidth-1:0] scrub_addr;
+  logic [CodeWidth-1:0] scrub_wdata;
+  // The held word is only used by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 scrub_held_valid;
+  logic [ PtrWidth-1:0] scrub_held_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  arl_scrub_port #(
+      .Width  (EntryWidth),
+      .Depth  (Depth),
+      .TableId(TableId),
+      .Touches(1)
+  ) u_scrub_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (scrub_access),
+      .read_allowed  (!read_issue),
+      .write_allowed (!push_ram),
+      .touch_valid   (push_ram),
+      .touch_addr    (write_ptr_q),
+      .port_mem_read (scrub_read),
+      .port_mem_write(scrub_write),
+      .port_mem_addr (scrub_addr),
+      .port_mem_wdata(scrub_wdata),
+      .mem_port_rdata(ram_rdata),
+      .held_valid    (scrub_held_valid),
+      .held_addr     (scrub_held_addr),
+      .scrub_event   (scrub_event)
+  );
+
+  assign scrub_taken = scrub_read;
+  assign ram_wdata = push_ram ? push_code : scrub_wdata;
+
   arl_sram_1r1w #(
       .Width    (CodeWidth),
       .Depth    (Depth),
@@ -142,16 +196,15 @@ module arl_spare_alloc_fifo
   ) u_ring (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rd_req     (read_issue),
-      .rd_addr    (read_ptr_q),
+      .rd_req     (read_issue || scrub_read),
+      .rd_addr    (read_issue ? read_ptr_q : scrub_addr),
       .rdata      (ram_rdata),
-      .wr_req     (push_ram),
-      .wr_addr    (write_ptr_q),
+      .wr_req     (push_ram || scrub_write),
+      .wr_addr    (push_ram ? write_ptr_q : scrub_addr),
       .wdata      (ram_wdata),
-      .clear_start(1'b0),
-      .clear_done ()
+      .clear_start(!clear_started_q),
+      .clear_done (init_done)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   arl_secded_dec #(
       .DataWidth(EntryWidth)
@@ -163,12 +216,20 @@ module arl_spare_alloc_fifo
   );
 
   // Corrections are counted as the entry enters the head buffer
-  assign ecc_event = '{
-          source: EccSourceUpdate,
-          table_id: '0,
-          addr: '0,
-          corrected: read_pending_q && read_corrected,
-          uncorrectable: read_pending_q && read_uncorrectable
-      };
+  logic [PtrWidth-1:0] read_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_addr_q <= read_ptr_q;
+    end
+  end
+
+  assign ecc_event = ecc_event_of(
+      read_pending_q && read_corrected,
+      read_pending_q && read_uncorrectable,
+      EccSourceUpdate,
+      TableId,
+      TableWriteAddrWidth'(read_addr_q)
+  );
 
 endmodule

@@ -146,8 +146,17 @@ module arl_top
     );
   end
 
-  // Units after the resolver (allocator, statistics) have no scrub port
-  assign unit_scrub_event[Units-1:FixedLevels+3] = '0;
+  // The allocator and the statistics see scrub slots where they enter the resolver
+  scrub_target_t tap_alloc_target;
+  // Only the target of the access slot is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  access_slot_t tap_access;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tap_access = access_slot_of(
+      spare_slot[SpareLevels].kind, spare_slot[SpareLevels].key[ScrubTargetWidth-1:0]
+  );
+  assign tap_alloc_target = tap_access.target;
 
   arl_reset_sync u_reset_sync (
       .clk      (clk),
@@ -435,8 +444,10 @@ module arl_top
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
+      .tap_alloc_target        (tap_alloc_target),
       .init_done               (unit_init_done[AllocUnit]),
-      .ecc_event               (unit_ecc_event[AllocUnit])
+      .ecc_event               (unit_ecc_event[AllocUnit]),
+      .scrub_event             (unit_scrub_event[AllocUnit])
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
@@ -454,7 +465,8 @@ module arl_top
       .regs_stats_request (regs_stats_request),
       .stats_regs_snapshot(stats_regs_snapshot),
       .init_done          (unit_init_done[StatsUnit]),
-      .ecc_event          (unit_ecc_event[StatsUnit])
+      .ecc_event          (unit_ecc_event[StatsUnit]),
+      .scrub_event        (unit_scrub_event[StatsUnit])
   );
 
 

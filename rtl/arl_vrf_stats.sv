@@ -4,7 +4,8 @@
 // VRF. The word is kept in two one-port copies: each cycle reads the copy that a flop per VRF marks
 // as current and writes an earlier read-modify-write into the other one, with forwarding between
 // operations of one VRF. A register snapshot takes the read of a cycle and parks that cycle's
-// count in a one-entry coalescing buffer.
+// count in a one-entry coalescing buffer. The scrubber reads and writes back a copy only in a
+// cycle that leaves it free: with no read due, the write of the cycle is steered to the other copy.
 module arl_vrf_stats
   import arl_pkg::*;
   import arl_stats_pkg::*;
@@ -12,7 +13,7 @@ module arl_vrf_stats
     input logic clk,
     input logic rst_n,
 
-    // Only the kind, VRF and walk flags of the slot are counted
+    // Only the kind, VRF, walk flags and scrub target of the slot are used
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_t tap_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,7 +23,8 @@ module arl_vrf_stats
     output stats_snapshot_t stats_regs_snapshot,
 
     output logic       init_done,
-    output ecc_event_t ecc_event
+    output ecc_event_t ecc_event,
+    output ecc_event_t scrub_event
 );
 
   localparam int unsigned Vrfs = 1 << VrfWidth;
@@ -147,6 +149,51 @@ module arl_vrf_stats
     end
   end
 
+  // Scrub target, taken from a scrub slot at the tap and held until its copy is free. It lines up
+  // with the op picked in the same cycle.
+  // Only the target of the access slot is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  access_slot_t tap_access;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic scrub_pending_r;
+  scrub_target_t scrub_target_r;
+  logic tap_names_stats;
+  logic [Copies-1:0] scrub_read;
+  logic [Copies-1:0] scrub_write;
+  logic [Copies-1:0] scrub_held_valid;
+  logic scrub_copy_r;
+  logic scrub_free_copy;
+
+  assign tap_access = access_slot_of(tap_slot.kind, tap_slot.key[ScrubTargetWidth-1:0]);
+  assign tap_names_stats = (tap_access.target.table_id.unit == UnitStats)
+      && (tap_access.target.table_id.mem < 4'(MemStatsCopyFirst + Copies));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pending_r <= 1'b0;
+    end else if (tap_names_stats) begin
+      scrub_pending_r <= 1'b1;
+    end else if (|scrub_read) begin
+      scrub_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_names_stats) begin
+      scrub_target_r <= tap_access.target;
+    end
+  end
+
+  assign scrub_copy_r = 1'(scrub_target_r.table_id.mem - MemStatsCopyFirst);
+
+  // The copy that a cycle without a read leaves to the scrubber: the pending read's, else one
+  // with a held word, else copy 1
+  always_comb begin
+    if (scrub_pending_r) scrub_free_copy = scrub_copy_r;
+    else if (scrub_held_valid[1]) scrub_free_copy = 1'b1;
+    else scrub_free_copy = !scrub_held_valid[0];
+  end
+
   // Current-copy flags, one per VRF
   logic [Vrfs-1:0] copy_current_q;
   logic read_copy_r;
@@ -157,8 +204,8 @@ module arl_vrf_stats
 
   assign read_copy_r  = copy_current_q[op_r.vrf];
 
-  // The write goes to the copy that this cycle's read leaves free
-  assign write_copy_w = op_r.valid ? !read_copy_r : 1'b0;
+  // The write goes to the copy that this cycle's read leaves free, or away from the scrubber's
+  assign write_copy_w = op_r.valid ? !read_copy_r : !scrub_free_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,6 +220,7 @@ module arl_vrf_stats
   logic [Copies-1:0][CodeWidth-1:0] read_code_d;
   logic [Copies-1:0] copy_read;
   logic [Copies-1:0] copy_write;
+  ecc_event_t [Copies-1:0] copy_scrub_event;
 
   arl_secded_enc #(
       .DataWidth(WordWidth)
@@ -182,8 +230,48 @@ module arl_vrf_stats
   );
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    logic copy_busy;
+    logic [VrfWidth-1:0] scrub_addr;
+    logic [CodeWidth-1:0] scrub_wdata;
+    // The held address is only used by the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [VrfWidth-1:0] scrub_held_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    access_slot_t scrub_access;
+
     assign copy_read[copy]  = op_r.valid && (read_copy_r == 1'(copy));
     assign copy_write[copy] = write_valid_w && (write_copy_w == 1'(copy));
+    assign copy_busy = copy_read[copy] || copy_write[copy];
+
+    assign scrub_access = '{
+            free: 1'b1,
+            update: 1'b0,
+            target: scrub_pending_r ? scrub_target_r
+                : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})
+        };
+
+    arl_scrub_port #(
+        .Width  (WordWidth),
+        .Depth  (Vrfs),
+        .TableId({UnitStats, 4'(MemStatsCopyFirst + 4'(copy))}),
+        .Touches(1)
+    ) u_scrub_port (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (scrub_access),
+        .read_allowed  (!copy_busy),
+        .write_allowed (!copy_busy),
+        .touch_valid   (copy_write[copy]),
+        .touch_addr    (write_vrf_w),
+        .port_mem_read (scrub_read[copy]),
+        .port_mem_write(scrub_write[copy]),
+        .port_mem_addr (scrub_addr),
+        .port_mem_wdata(scrub_wdata),
+        .mem_port_rdata(read_code_d[copy]),
+        .held_valid    (scrub_held_valid[copy]),
+        .held_addr     (scrub_held_addr),
+        .scrub_event   (copy_scrub_event[copy])
+    );
 
     arl_sram_sp #(
         .Width(CodeWidth),
@@ -191,15 +279,17 @@ module arl_vrf_stats
     ) u_counter_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (copy_read[copy] || copy_write[copy]),
-        .write      (copy_write[copy]),
-        .addr       (copy_write[copy] ? write_vrf_w : op_r.vrf),
-        .wdata      (write_code_w),
+        .req        (copy_busy || scrub_read[copy] || scrub_write[copy]),
+        .write      (copy_write[copy] || scrub_write[copy]),
+        .addr       (copy_write[copy] ? write_vrf_w : copy_read[copy] ? op_r.vrf : scrub_addr),
+        .wdata      (copy_write[copy] ? write_code_w : scrub_wdata),
         .rdata      (read_code_d[copy]),
         .clear_start(clear_start),
         .clear_done (clear_done[copy])
     );
   end
+
+  assign scrub_event = ecc_event_merge(copy_scrub_event[0], copy_scrub_event[1]);
 
   // Read data and forwarding match
   stats_op_t op_d;
@@ -243,14 +333,18 @@ module arl_vrf_stats
   logic ram_uncorrectable_a;
   logic [ForwardDepth-1:0] forward_a;
 
+  logic copy_a;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_a <= '0;
+      copy_a <= 1'b0;
       forward_a <= '0;
       ram_corrected_a <= 1'b0;
       ram_uncorrectable_a <= 1'b0;
     end else begin
       op_a <= op_d;
+      copy_a <= copy_d;
       forward_a <= op_d.valid ? forward_d : '0;
       ram_corrected_a <= op_d.valid && ram_corrected_d;
       ram_uncorrectable_a <= op_d.valid && ram_uncorrectable_d;
@@ -328,8 +422,13 @@ module arl_vrf_stats
     end else begin
       snapshot_valid_q <= op_a.valid && op_a.host;
       snapshot_uncorrectable_q <= from_ram_a && ram_uncorrectable_a;
-      ecc_event.corrected <= from_ram_a && ram_corrected_a;
-      ecc_event.uncorrectable <= from_ram_a && ram_uncorrectable_a;
+      ecc_event <= ecc_event_of(
+          from_ram_a && ram_corrected_a,
+          from_ram_a && ram_uncorrectable_a,
+          EccSourceLookup,
+          {UnitStats, 4'(MemStatsCopyFirst + 4'(copy_a))},
+          TableWriteAddrWidth'(op_a.vrf)
+      );
     end
   end
 

@@ -203,6 +203,11 @@
 #define ARL_TABLE_ECMP_THRESH_LOW  0x83u
 #define ARL_TABLE_ECMP_THRESH_HIGH 0x84u
 
+/* Scrubbed RAMs outside the table-write path, for SCRUB_POSITION and ELOG_INFO only */
+#define ARL_TABLE_ALLOC_STATE     0x90u
+#define ARL_TABLE_ALLOC_FIFO(level) ((uint8_t)(0x90u + (level)))  /* spare level 1 to 3 */
+#define ARL_TABLE_STATS_COPY(copy)  ((uint8_t)(0xA0u + (copy)))   /* copy 0 or 1 */
+
 /* Table depths of this build */
 #define ARL_ROOT_DEPTH           8192u
 #define ARL_SPARE_NODE_DEPTH     65536u
@@ -211,6 +216,9 @@
 #define ARL_SPARE_PAGE_NODES     1024u
 #define ARL_SPARE_BLOCK_NODES    8u
 #define ARL_SPARE_BLOCKS         8192u
+#define ARL_ALLOC_STATE_DEPTH    8192u
+#define ARL_ALLOC_FIFO_DEPTH     8192u
+#define ARL_STATS_COPY_DEPTH     4096u
 #define ARL_ECMP_GROUPS          4096u
 #define ARL_ECMP_MEMBERS_MAX     64u
 #define ARL_NEXT_HOPS            65536u

@@ -17,6 +17,8 @@ module arl_vrf_stats_checker
     input logic park_matches_host,
     input logic [1:0] copy_read,
     input logic [1:0] copy_write,
+    input logic [1:0] scrub_read,
+    input logic [1:0] scrub_write,
     input stats_snapshot_t stats_regs_snapshot
 );
 
@@ -30,6 +32,11 @@ module arl_vrf_stats_checker
     copy_one_access_a :
     assert property (disable iff (!rst_n) !(copy_read[copy] && copy_write[copy]))
     else $error("read and write meet on counter copy %0d", copy);
+
+    scrub_in_free_cycle_a :
+    assert property (disable iff (!rst_n) scrub_read[copy] || scrub_write[copy]
+        |-> !copy_read[copy] && !copy_write[copy] && !(scrub_read[copy] && scrub_write[copy]))
+    else $error("scrub access to counter copy %0d in a cycle that counting uses", copy);
   end
 
   // Requests: one at a time, taken at the latest with the first slot that is not a lookup

@@ -85,6 +85,8 @@ bind arl_vrf_stats arl_vrf_stats_checker u_vrf_stats_checker (
     .park_matches_host  (park_matches_host),
     .copy_read          (copy_read),
     .copy_write         (copy_write),
+    .scrub_read         (scrub_read),
+    .scrub_write        (scrub_write),
     .stats_regs_snapshot(stats_regs_snapshot)
 );
 

@@ -640,7 +640,7 @@ task automatic test_scrub_correct();
   check(passes_before == 0, $sformatf("SCRUB_PASSES reads %0d before any pass", passes_before));
 
   // A full pass is far too long to simulate, so the walk restarts near its end
-  u_cpu.reg_write(ScrubPositionReg, {8'h82, 24'hFFF0});
+  u_cpu.reg_write(ScrubPositionReg, {8'hA1, 24'hFF0});
   started = cycle;
   do begin
     repeat (500) @(posedge clk);

@@ -92,6 +92,12 @@ module arl_tb_scrubber;
     walk_model.push_back('{8'h84, 4096});
     walk_model.push_back('{8'h81, 262144});
     walk_model.push_back('{8'h82, 65536});
+    walk_model.push_back('{8'h90, 8192});
+    walk_model.push_back('{8'h91, 8192});
+    walk_model.push_back('{8'h92, 8192});
+    walk_model.push_back('{8'h93, 8192});
+    walk_model.push_back('{8'hA0, 4096});
+    walk_model.push_back('{8'hA1, 4096});
   endfunction
 
   int unsigned model_table;
@@ -180,7 +186,7 @@ module arl_tb_scrubber;
 
     // Two full wraps of the last table, and a seek to an unknown table and beyond a depth
     repeat (2) begin
-      sequencer_cycle(1'b0, 1'b1, 8'h82, 65530);
+      sequencer_cycle(1'b0, 1'b1, 8'hA1, 4090);
       repeat (20) sequencer_cycle(1'b1, 1'b0, '0, 0);
     end
     sequencer_cycle(1'b0, 1'b1, 8'h55, 7);

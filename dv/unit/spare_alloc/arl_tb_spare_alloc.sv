@@ -1,6 +1,25 @@
 // Spare allocator unit test
 bind arl_spare_alloc arl_spare_alloc_checker u_checker (.*);
 
+bind arl_scrub_port arl_scrubber_checker #(
+    .Depth  (Depth),
+    .TableId(TableId),
+    .Touches(Touches)
+) u_scrubber_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .access        (access),
+    .read_allowed  (read_allowed),
+    .write_allowed (write_allowed),
+    .touch_valid   (touch_valid),
+    .touch_addr    (touch_addr),
+    .port_mem_read (port_mem_read),
+    .port_mem_write(port_mem_write),
+    .port_mem_addr (port_mem_addr),
+    .held_valid    (held_valid),
+    .scrub_event   (scrub_event)
+);
+
 module arl_tb_spare_alloc;
 
   import arl_pkg::*;
@@ -63,6 +82,8 @@ module arl_tb_spare_alloc;
   alloc_stats_t alloc_regs_stats;
   logic init_done;
   ecc_event_t ecc_event;
+  scrub_target_t tap_alloc_target;
+  ecc_event_t scrub_event;
 
   arl_spare_alloc u_alloc (
       .clk                     (clk),
@@ -79,8 +100,10 @@ module arl_tb_spare_alloc;
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
+      .tap_alloc_target        (tap_alloc_target),
       .init_done               (init_done),
-      .ecc_event               (ecc_event)
+      .ecc_event               (ecc_event),
+      .scrub_event             (scrub_event)
   );
 
   // Reference model of the allocation rules
@@ -111,6 +134,10 @@ module arl_tb_spare_alloc;
 
   // Blocks handed out by the allocator and not yet back in a FIFO, seen at the ports only
   bit held[Blocks];
+
+  // Blocks whose FIFO entry read back uncorrectable, lost until their page goes back to the pool
+  bit lost[Blocks];
+  int lost_count;
 
   int cycle;
   int last_busy_cycle;
@@ -158,7 +185,9 @@ module arl_tb_spare_alloc;
       owner_tag[block] = '0;
       block_level[block] = 0;
       held[block] = 1'b0;
+      lost[block] = 1'b0;
     end
+    lost_count = 0;
     for (int page = 0; page < Pages; page++) begin
       page_owner[page] = 0;
       page_live[page] = 0;
@@ -181,6 +210,12 @@ module arl_tb_spare_alloc;
   endfunction
 
   function automatic void return_page(int page);
+    for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+      if (lost[block]) begin
+        lost[block] = 1'b0;
+        lost_count--;
+      end
+    end
     page_owner[page] = 0;
     page_generation[page]++;
     expected_owner_writes.push_back(owner_code(page, 0));
@@ -472,6 +507,21 @@ module arl_tb_spare_alloc;
            ));
       expected_owner_writes.delete();
     end
+    // A page waits in a FIFO while an entry of it, current or stale, is still in that FIFO
+    for (int page = 0; page < Pages; page++) begin
+      for (int level = 0; level < Levels; level++) begin
+        bit waiting = 1'b0;
+        foreach (fifo[level][index]) if (page_of(fifo[level][index].block) == page) waiting = 1'b1;
+        if (u_alloc.page_waiting_q[page][level] !== waiting) begin
+          fail($sformatf("%s: page %0d waiting flag %b in FIFO %0d, expected %b", where, page,
+                         u_alloc.page_waiting_q[page][level], level + 1, waiting));
+        end
+      end
+    end
+    if (scrub_events.size() != 0) begin
+      fail($sformatf("%s: %0d scrub events on clean RAMs", where, scrub_events.size()));
+      scrub_events.delete();
+    end
     if (alloc_walker_retry_ready !== (grace_count() == 0)) begin
       fail($sformatf(
            "%s: retry ready %b with %0d blocks in grace",
@@ -493,6 +543,13 @@ module arl_tb_spare_alloc;
     walker_alloc_cancel = 1'b0;
     walker_alloc_grace_end = 1'b0;
     cp_alloc_release = '0;
+    tap_alloc_target = '{table_id: table_id_t'(ScrubTableNone), addr: '0};
+    if (background_scrub && $urandom_range(1) == 0) begin
+      tap_alloc_target = '{
+          table_id: table_id_t'({UnitAlloc, 4'($urandom_range(3))}),
+          addr: TableWriteAddrWidth'($urandom_range(Blocks - 1))
+      };
+    end
   endtask
 
   task automatic idle(int cycles);
@@ -770,8 +827,9 @@ module arl_tb_spare_alloc;
   task automatic fill_all();
     for (int level = 0; level < Levels; level++) fill_level(level);
     quiet();
-    if (total_live != Blocks) begin
-      fail($sformatf("only %0d of %0d blocks could be granted", total_live, Blocks));
+    if (total_live + lost_count != Blocks) begin
+      fail($sformatf("only %0d of %0d blocks could be granted, %0d lost", total_live, Blocks,
+                     lost_count));
     end
   endtask
 
@@ -932,6 +990,295 @@ module arl_tb_spare_alloc;
     quiet();
   endtask
 
+  // Scrub stimulus, the ports' events and the words they touch
+  localparam int StateCodeWidth = ecc_code_width($bits(arl_alloc_pkg::block_word_t));
+  localparam int EntryCodeWidth = ecc_code_width($bits(arl_alloc_pkg::recycle_entry_t));
+
+  bit background_scrub;
+  ecc_event_t scrub_events[$];
+  ecc_event_t owner_events[$];
+  bit state_written_back[Blocks];
+  bit ring_written_back[Levels][Blocks];
+  int scrub_reads;
+
+  always @(posedge clk) begin
+    if (rst_n && (scrub_event.corrected || scrub_event.uncorrectable)) begin
+      scrub_events.push_back(scrub_event);
+    end
+    if (rst_n && (ecc_event.corrected || ecc_event.uncorrectable)) owner_events.push_back(ecc_event);
+    if (rst_n && u_alloc.u_blocks.u_scrub_port.port_mem_write) begin
+      state_written_back[u_alloc.u_blocks.u_scrub_port.port_mem_addr] = 1'b1;
+    end
+    if (rst_n && u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_write) begin
+      ring_written_back[0][u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    end
+    if (rst_n && u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_write) begin
+      ring_written_back[1][u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    end
+    if (rst_n && u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_write) begin
+      ring_written_back[2][u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    end
+    if (rst_n && (u_alloc.u_blocks.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_read)) begin
+      scrub_reads++;
+    end
+  end
+
+  // Expected codes from the design's encoder, whose own unit test checks it
+  arl_alloc_pkg::block_word_t encoder_state;
+  logic [StateCodeWidth-1:0] encoder_state_code;
+  arl_alloc_pkg::recycle_entry_t encoder_entry;
+  logic [EntryCodeWidth-1:0] encoder_entry_code;
+
+  arl_secded_enc #(
+      .DataWidth($bits(arl_alloc_pkg::block_word_t))
+  ) u_state_encoder (
+      .data(encoder_state),
+      .code(encoder_state_code)
+  );
+
+  arl_secded_enc #(
+      .DataWidth($bits(arl_alloc_pkg::recycle_entry_t))
+  ) u_entry_encoder (
+      .data(encoder_entry),
+      .code(encoder_entry_code)
+  );
+
+  function automatic logic [StateCodeWidth-1:0] state_word(int block);
+    return u_alloc.u_blocks.u_state.gen_behavioral.mem[block];
+  endfunction
+
+  task automatic set_state_word(int block, logic [StateCodeWidth-1:0] word);
+    u_alloc.u_blocks.u_state.gen_behavioral.mem[block] = word;
+  endtask
+
+  function automatic logic [EntryCodeWidth-1:0] ring_word(int level, int addr);
+    case (level)
+      0: return u_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr];
+      1: return u_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr];
+      default: return u_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr];
+    endcase
+  endfunction
+
+  task automatic set_ring_word(int level, int addr, logic [EntryCodeWidth-1:0] word);
+    case (level)
+      0: u_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
+      1: u_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
+      default: u_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
+    endcase
+  endtask
+
+  // Scrub slot naming one word, at the tap for one cycle
+  task automatic scrub_once(logic [7:0] table_id, int addr);
+    tick();
+    tap_alloc_target = '{table_id: table_id_t'(table_id), addr: TableWriteAddrWidth'(addr)};
+  endtask
+
+  function automatic bit event_is(ecc_event_t item, ecc_source_e source, logic [7:0] table_id,
+                                  int addr, bit twice);
+    return item.source == source && item.table_id == table_id_t'(table_id)
+        && int'(item.addr) == addr && item.corrected == !twice && item.uncorrectable == twice;
+  endfunction
+
+  // The scrub events of the last scrub_once: exactly one, of this word and kind
+  task automatic expect_scrub_event(string what, logic [7:0] table_id, int addr, bit twice);
+    idle(8);
+    if (scrub_events.size() != 1 || !event_is(scrub_events[0], EccSourceScrub, table_id, addr,
+                                               twice)) begin
+      fail($sformatf("%s: %0d scrub events, expected one %s event for table %h word %0d", what,
+                     scrub_events.size(), twice ? "uncorrectable" : "corrected", table_id, addr));
+    end
+    scrub_events.delete();
+  endtask
+
+  function automatic int pick_owned_level(int level);
+    for (int block = 0; block < Blocks; block++) begin
+      if (state[block] == Owned && block_level[block] == level) return block;
+    end
+    return -1;
+  endfunction
+
+  // Grants of one level in settled passes until the level owns at least count blocks
+  task automatic own_blocks(int level, int count);
+    alloc_answer_e answer;
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      int owned = 0;
+      bit failed = 1'b0;
+      for (int block = 0; block < Blocks; block++) begin
+        if (state[block] == Owned && block_level[block] == level) owned++;
+      end
+      if (owned >= count) return;
+      command_seq++;
+      quiet();
+      for (int index = 0; index < ListEntries && !failed; index++) begin
+        request(level, answer);
+        if (answer != AllocGranted) failed = 1'b1;
+      end
+      idle(6);
+      if (failed) begin
+        cancel();
+        wait_retry_ready();
+      end else begin
+        settle();
+        quiet();
+        grace_end();
+        quiet();
+      end
+    end
+    fail($sformatf("could not own %0d blocks of level %0d", count, level + 1));
+  endtask
+
+  // Planted errors in the state RAM and in level 1's recycle FIFO, each scrubbed once
+  task automatic directed_scrub();
+    int block;
+    int addr;
+    int index;
+    int head;
+    owner_tag_t tag;
+    logic [StateCodeWidth-1:0] state_clean;
+    logic [StateCodeWidth-1:0] state_planted;
+    logic [EntryCodeWidth-1:0] ring_clean;
+    logic [EntryCodeWidth-1:0] ring_planted;
+    alloc_answer_e answer;
+
+    // Level 1 owns a dozen blocks and has six more entries waiting, three of them in the RAM
+    own_blocks(0, 18);
+    quiet();
+    for (int count = 0; count < 6; count++) begin
+      block = pick_owned_level(0);
+      release_block(block, owner_tag[block]);
+    end
+    quiet();
+    scrub_events.delete();
+    owner_events.delete();
+    if (u_alloc.gen_fifo[0].u_fifo.ram_count_q < 3) fail("scrub: level 1 FIFO has no RAM entries");
+
+    // State word, one bit: written back clean
+    block = pick_owned_level(0);
+    state_clean = state_word(block);
+    state_planted = state_clean;
+    state_planted[3] ^= 1'b1;
+    set_state_word(block, state_planted);
+    scrub_once({UnitAlloc, MemAllocState}, block);
+    expect_scrub_event("state word", {UnitAlloc, MemAllocState}, block, 1'b0);
+    if (state_word(block) !== state_clean) fail("scrub: corrected state word not written back");
+
+    // State word, two bits: logged and left
+    state_planted = state_clean;
+    state_planted[5] ^= 1'b1;
+    state_planted[6] ^= 1'b1;
+    set_state_word(block, state_planted);
+    scrub_once({UnitAlloc, MemAllocState}, block);
+    expect_scrub_event("state word, two bits", {UnitAlloc, MemAllocState}, block, 1'b1);
+    if (state_word(block) !== state_planted) fail("scrub: uncorrectable state word was rewritten");
+    set_state_word(block, state_clean);
+
+    // State word, one bit, and a release that writes the word after the scrub read
+    tag = owner_tag[block];
+    state_planted = state_clean;
+    state_planted[7] ^= 1'b1;
+    set_state_word(block, state_planted);
+    state_written_back[block] = 1'b0;
+    scrub_once({UnitAlloc, MemAllocState}, block);
+    tick();
+    release_block(block, tag);
+    expect_scrub_event("state word before a release", {UnitAlloc, MemAllocState}, block, 1'b0);
+    quiet();
+    encoder_state = '{owned: 1'b0, tag: tag};
+    #1;
+    if (state_written_back[block]) fail("scrub: state write-back after the release wrote the word");
+    if (state_word(block) !== encoder_state_code) fail("scrub: released state word overwritten");
+    scrub_events.delete();
+
+    // FIFO entry in the RAM, one bit: written back clean
+    head = u_alloc.gen_fifo[0].u_fifo.head_count_q;
+    addr = u_alloc.gen_fifo[0].u_fifo.read_ptr_q;
+    encoder_entry = '{
+        block: SpareBlockWidth'(fifo[0][head].block),
+        generation: arl_alloc_pkg::GenerationWidth'(fifo[0][head].generation)
+    };
+    #1;
+    ring_clean = ring_word(0, addr);
+    if (ring_clean !== encoder_entry_code) fail("scrub: FIFO RAM does not hold the model's entry");
+    ring_planted = ring_clean;
+    ring_planted[2] ^= 1'b1;
+    set_ring_word(0, addr, ring_planted);
+    scrub_once({UnitAlloc, MemAllocFifoFirst}, addr);
+    expect_scrub_event("FIFO entry", {UnitAlloc, MemAllocFifoFirst}, addr, 1'b0);
+    if (ring_word(0, addr) !== ring_clean) fail("scrub: corrected FIFO entry not written back");
+
+    // Free word at the write pointer, one bit, and a push into it after the scrub read
+    addr = u_alloc.gen_fifo[0].u_fifo.write_ptr_q;
+    ring_planted = ring_word(0, addr);
+    ring_planted[4] ^= 1'b1;
+    set_ring_word(0, addr, ring_planted);
+    ring_written_back[0][addr] = 1'b0;
+    block = pick_owned_level(0);
+    scrub_once({UnitAlloc, MemAllocFifoFirst}, addr);
+    release_block(block, owner_tag[block]);
+    expect_scrub_event("FIFO word before a push", {UnitAlloc, MemAllocFifoFirst}, addr, 1'b0);
+    quiet();
+    encoder_entry = '{
+        block: SpareBlockWidth'(block),
+        generation: arl_alloc_pkg::GenerationWidth'(page_generation[page_of(block)])
+    };
+    #1;
+    if (ring_written_back[0][addr]) fail("scrub: FIFO write-back after the push wrote the word");
+    if (ring_word(0, addr) !== encoder_entry_code) fail("scrub: pushed FIFO entry overwritten");
+
+    // FIFO entry, two bits: logged and left, then dropped at the head with only its own block
+    // lost, and its page no longer waits
+    head = u_alloc.gen_fifo[0].u_fifo.head_count_q;
+    addr = (u_alloc.gen_fifo[0].u_fifo.read_ptr_q + 1) % Blocks;
+    index = head + 1;
+    ring_clean = ring_word(0, addr);
+    ring_planted = ring_clean;
+    ring_planted[1] ^= 1'b1;
+    ring_planted[2] ^= 1'b1;
+    set_ring_word(0, addr, ring_planted);
+    scrub_once({UnitAlloc, MemAllocFifoFirst}, addr);
+    expect_scrub_event("FIFO entry, two bits", {UnitAlloc, MemAllocFifoFirst}, addr, 1'b1);
+    if (ring_word(0, addr) !== ring_planted) fail("scrub: uncorrectable FIFO entry was rewritten");
+    block = fifo[0][index].block;
+    fifo[0][index].generation = -1;
+    lost[block] = 1'b1;
+    lost_count++;
+    owner_events.delete();
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      bit failed = 1'b0;
+      bit present = 1'b0;
+      foreach (fifo[0][item]) if (fifo[0][item].generation < 0) present = 1'b1;
+      if (!present) break;
+      command_seq++;
+      quiet();
+      for (int count = 0; count < ListEntries && !failed; count++) begin
+        request(0, answer);
+        if (answer != AllocGranted) failed = 1'b1;
+      end
+      idle(6);
+      if (failed) begin
+        cancel();
+        wait_retry_ready();
+      end else begin
+        settle();
+        quiet();
+        grace_end();
+        quiet();
+      end
+    end
+    if (owner_events.size() != 1 || !event_is(owner_events[0], EccSourceUpdate,
+                                              {UnitAlloc, MemAllocFifoFirst}, addr, 1'b1)) begin
+      fail($sformatf("scrub: %0d allocator events for the dropped FIFO entry", owner_events.size()));
+    end
+    owner_events.delete();
+    scrub_events.delete();
+    check_quiet("scrub, entry dropped");
+    $display("scrub: block %0d lost with its FIFO entry, %0d scrub reads so far", block,
+             scrub_reads);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -943,6 +1290,9 @@ module arl_tb_spare_alloc;
     walker_alloc_cancel = 1'b0;
     walker_alloc_grace_end = 1'b0;
     cp_alloc_release = '0;
+    tap_alloc_target = '{table_id: table_id_t'(ScrubTableNone), addr: '0};
+    background_scrub = 1'b0;
+    scrub_reads = 0;
     model_reset();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -957,6 +1307,7 @@ module arl_tb_spare_alloc;
     check_quiet("regrant");
     directed_release();
     check_quiet("release");
+    background_scrub = 1'b1;
     random_traffic(400);
     check_quiet("random, first round");
     random_traffic(600);
@@ -968,6 +1319,10 @@ module arl_tb_spare_alloc;
     release_all(70);
     random_traffic(600);
     check_quiet("random, third round");
+    background_scrub = 1'b0;
+    if (scrub_reads < 10000) fail($sformatf("only %0d scrub reads under traffic", scrub_reads));
+    directed_scrub();
+    check_quiet("scrub");
 
     // Conservation: give everything back and check that every block can be granted again
     release_all(100);

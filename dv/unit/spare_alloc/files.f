@@ -4,8 +4,10 @@ rtl/arl_alloc_pkg.sv
 rtl/arl_sram_1r1w.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_spare_alloc_fifo.sv
 rtl/arl_spare_alloc_blocks.sv
 rtl/arl_spare_alloc.sv
+dv/checkers/arl_scrubber_checker.sv
 dv/checkers/arl_spare_alloc_checker.sv
 dv/unit/spare_alloc/arl_tb_spare_alloc.sv
