@@ -150,8 +150,7 @@ module arl_vrf_stats
   end
 
   // Scrub target, taken from a scrub slot at the tap and held until its copy is free. It lines up
-  // with the op picked in the same cycle.
-  // Only the target of the access slot is used
+  // with the op picked in the same cycle, and only the target of the access slot is used.
   /* verilator lint_off UNUSEDSIGNAL */
   access_slot_t tap_access;
   /* verilator lint_on UNUSEDSIGNAL */

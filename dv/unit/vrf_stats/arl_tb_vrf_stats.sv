@@ -12,6 +12,8 @@ module arl_tb_vrf_stats;
   localparam int unsigned Vrfs = 4096;
   localparam int unsigned SnapshotLatency = 4;
   localparam int unsigned FreeSlotGap = 48;
+  localparam int unsigned Copies = 2;
+  localparam int unsigned CodeWidth = ecc_code_width($bits(vrf_counters_t));
 
   logic clk;
   logic rst_n;
@@ -25,6 +27,7 @@ module arl_tb_vrf_stats;
   stats_snapshot_t stats_regs_snapshot;
   logic init_done;
   ecc_event_t ecc_event;
+  ecc_event_t scrub_event;
 
   arl_vrf_stats u_dut (
       .clk                (clk),
@@ -33,7 +36,8 @@ module arl_tb_vrf_stats;
       .regs_stats_request (regs_stats_request),
       .stats_regs_snapshot(stats_regs_snapshot),
       .init_done          (init_done),
-      .ecc_event          (ecc_event)
+      .ecc_event          (ecc_event),
+      .scrub_event        (scrub_event)
   );
 
   // Failure reporting
@@ -55,6 +59,8 @@ module arl_tb_vrf_stats;
   int unsigned pending_vrf;
   logic pending_clear;
   int unsigned pending_wait;
+  int unsigned last_take_wait;
+  int unsigned last_take_cycle;
 
   typedef struct {
     longint unsigned lookups;
@@ -199,6 +205,8 @@ module arl_tb_vrf_stats;
         park_valid = 1'b1;
         park_vrf   = slot.vrf;
       end
+      last_take_wait = pending_wait;
+      last_take_cycle = cycle;
       if (pending_wait != 0) takes_waited++;
       if (pending_wait > max_wait) max_wait = pending_wait;
       pending = 1'b0;
@@ -248,7 +256,21 @@ module arl_tb_vrf_stats;
     slot = lookup_slot($urandom_range(0, Vrfs - 1));
     slot.kind = slot_kind_e'($urandom_range(0, 7));
     if (slot.kind == SlotLookup) slot.kind = SlotIdle;
+    // Scrub targets in the statistics tables come only from the scrub cases below
+    if (slot.key[31:28] == UnitStats) slot.key[31:24] = ScrubTableNone;
     return slot;
+  endfunction
+
+  function automatic slot_t scrub_slot(input logic [7:0] table_id, input int unsigned addr);
+    slot_t slot;
+    slot = '0;
+    slot.kind = SlotScrub;
+    slot.key[ScrubTargetWidth-1:0] = {table_id, TableWriteAddrWidth'(addr)};
+    return slot;
+  endfunction
+
+  function automatic logic [7:0] copy_table(input int unsigned copy);
+    return {UnitStats, 4'(MemStatsCopyFirst + 4'(copy))};
   endfunction
 
   task automatic idle(input int unsigned cycles);
@@ -301,6 +323,330 @@ module arl_tb_vrf_stats;
       u_dut.g_copy[0].u_counter_ram.gen_behavioral.mem[vrf][first] ^= 1'b1;
       if (twice) u_dut.g_copy[0].u_counter_ram.gen_behavioral.mem[vrf][first+1] ^= 1'b1;
     end
+  endtask
+
+  // Backdoor access to one word of one copy
+  function automatic logic [CodeWidth-1:0] copy_word(input int unsigned copy,
+                                                     input int unsigned vrf);
+    if (copy == 0) return u_dut.g_copy[0].u_counter_ram.gen_behavioral.mem[vrf];
+    return u_dut.g_copy[1].u_counter_ram.gen_behavioral.mem[vrf];
+  endfunction
+
+  task automatic set_copy_word(input int unsigned copy, input int unsigned vrf,
+                               input logic [CodeWidth-1:0] word);
+    if (copy == 0) u_dut.g_copy[0].u_counter_ram.gen_behavioral.mem[vrf] = word;
+    else u_dut.g_copy[1].u_counter_ram.gen_behavioral.mem[vrf] = word;
+  endtask
+
+  // Scrub events and scrub accesses seen at the ports
+  ecc_event_t scrub_events[$];
+  bit scrub_word_read[Copies][Vrfs];
+  int unsigned scrub_reads;
+  int unsigned scrub_writes;
+  bit scrub_write_seen[Copies][Vrfs];
+
+  always @(posedge clk) begin
+    if (rst_n && (scrub_event.corrected || scrub_event.uncorrectable)) begin
+      scrub_events.push_back(scrub_event);
+    end
+    if (rst_n && u_dut.g_copy[0].u_scrub_port.port_mem_read) begin
+      scrub_word_read[0][u_dut.g_copy[0].u_scrub_port.port_mem_addr] = 1'b1;
+      scrub_reads++;
+    end
+    if (rst_n && u_dut.g_copy[1].u_scrub_port.port_mem_read) begin
+      scrub_word_read[1][u_dut.g_copy[1].u_scrub_port.port_mem_addr] = 1'b1;
+      scrub_reads++;
+    end
+    if (rst_n && u_dut.g_copy[0].u_scrub_port.port_mem_write) begin
+      scrub_write_seen[0][u_dut.g_copy[0].u_scrub_port.port_mem_addr] = 1'b1;
+      scrub_writes++;
+    end
+    if (rst_n && u_dut.g_copy[1].u_scrub_port.port_mem_write) begin
+      scrub_write_seen[1][u_dut.g_copy[1].u_scrub_port.port_mem_addr] = 1'b1;
+      scrub_writes++;
+    end
+  end
+
+  // Planted errors: copy, VRF, the clean and the planted word
+  typedef struct {
+    int unsigned copy;
+    int unsigned vrf;
+    logic twice;
+    logic [CodeWidth-1:0] clean;
+    logic [CodeWidth-1:0] planted;
+  } plant_t;
+
+  plant_t plants[$];
+
+  task automatic plant(input int unsigned copy, input int unsigned vrf, input logic twice);
+    plant_t item;
+    int unsigned first;
+    first = $urandom_range(0, 62);
+    item.copy = copy;
+    item.vrf = vrf;
+    item.twice = twice;
+    item.clean = copy_word(copy, vrf);
+    item.planted = item.clean;
+    item.planted[first] ^= 1'b1;
+    if (twice) item.planted[first+1] ^= 1'b1;
+    set_copy_word(copy, vrf, item.planted);
+    plants.push_back(item);
+  endtask
+
+  function automatic bit scrub_event_of(input ecc_event_t item, input int unsigned copy,
+                                        input int unsigned vrf, input logic twice);
+    return item.source == EccSourceScrub && item.table_id == table_id_t'(copy_table(copy))
+        && item.addr == TableWriteAddrWidth'(vrf) && item.corrected == !twice
+        && item.uncorrectable == twice;
+  endfunction
+
+  // Full lookup rate on traffic VRFs, with a scrub slot in every interval slots. Scrub slots
+  // alternate between a read of the next word of the walk and an empty one, as the scrubber
+  // sends them. Returns once the walk has named every word of both copies.
+  task automatic scrub_walk(input int unsigned interval, input int unsigned vrf_low,
+                            input int unsigned vrf_high, input int unsigned request_percent);
+    int unsigned position;
+    bit gap;
+    int unsigned slot_index;
+    position = 0;
+    gap = 1'b0;
+    slot_index = 0;
+    while (position < Copies * Vrfs || gap) begin
+      slot_t slot;
+      logic request;
+      int unsigned request_vrf;
+      if (slot_index % interval == interval - 1) begin
+        if (gap) begin
+          slot = scrub_slot(ScrubTableNone, 0);
+        end else begin
+          slot = scrub_slot(copy_table(position / Vrfs), position % Vrfs);
+          position++;
+        end
+        gap = !gap;
+      end else begin
+        slot = lookup_slot($urandom_range(vrf_low, vrf_high));
+      end
+      request = !pending && ($urandom_range(1, 100) <= request_percent);
+      request_vrf = $urandom_range(vrf_low, vrf_high);
+      step(slot, request, request_vrf, $urandom_range(0, 3) == 0);
+      slot_index++;
+    end
+  endtask
+
+  // Planted errors in VRFs outside the traffic, a full walk at full lookup rate, then every
+  // traffic VRF against the model
+  task automatic scrub_case_walk();
+    int unsigned interval;
+    int unsigned lookups_before;
+    ecc_event_t residual[$];
+    int unsigned residual_left;
+    interval = 4;
+
+    // The cases above leave errored words in copies that no longer hold their VRF's count. A
+    // first walk writes the correctable ones back and finds the uncorrectable ones, which stay.
+    drain();
+    scrub_events.delete();
+    scrub_walk(interval, 0, 1023, 0);
+    drain();
+    idle(8);
+    residual = scrub_events;
+    residual_left = 0;
+    foreach (residual[index]) residual_left += int'(residual[index].uncorrectable);
+    $display("scrub walk: %0d errored words left by earlier cases, %0d uncorrectable",
+             residual.size(), residual_left);
+
+    plants.delete();
+    scrub_events.delete();
+    foreach (scrub_word_read[copy, vrf]) scrub_word_read[copy][vrf] = 1'b0;
+    scrub_reads = 0;
+    for (int unsigned index = 0; index < 24; index++) begin
+      int unsigned vrf;
+      int unsigned copy;
+      bit taken;
+      do begin
+        taken = 1'b0;
+        vrf = $urandom_range(2048, Vrfs - 1);
+        copy = $urandom_range(0, 1);
+        foreach (plants[other]) if (plants[other].vrf == vrf) taken = 1'b1;
+        foreach (residual[other]) if (int'(residual[other].addr) == vrf) taken = 1'b1;
+      end while (taken);
+      plant(copy, vrf, index % 4 == 3);
+    end
+    lookups_before = lookups_driven;
+    scrub_walk(interval, 0, 1023, 0);
+    drain();
+    idle(8);
+
+    // Every word was read in a slot left free by counting
+    begin
+      int unsigned missed = 0;
+      foreach (scrub_word_read[copy, vrf]) if (!scrub_word_read[copy][vrf]) missed++;
+      if (missed != 0) fail($sformatf("scrub walk at full rate left %0d words unread", missed));
+    end
+    if (lookups_driven - lookups_before < (interval - 1) * Copies * Vrfs * 2) begin
+      fail("scrub walk ran below full lookup rate");
+    end
+
+    // One event per planted word, corrected words written back, uncorrectable ones left
+    foreach (plants[index]) begin
+      int unsigned found = 0;
+      logic [CodeWidth-1:0] now;
+      foreach (scrub_events[event_index]) begin
+        if (scrub_event_of(scrub_events[event_index], plants[index].copy, plants[index].vrf,
+                           plants[index].twice)) begin
+          found++;
+        end
+      end
+      if (found != 1) begin
+        fail($sformatf("copy %0d VRF %0d: %0d scrub events for the planted word",
+                       plants[index].copy, plants[index].vrf, found));
+      end
+      now = copy_word(plants[index].copy, plants[index].vrf);
+      if (!plants[index].twice && now !== plants[index].clean) begin
+        fail($sformatf("copy %0d VRF %0d: corrected word not written back",
+                       plants[index].copy, plants[index].vrf));
+      end
+      if (plants[index].twice && now !== plants[index].planted) begin
+        fail($sformatf("copy %0d VRF %0d: uncorrectable word was rewritten",
+                       plants[index].copy, plants[index].vrf));
+      end
+      if (plants[index].twice) set_copy_word(plants[index].copy, plants[index].vrf,
+                                             plants[index].clean);
+    end
+    foreach (residual[index]) begin
+      int unsigned found = 0;
+      foreach (scrub_events[event_index]) begin
+        if (scrub_events[event_index].table_id == residual[index].table_id
+            && scrub_events[event_index].addr == residual[index].addr) begin
+          found++;
+        end
+      end
+      if (found != int'(residual[index].uncorrectable)) begin
+        fail($sformatf("table %h word %0d: %0d events on the second walk", residual[index].table_id,
+                       residual[index].addr, found));
+      end
+    end
+    if (scrub_events.size() != plants.size() + residual_left) begin
+      fail($sformatf("%0d scrub events for %0d planted and %0d left words", scrub_events.size(),
+                     plants.size(), residual_left));
+    end
+    $display("scrub walk: %0d reads at one scrub slot in %0d, %0d events, %0d write-backs",
+             scrub_reads, interval, scrub_events.size(), scrub_writes);
+
+    // No count lost or late: every traffic VRF against the model
+    for (int unsigned vrf = 0; vrf < 1024; vrf++) begin
+      step('0, 1'b1, vrf, 1'b0);
+      step('0, 1'b0, 0, 1'b0);
+    end
+    drain();
+  endtask
+
+  // A write of the word after the scrub read drops the write-back. The stale copy of a VRF is
+  // read, and the first lookup of the VRF behind it writes that copy before the corrected word
+  // could go back.
+  task automatic scrub_case_touch();
+    int unsigned dropped;
+    dropped = 0;
+    for (int unsigned round = 0; round < 16; round++) begin
+      int unsigned vrf;
+      int unsigned copy;
+      int unsigned events_before;
+      vrf = $urandom_range(0, 1023);
+      drain();
+      copy = !u_dut.copy_current_q[vrf];
+      plant(copy, vrf, 1'b0);
+      scrub_write_seen[copy][vrf] = 1'b0;
+      events_before = scrub_events.size();
+      step(scrub_slot(copy_table(copy), vrf), 1'b0, 0, 1'b0);
+      repeat (6) step(lookup_slot(vrf), 1'b0, 0, 1'b0);
+      step(scrub_slot(ScrubTableNone, 0), 1'b0, 0, 1'b0);
+      drain();
+      idle(8);
+      if (scrub_events.size() != events_before + 1
+          || !scrub_event_of(scrub_events[events_before], copy, vrf, 1'b0)) begin
+        fail($sformatf("touch round %0d: the scrub read of copy %0d VRF %0d was not reported",
+                       round, copy, vrf));
+      end
+      if (scrub_write_seen[copy][vrf]) begin
+        fail($sformatf("touch round %0d: write-back after a lookup wrote copy %0d VRF %0d",
+                       round, copy, vrf));
+      end else begin
+        dropped++;
+      end
+      snapshot(vrf, 1'b0);
+    end
+    plants.delete();
+    $display("scrub touch: %0d write-backs dropped after a lookup wrote the word", dropped);
+  endtask
+
+  // Three snapshots at full rate with one slot in every interval that is not a lookup. The
+  // first parks a lookup, the second takes the next free slot and keeps the parked count, and
+  // the third waits for the free slot after. Each wait stays within the interval, and a fourth
+  // snapshot after a free slot that no snapshot took is served at once. Even rounds start right
+  // after a free slot, so the second request always comes before the next one.
+  task automatic snapshot_case_three();
+    int unsigned interval;
+    int unsigned third_waited;
+    interval = 16;
+    third_waited = 0;
+    for (int unsigned round = 0; round < 24; round++) begin
+      int unsigned slot_index;
+      int unsigned snapshot_vrf[4];
+      int unsigned waits[4];
+      int unsigned issued;
+      int unsigned taken;
+      int unsigned next_request;
+      bit fourth_ready;
+      drain();
+      snapshot_vrf = '{5, 7, 11, 13};
+      slot_index = (round % 2 == 0) ? 0 : $urandom_range(0, interval - 1);
+      issued = 0;
+      taken = 0;
+      next_request = 0;
+      fourth_ready = 1'b0;
+      while (taken < 4) begin
+        slot_t slot;
+        logic request;
+        bit free_slot;
+        free_slot = slot_index % interval == interval - 1;
+        // Even rounds never repeat a lookup VRF, so no lookup empties the buffer by a merge
+        if (free_slot) slot = scrub_slot(ScrubTableNone, 0);
+        else if (round % 2 == 0) slot = lookup_slot(100 + slot_index % 100);
+        else slot = lookup_slot($urandom_range(100, 199));
+
+        // Software writes the next request once busy reads clear. The fourth waits until a free
+        // slot has passed with no snapshot pending.
+        request = !pending && issued == taken && issued < 4 && cycle >= next_request
+            && (issued < 3 || fourth_ready);
+        if (taken == 3 && !pending && free_slot) fourth_ready = 1'b1;
+        step(slot, request, request ? snapshot_vrf[issued] : 0, 1'b0);
+        if (request) issued++;
+        if (last_take_cycle == cycle && issued > taken) begin
+          waits[taken] = last_take_wait;
+          taken++;
+          next_request = cycle + SnapshotLatency + 1;
+        end
+        slot_index++;
+      end
+      for (int unsigned index = 0; index < 4; index++) begin
+        if (waits[index] > interval - 1) begin
+          fail($sformatf("snapshot %0d of round %0d waited %0d cycles, bound %0d", index + 1,
+                         round, waits[index], interval - 1));
+        end
+      end
+      if (waits[0] != 0) fail($sformatf("round %0d: first snapshot waited", round));
+      if (waits[3] != 0) begin
+        fail($sformatf("round %0d: snapshot after the buffer emptied waited %0d cycles", round,
+                       waits[3]));
+      end
+      if (waits[2] != 0) third_waited++;
+      if (round % 2 == 0 && (waits[1] == 0 || waits[2] == 0)) begin
+        fail($sformatf("round %0d: snapshots 2 and 3 waited %0d and %0d cycles, expected both",
+                       round, waits[1], waits[2]));
+      end
+    end
+    if (third_waited == 0) fail("the third snapshot never waited behind the second");
+    $display("three snapshots: the third waited in %0d of 24 rounds", third_waited);
   endtask
 
   task automatic wait_init();
@@ -439,6 +785,13 @@ module arl_tb_vrf_stats;
              ));
       end
     end
+
+    // Scrub reads and write-backs in the cycles that counting leaves free
+    scrub_case_walk();
+    scrub_case_touch();
+
+    // Snapshots back to back at full rate
+    snapshot_case_three();
 
     // Reset in mid-traffic clears every counter
     traffic(500, 0, 63, 100, 10, 0);

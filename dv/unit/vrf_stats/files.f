@@ -2,8 +2,10 @@ rtl/arl_pkg.sv
 rtl/arl_stats_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_vrf_stats.sv
+dv/checkers/arl_scrubber_checker.sv
 dv/checkers/arl_sram_sp_checker.sv
 dv/checkers/arl_vrf_stats_checker.sv
 dv/unit/vrf_stats/arl_tb_vrf_stats_bind.sv
