@@ -54,7 +54,7 @@ yet.
      - Lookups at full rate keep the statistics read port busy every cycle, so a counter read never returns, and a VRF with only its /0 route needs two read-modify-writes per lookup.
      - medium
      - One word per VRF holds both counters, with same-VRF forwarding and a coalescing buffer that gives a host or scrub read the port within a stated wait.
-     - The vrf_stats unit test compares every snapshot with a model at full lookup rate on one VRF, on four VRFs and on all 4,096, with clears, ECC errors and a reset in mid-traffic, and its checker bounds the wait of a snapshot by the next slot that is not a lookup. Planned: scrub coverage of the statistics table.
+     - The vrf_stats unit test compares every snapshot with a model at full lookup rate on one VRF, on four VRFs and on all 4,096, with clears, ECC errors and a reset in mid-traffic, and its checker bounds the wait of a snapshot by the next slot that is not a lookup. The same test scrubs both copies at full lookup rate (row 15).
    * - 8
      - 256K uniform IPv6 routes give about 480K bounds. With route bounds as internal keys the fan-out is about 8, and six levels hold only about 150K intervals.
      - high
@@ -133,8 +133,8 @@ yet.
    * - 15
      - A block is owned under a stable route for days, and its allocator state word is never read because no scrub slot names the allocator's RAMs. After two upsets the delete that frees it reads the word uncorrectable and ignores the free, so the block stays live and its page never returns to the pool. A waiting recycle FIFO entry that reads back uncorrectable is dropped, but its page number is in the lost word, so that page's count of waiting entries never reaches zero and it is parked for good after 255 further returns. The two statistics copies are missing from the scrub order as well, although the interface says every SECDED word is scrubbed.
      - low
-     - Open. The allocator state RAM and both statistics copies should join the scrub order, and the waiting-entry counts should be kept without relying on the data of a dropped entry.
-     - Planned: top-level test update_ecc_allocator, a double error planted in an owned block's state word and in a waiting FIFO entry, and the allocator's formal proof with a 2-bit generation.
+     - The block state RAM (0x90), the three recycle FIFO rings (0x91 to 0x93) and both statistics copies (0xA0, 0xA1) follow the resolver in the scrub order, with the write-back dropped after any owner write of the word. The statistics copies are scrubbed only in cycles that counting leaves free. Each page keeps, per FIFO, the push number of its newest entry and stops waiting at the pop with that number, so a dropped entry clears its page without its data. An uncorrectable FIFO entry loses its block until the page next returns to the pool.
+     - The spare_alloc unit test scrubs a planted single and double error in a state word and in a FIFO entry, drops the write-back after a release and after a push that follow the scrub read, drops an uncorrectable entry and checks every page's waiting flag against its model, and scrubs at random during its traffic. The vrf_stats unit test walks both copies at full lookup rate with planted errors and checks every count, and drops the write-back after a lookup writes the word. Planned: top-level test update_ecc_allocator, and the allocator's formal proof with a 2-bit generation.
    * - 16
      - An add's token low slot wins at fixed level 5, and its action read is uncorrectable. The error is merged into the slot at spare level 1, whose walk stage checks only its own node read, and a spare level's action error is merged at the next spare level or in the resolver, which no stage checks. The add completes done, although an uncorrectable read anywhere in the read pass must give ECC abort. The walker uses no action value that it reads, so no table word is wrong.
      - low
@@ -143,8 +143,8 @@ yet.
    * - 17
      - SCRUB_INTERVAL is 0 and every slot is a lookup apart from token slots. Snapshot 1 of VRF 5 takes its read at once and parks a lookup of VRF 9. Snapshot 2 of VRF 7 then takes the next token slot, so the parked count is not added there. The interface says the buffer empties at that slot and that the first snapshot after it never waits, but snapshot 3 waits for the next slot that is not a lookup.
      - low
-     - Open. The interface should say that the buffer empties at the next slot that is not a lookup and is not taken by a snapshot. The counts stay exact.
-     - Planned: vrf_stats unit test case of three snapshots at full rate, checking each wait against the stated bound.
+     - The interface now says that the buffer empties at the next slot that is not a lookup and is not taken by a snapshot, and gives this case as its example. The counts stay exact.
+     - The vrf_stats unit test runs 24 rounds of three snapshots and a fourth at full rate with one free slot in 16, checks each wait against that interval, checks that the second and third wait when the first parks a lookup, and that the fourth, after a free slot that no snapshot took, does not wait.
    * - 18
      - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
      - low

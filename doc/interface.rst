@@ -466,18 +466,32 @@ Order   Tables                           Words
 30      0x84 thresholds 32-63            4,096
 31      0x81 ECMP member                 262,144
 32      0x82 next hop                    65,536
+33      0x90 allocator block state       8,192
+34      0x91 recycle FIFO, spare level 1 8,192
+35      0x92 recycle FIFO, spare level 2 8,192
+36      0x93 recycle FIFO, spare level 3 8,192
+37      0xA0 statistics copy 0           4,096
+38      0xA1 statistics copy 1           4,096
 ======= ================================ ========================================
 
 Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
-for a write-back, so a pass of the shipped build takes about 13 million scrub slots (24 ms at
-533 MHz with every slot given to the scrubber).
+for a write-back, so a pass of the shipped build takes 14,544,896 scrub slots (27 ms at 533 MHz
+with every slot given to the scrubber).
+
+The allocator RAMs and the statistics copies are not on the lookup path. They are read when the
+scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free, and
+a scrub slot of another word of the same unit cancels a read that is still waiting. The
+statistics copies are read and written back only in cycles that no lookup count and no snapshot
+needs, so scrubbing never delays or loses a count. The statistics section below gives the pass
+time of the copies under full traffic.
 
 SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
 [31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
 there, after the byte strobes are applied to the current value. A table id that is not in the
 order above leaves the position unchanged, and an address beyond the table's last word starts the
 table at address 0. Software can use this to scrub a region at once, for example after a
-correctable event in the log.
+correctable event in the log. The walk ends with the last word of table 0xA1 (address 0xFFF), so
+a write of 0xA1000FF0 makes the scrubber complete a pass after 16 more reads.
 
 ECC error log
 -------------
@@ -514,6 +528,12 @@ An invalid entry reads 0. When a word of an ECMP group errs, the table is the on
 group tables (0x80, 0x83, 0x84) whose word erred, the uncorrectable one first. For example, a
 lookup that corrects one bit in level 3's action at address 0x1234 gives ELOG_INFO = 0x80004300
 and ELOG_ADDR = 0x00001234.
+
+The allocator logs its own reads (releases, frees and FIFO refills) with source update and its
+table id from `Scrubbed RAMs`_, with the block number or the ring position as address. A counter
+read of a lookup or a snapshot is logged with source lookup, table 0xA0 or 0xA1 for the copy it
+read and the VRF as address. When the allocator sees several errors in one cycle, the entry is
+the uncorrectable one if any, and the counters still count one event.
 
 Per-VRF statistics
 ------------------
@@ -561,13 +581,20 @@ the read in the first cycle in which one of these holds:
 * the slot reaching the resolver is not a lookup;
 * the parked lookup belongs to the snapshot's VRF (the snapshot then includes it).
 
-The buffer empties at the next slot that is not a lookup, or at the next lookup of the parked
-VRF, whichever comes first. Busy clears 6 cycles after the STATS_CTRL write is accepted when the
-read is taken at once, and the wait above comes on top. With SCRUB_INTERVAL = N (not zero), at
-least one slot in every N is not a lookup, so busy clears within N + 6 cycles. The first snapshot
-after the buffer has emptied never waits. With SCRUB_INTERVAL = 0 and a lookup in every slot,
-every read cycle of the table is needed for counting, and a second snapshot waits for the first
-slot that is not a lookup.
+The buffer empties at the next slot that is not a lookup and is not taken by a snapshot, or at
+the next lookup of the parked VRF, whichever comes first. Busy clears 6 cycles after the
+STATS_CTRL write is accepted when the read is taken at once, and the wait above comes on top.
+With SCRUB_INTERVAL = N (not zero), at least one slot in every N is not a lookup, so busy clears
+within N + 6 cycles. The first snapshot after the buffer has emptied never waits. With
+SCRUB_INTERVAL = 0 and a lookup in every slot, every read cycle of the table is needed for
+counting, and a snapshot that finds the buffer full waits for the first slot that is not a
+lookup.
+
+For example, with every slot a lookup apart from token slots, snapshot 1 of VRF 5 takes its read
+at once and parks a lookup of VRF 9. Snapshot 2 of VRF 7 then waits for the next token slot and
+takes it, so the parked count stays in the buffer. Snapshot 3 waits for the token slot after
+that, and only a slot that is neither a lookup nor taken by a snapshot empties the buffer. The
+counts stay exact throughout.
 
 A correctable ECC error in a counter word is corrected and counted in ECC_CORRECTED, and the
 corrected word is written back by the same read-modify-write. An uncorrectable error is counted
@@ -578,6 +605,13 @@ An erroneous word gives one event, at the read-modify-write that reads it. Looku
 of the same VRF in the next three cycles take the word in flight instead of the table, so they
 report no event. A snapshot among them has error clear, and after an uncorrectable word its
 counts are wrong like any later snapshot before the clear.
+
+The scrubber reads both copies of the counter word, including the copy that no longer holds the
+VRF's current counts. A scrub read waits for a cycle in which no lookup count, parked count or
+snapshot reads or writes that copy, so it never delays a count. Under full traffic such a cycle
+comes with each scrub slot, and the 8,192 words of both copies take 16,384 scrub slots of a
+pass. With SCRUB_INTERVAL = 16 that part of the pass lasts 262,144 cycles (0.49 ms at 533 MHz),
+and the copies are read again one full pass later.
 
 Spare occupancy
 ---------------
@@ -856,6 +890,21 @@ Level Node depth Last node      Action depth Last action
 
 A node's ``child_base`` + count and its ``action_base`` + count must stay below the next level's
 node depth and its own level's action depth.
+
+Scrubbed RAMs
+-------------
+
+Some SECDED RAMs hold state of the block rather than tables. Their ids appear only in
+SCRUB_POSITION and ELOG_INFO. A bulk-load entry or a commit target that names one of them is a
+bad command, like any other unknown id.
+
+=========== ================================ ================================= ========
+Table id    RAM                              Address                           Depth
+=========== ================================ ================================= ========
+0x90        spare allocator block state      block 0..8191 (page * 128 + n)    8,192
+0x91..0x93  recycle FIFO of spare level 1..3 ring position 0..8191             8,192
+0xA0, 0xA1  statistics counter copy 0, 1     VRF 0..4095                       4,096
+=========== ================================ ================================= ========
 
 Root entry
 ----------

@@ -506,9 +506,12 @@ Port                         Dir  Type                       Use
 ``alloc_mem_owner_write``    out  ``owner_write_t``          Page taken by a level, or returned
 ``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
                                                              high-water marks, pages in the pool
-``init_done``                out  level                      State RAM cleared, ANDed into
-                                                             ``all_init_done``
+``tap_alloc_target``         in   ``scrub_target_t``         Target of the scrub slot entering the
+                                                             resolver, table 0xFF for any other slot
+``init_done``                out  level                      State RAM and FIFO rings cleared, ANDed
+                                                             into ``all_init_done``
 ``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs
+``scrub_event``              out  ``ecc_event_t``            Scrub reads of the same RAMs
 ============================ ==== ========================== ============================================
 
 A request is registered, decided in the next cycle and answered from a register, so the answer
@@ -525,7 +528,15 @@ SECDED, fronted by a three-entry flop buffer that always holds the head. A push 
 FIFO goes straight into the buffer. Reads from the RAM run one entry ahead of the pops, so a
 drain can pop an entry every cycle. A stale answer starts the drain of that level, which pops
 stale heads until the head is current or the FIFO is empty. An entry that reads back
-uncorrectable is dropped like a stale one, so its block is lost until the next reset.
+uncorrectable is dropped like a stale one, so its block is lost until its page next goes back to
+the pool.
+
+The parking rule needs to know which pages have entries waiting. Each FIFO counts its pushes and
+pops in 14-bit numbers (``push_number_q``, ``pop_number_q``), and every page holds, per FIFO, a
+waiting flag and the push number of its newest entry (``page_waiting_q``, ``page_newest_q``). A
+push sets the flag and the number, and the pop whose number matches clears the flag. A FIFO
+holds at most 8,192 entries, so a number is never in the FIFO twice, and the pop side never looks
+at the entry's data. The returns counter of a page restarts when none of its three flags is set.
 
 The state RAM holds one word per block: an owned flag and the owner tag, 57 bits and 65 with
 SECDED. Tentative grants and blocks in grace are stored as not owned, because the lists hold
@@ -556,9 +567,17 @@ read of a word that is written in the same cycle takes the written word, so two 
 block in consecutive cycles accept only the first.
 
 A settle may follow the last free at once. The accepted frees then move into their grace bank
-when the last state read has returned, and until then they count as blocks in grace. The three
-RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM clears in 128
-cycles after reset.
+when the last state read has returned, and until then they count as blocks in grace. The four
+RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO
+rings clear in 128 cycles after reset.
+
+The state RAM and each FIFO ring have an ``arl_scrub_port`` of their own. The allocator registers
+``tap_alloc_target`` and keeps the target until one of the four ports has read it or the next
+scrub slot brings another. A port reads when its owner does not use the read port in that cycle
+and writes back when its owner does not use the write port, with every owner write (state write,
+ring push) as a touch. Because both ports of a 1R1W RAM are shared, an owner read and a scrub
+write-back of the same word may meet. The RAM then returns the old word, which the owner
+corrects like any other read.
 
 The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
 block counts, because a register write must reset them, and leave the allocator's marks unused.
@@ -627,6 +646,33 @@ The resolver delays the access slot to its three access points (third cycle for 
 tables, sixth for the member table, eighth for the next-hop table) with a small shift register
 rather than carrying the target in its stage registers.
 
+The allocator and the statistics are not in the slot chain. Both take the scrub target from the
+slot entering the resolver (``spare_slot[SpareLevels]``), hold it until the named RAM has a free
+port, and present it to their ports with ``free`` always set, because no lookup reads these RAMs
+at a fixed point. Their RAMs are:
+
+================================================ ========= ===== =========================
+Instance (under ``arl_top``)                     Table     Data  Code layout
+================================================ ========= ===== =========================
+``u_spare_alloc.u_blocks.u_state``               0x90      57    owned [56], tag level
+                                                                 [55:54], parent [53:34],
+                                                                 position [33:32], seq
+                                                                 [31:0], check [64:57]
+``u_spare_alloc.gen_fifo[L-1].u_fifo.u_ring``    0x90 + L  21    block [20:8], generation
+                                                                 [7:0], check [28:21]
+``u_vrf_stats.g_copy[C].u_counter_ram``          0xA0 + C  128   lookups [63:0], default
+                                                                 hits [127:64], check
+                                                                 [135:128] and [143:136]
+================================================ ========= ===== =========================
+
+L is the spare level (1 to 3) and C the copy (0 or 1). The row of each RAM is its table address:
+the block number for the state RAM, the ring position for a FIFO, and the VRF for a counter copy.
+In simulation the words are in ``gen_behavioral.mem[row]`` of each wrapper, as for the other
+tables. A FIFO ring holds its waiting entries, apart from the up to three in the head buffer, at
+the positions from ``read_ptr_q`` up to ``write_ptr_q`` - 1 (modulo 8,192), oldest first. The
+other positions hold old entries or the cleared word, and they are scrubbed all the same. Of the
+two statistics copies, ``copy_current_q[vrf]`` names the one that holds a VRF's counts.
+
 The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
 sources per unit. It registers one pick per cycle and writes it over the oldest of eight entries.
 
@@ -668,6 +714,15 @@ the buffer is empty, when no lookup arrives, or when the parked count is of its 
 arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the parked count
 when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
 most two per counter, hence the 2-bit increments.
+
+Each copy has an ``arl_scrub_port`` that sees the copy as busy in a cycle with a read or a write
+to it. A scrub slot at the tap loads ``scrub_target_r``, which lines up with ``op_r`` of the op
+picked in the same cycle. In a cycle without an op in R the write of W leaves free the copy that
+the scrubber wants, which is the pending read's copy, else a copy with a held word. A scrub slot
+usually yields no op, so the pending read runs in the next cycle, and the write-back runs in the
+cycle after the following scrub slot. When a snapshot or a parked count takes the slot instead,
+the read waits for the next free cycle of its copy. The counts and their timing are the same as
+without the scrubber. ECC events of the read-modify-writes carry the copy's table id and the VRF.
 
 
 Memories
@@ -747,6 +802,9 @@ ECMP member count       7      15     1
 ECMP thresholds, each   512    576    8
 ECMP member             16     24     1
 next hop                32     40     1
+allocator block state   57     65     1
+recycle FIFO entry      21     29     1
+VRF counter word        128    144    2
 ======================= ====== ====== ========
 
 Init

@@ -200,6 +200,16 @@ a word of an update before write slot A. A write-back is dropped when a write
 slot, a table-write slot or a new pending entry touched the word after the
 scrub read, so it never puts an older word over a newer one.
 
+The allocator's block state RAM and recycle FIFO rings and the two statistics
+copies are scrubbed by the same rule. Their owners write them outside any
+slot, so every write of the owner counts as a touch: a state write of a
+settle, free or release, a push into the FIFO ring, and the write of a
+counter word. A scrub read takes the RAM's read port only in a cycle in which
+the owner does not read, and a write-back takes the write port only in a
+cycle in which the owner does not write, so the allocator never waits for
+the scrubber. The FIFO rings are cleared after reset like the state RAM,
+because the scrubber also reads the ring positions that hold no entry.
+
 Skipping after a failed update
 ------------------------------
 
@@ -259,14 +269,36 @@ compared, since the allocator reports the sequence number of the grant.
 
 The page generation is 8 bits wide. An entry would be taken for current after
 its page had gone back to the pool 256 times while the entry waited, so the
-allocator keeps that from happening. For every page it counts the FIFO entries
-that name the page and the pool returns since that count was last zero. A
-page that has been returned 255 times in that span stays in the pool and is
-not handed to any level until the last such entry has left its FIFO. Entries
-leave only when their level asks for a block, so such a page can stay out of
-use for a long time, but it takes 255 page returns to get there and nothing is
-ever granted twice. A parked page counts as a pool page in the statistics and
-not as an available one for requests.
+allocator keeps that from happening. For every page it knows whether any FIFO
+entry names the page, and it counts the pool returns since that was last not
+the case. A page that has been returned 255 times in that span stays in the
+pool and is not handed to any level until the last such entry has left its
+FIFO. Entries leave only when their level asks for a block, so such a page
+can stay out of use for a long time, but it takes 255 page returns to get
+there and nothing is ever granted twice. A parked page counts as a pool page
+in the statistics and not as an available one for requests.
+
+Whether a page has waiting entries must not depend on the data of an entry
+that is dropped, because that data read back wrong. Each FIFO therefore
+numbers its pushes and its pops, and a page keeps, per FIFO, the push number
+of its newest entry there. The page stops waiting in that FIFO at the pop
+with the same number, whether the entry was granted, drained as stale or
+dropped as uncorrectable. For example, page 4 pushes entries 17 and 30 into
+the level 1 FIFO and keeps number 30. Entry 30 reads back uncorrectable and
+is dropped, and pop 30 still clears page 4's flag, so the page is not parked.
+
+An uncorrectable allocator word costs at most one block, for a while:
+
+* A FIFO entry that reads back uncorrectable is dropped at the head like a
+  stale one. Its block is no longer live and is in no FIFO, so it is not
+  granted until its page goes back to the pool, which happens as soon as
+  the page's other blocks are free and it is not its level's current page.
+  The page then starts again from block 0 and hands out the lost block.
+* A state word that reads back uncorrectable refuses the release that reads
+  it (reported as refused) or ignores the free that reads it. The block stays
+  live under its owner, and its page cannot go back to the pool, until a
+  reset. The scrubber finds the first error of such a word in its next pass
+  and corrects it, so a word needs two upsets within one pass to be lost.
 
 Owner tags and releases
 -----------------------
@@ -319,10 +351,25 @@ write never meet on one copy. A read of a VRF whose update is still between
 its read and its write takes the in-flight value (same-VRF forwarding). Host
 and scrub reads use a cycle in which no lookup read is due. The coalescing
 buffer provides such a cycle by parking one increment, which is added with
-the next lookup of its VRF or in the next cycle without a lookup. A snapshot
-with clear is one read-modify-write, so no lookup falls between the read and
-the clear. The interface specification states what is counted and how long a
-snapshot waits.
+the next lookup of its VRF or in the next cycle without a lookup that no
+snapshot takes. A snapshot with clear is one read-modify-write, so no lookup
+falls between the read and the clear. The interface specification states
+what is counted and how long a snapshot waits.
+
+The scrubber uses the cycles that the counting leaves. A copy is free in a
+cycle when neither the read nor the write of that cycle goes to it. In a cycle
+without a read the write may go to either copy, so it goes to the copy that
+the scrubber does not want. One copy is therefore free in the cycle after a
+slot entering the resolver that is not a lookup, unless a parked count or a
+snapshot takes that slot. Under full traffic with SCRUB_INTERVAL = N this is
+one cycle in N. A scrub read of a copy is taken at the first such cycle of
+that copy, and the corrected word goes back in a later one, normally that of
+the following empty scrub slot, unless a count of the VRF wrote that copy in
+between. Every count is made exactly as without the scrubber. A pass over the
+statistics, the 8,192 words of both copies, takes 16,384 scrub slots, which is
+16,384 N cycles under full traffic (262,144 cycles, 0.49 ms at 533 MHz, for N
+= 16), once in every scrub pass of the block. With SCRUB_INTERVAL = 0 and a
+lookup offered in every cycle nothing is scrubbed, the statistics included.
 
 Protocol models
 ---------------
