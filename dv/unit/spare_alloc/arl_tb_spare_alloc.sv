@@ -1228,15 +1228,20 @@ module arl_tb_spare_alloc;
     if (ring_written_back[0][addr]) fail("scrub: FIFO write-back after the push wrote the word");
     if (ring_word(0, addr) !== encoder_entry_code) fail("scrub: pushed FIFO entry overwritten");
 
-    // FIFO entry, two bits: logged and left, then dropped at the head with only its own block
-    // lost, and its page no longer waits
-    head = u_alloc.gen_fifo[0].u_fifo.head_count_q;
-    addr = (u_alloc.gen_fifo[0].u_fifo.read_ptr_q + 1) % Blocks;
-    index = head + 1;
+    // Newest FIFO entry, two bits in its page number: logged and left, then dropped at the head
+    // with only its own block lost, and its page no longer waits
+    addr = (u_alloc.gen_fifo[0].u_fifo.write_ptr_q + Blocks - 1) % Blocks;
+    index = fifo[0].size() - 1;
     ring_clean = ring_word(0, addr);
+    encoder_entry = '{
+        block: SpareBlockWidth'(fifo[0][index].block),
+        generation: arl_alloc_pkg::GenerationWidth'(fifo[0][index].generation)
+    };
+    #1;
+    if (ring_clean !== encoder_entry_code) fail("scrub: newest FIFO entry is not the model's");
     ring_planted = ring_clean;
-    ring_planted[1] ^= 1'b1;
-    ring_planted[2] ^= 1'b1;
+    ring_planted[15] ^= 1'b1;
+    ring_planted[16] ^= 1'b1;
     set_ring_word(0, addr, ring_planted);
     scrub_once({UnitAlloc, MemAllocFifoFirst}, addr);
     expect_scrub_event("FIFO entry, two bits", {UnitAlloc, MemAllocFifoFirst}, addr, 1'b1);
@@ -1246,17 +1251,19 @@ module arl_tb_spare_alloc;
     lost[block] = 1'b1;
     lost_count++;
     owner_events.delete();
-    for (int attempt = 0; attempt < 8; attempt++) begin
+    // One request per pass, so the pass that meets the dropped entry has no grant to give back,
+    // and no entry of its page is pushed again
+    $display("scrub: %0d level 1 FIFO entries ahead of the dropped one", index);
+    for (int attempt = 0; attempt <= index + 8; attempt++) begin
       bit failed = 1'b0;
       bit present = 1'b0;
       foreach (fifo[0][item]) if (fifo[0][item].generation < 0) present = 1'b1;
       if (!present) break;
+      if (attempt == index + 8) fail("scrub: the dropped entry never left");
       command_seq++;
       quiet();
-      for (int count = 0; count < ListEntries && !failed; count++) begin
-        request(0, answer);
-        if (answer != AllocGranted) failed = 1'b1;
-      end
+      request(0, answer);
+      if (answer != AllocGranted) failed = 1'b1;
       idle(6);
       if (failed) begin
         cancel();
