@@ -22,6 +22,9 @@ module arl_cmd_exec
     input logic         regs_cp_resume,
     input logic         all_init_done,
 
+    // Spare pool size in effect
+    input logic [SparePageWidth:0] regs_pool_size,
+
     // Command ring prefetch
     output logic                      ring_run,
     output logic                      ring_restart,
@@ -198,10 +201,24 @@ module arl_cmd_exec
   table_id_t                           list_table_id;
   logic      [TableWriteAddrWidth-1:0] list_addr;
   logic                                list_entry_ok;
+  logic      [     SparePageWidth-1:0] list_page;
+  logic                                list_entry_pool;
 
   assign list_table_id = list_entry_data[7:0];
   assign list_addr     = list_entry_data[55:32];
-  assign list_entry_ok = table_address_ok(list_table_id, list_addr);
+  assign list_entry_ok = table_address_ok(list_table_id, list_addr) && !list_entry_pool;
+
+  // Spare pages below the pool size are the allocator's, so a bulk load may not write them
+  always_comb begin
+    case (list_table_id.mem)
+      MemSpareNode:   list_page = list_addr[SpareNodeWidth-1-:SparePageWidth];
+      MemSpareAction: list_page = list_addr[SpareActionAddrWidth-1-:SparePageWidth];
+      default:        list_page = list_addr[SparePageWidth-1:0];
+    endcase
+  end
+
+  assign list_entry_pool = (list_table_id.unit == UnitSpare)
+      && ({1'b0, list_page} < regs_pool_size);
 
   // Registers
   state_e                                state_q;

@@ -26,6 +26,9 @@ module arl_cmd_proc
     output ctrl_status_t cp_regs_status,
     input  logic         all_init_done,
 
+    // Spare pool size in effect
+    input logic [SparePageWidth:0] regs_pool_size,
+
     // Table writes and slots
     output table_write_t                          cp_table_write,
     output logic                                  cp_fe_tw_valid,
@@ -318,6 +321,7 @@ module arl_cmd_proc
       .regs_cp_config           (regs_cp_config),
       .regs_cp_resume           (regs_cp_resume),
       .all_init_done            (all_init_done),
+      .regs_pool_size           (regs_pool_size),
       .ring_run                 (ring_run),
       .ring_restart             (ring_restart),
       .ring_base                (ring_base),

@@ -50,6 +50,9 @@ module arl_regs
     input  stats_snapshot_t            stats_regs_snapshot,
     input  arl_walk_pkg::alloc_stats_t alloc_regs_stats,
 
+    // Spare pool size in effect, for the allocator and the command checks
+    output logic [SparePageWidth:0] regs_pool_size,
+
     // ECC events, one per unit
     input ecc_event_t [EccSources-1:0] ecc_event,
 
@@ -326,6 +329,29 @@ module arl_regs
     end
   end
 
+  // Spare pool size. The allocator and the command checks use the value in effect, which follows
+  // the written size until init ends and then holds until the next reset.
+  localparam logic [SparePageWidth:0] PoolPagesAll = (SparePageWidth + 1)'(SparePages);
+
+  logic [SparePageWidth:0] pool_size_q;
+  logic [SparePageWidth:0] pool_size_in_effect_q;
+  logic [SparePageWidth:0] pool_size_written;
+
+  assign pool_size_written = (s_axil_wdata[SparePageWidth:0] > PoolPagesAll) ? PoolPagesAll
+      : s_axil_wdata[SparePageWidth:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_size_q <= PoolPagesAll;
+      pool_size_in_effect_q <= PoolPagesAll;
+    end else begin
+      if (write_hits(RegSparePoolSize) && s_axil_wstrb[0]) pool_size_q <= pool_size_written;
+      if (!all_init_done) pool_size_in_effect_q <= pool_size_q;
+    end
+  end
+
+  assign regs_pool_size = pool_size_in_effect_q;
+
   // Only the VRF and clear fields are writable, and the marks are kept here, not by the allocator
   logic unused_stats_ok;
   assign unused_stats_ok = ^{
@@ -361,6 +387,9 @@ module arl_regs
         stats_read_value = {2'd0, total_high_water_q, 2'd0, occupancy_q.total_blocks};
       end
       RegSpareFreePages: stats_read_value = 32'(occupancy_q.free_pages);
+      RegSparePoolSize: begin
+        stats_read_value = {9'd0, pool_size_in_effect_q, 9'd0, pool_size_q};
+      end
       default: stats_read_value = '0;
     endcase
   end

@@ -3,28 +3,30 @@
 // FIFO when that entry is current, else from the next unused block of the level's current page,
 // else from the first page of the shared pool, which then becomes the level's current page. Every
 // page counts its live blocks, and a page other than its level's current page goes back to the
-// pool with a new generation once that count is zero, which makes its FIFO entries stale.
+// pool with a new generation once that count is zero, which makes its FIFO entries stale. The pool
+// holds pages 0 to regs_pool_size - 1 only, and we never grant in or write the owner of the others.
 module arl_spare_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
   import arl_alloc_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  alloc_request_t        [SpareLevels-1:0] walk_alloc_request,
-    output alloc_response_t       [SpareLevels-1:0] alloc_walk_response,
-    input  alloc_free_t           [SpareLevels-1:0] walk_alloc_free,
-    input  logic                                    walker_alloc_settle,
-    input  logic                                    walker_alloc_cancel,
-    input  logic                                    walker_alloc_grace_end,
-    output logic                                    alloc_walker_retry_ready,
-    input  alloc_release_t                          cp_alloc_release,
-    output alloc_release_result_t                   alloc_cp_release_result,
-    output alloc_report_t                           alloc_cp_report,
-    output owner_write_t                            alloc_mem_owner_write,
-    output alloc_stats_t                            alloc_regs_stats,
-    output logic                                    init_done,
-    output ecc_event_t                              ecc_event
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  alloc_request_t        [ SpareLevels-1:0] walk_alloc_request,
+    output alloc_response_t       [ SpareLevels-1:0] alloc_walk_response,
+    input  alloc_free_t           [ SpareLevels-1:0] walk_alloc_free,
+    input  logic                                     walker_alloc_settle,
+    input  logic                                     walker_alloc_cancel,
+    input  logic                                     walker_alloc_grace_end,
+    output logic                                     alloc_walker_retry_ready,
+    input  logic                  [SparePageWidth:0] regs_pool_size,
+    input  alloc_release_t                           cp_alloc_release,
+    output alloc_release_result_t                    alloc_cp_release_result,
+    output alloc_report_t                            alloc_cp_report,
+    output owner_write_t                             alloc_mem_owner_write,
+    output alloc_stats_t                             alloc_regs_stats,
+    output logic                                     init_done,
+    output ecc_event_t                               ecc_event
 );
 
   localparam int unsigned LevelIndexWidth = 2;
@@ -129,6 +131,20 @@ module arl_spare_alloc
         && (fifo_head_error[level] || (fifo_head[level].generation != head_page_generation));
   end
 
+  // Pages at and above the pool size belong to software. The size changes only during init, so
+  // the mask is registered off the decision path.
+  logic [SparePages-1:0] page_pool_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_pool_q <= '0;
+    end else begin
+      for (int page = 0; page < SparePages; page++) begin
+        page_pool_q[page] <= (SparePageWidth + 1)'(page) < regs_pool_size;
+      end
+    end
+  end
+
   // Pool pick. A page whose generation could alias a waiting FIFO entry stays in the pool.
   logic [SparePages-1:0] page_takeable;
   logic pool_found;
@@ -141,7 +157,7 @@ module arl_spare_alloc
     pool_found = 1'b0;
     pool_page  = '0;
     for (int page = SparePages - 1; page >= 0; page--) begin
-      if (page_takeable[page]) begin
+      if (page_takeable[page] && page_pool_q[page]) begin
         pool_found = 1'b1;
         pool_page  = SparePageWidth'(page);
       end
@@ -408,7 +424,7 @@ module arl_spare_alloc
       level_high_water_q <= '0;
       total_blocks_q <= '0;
       total_high_water_q <= '0;
-      free_pages_q <= (SparePageWidth + 1)'(SparePages);
+      free_pages_q <= '0;
     end else begin
       level_blocks_q <= level_blocks_d;
       total_blocks_q <= total_blocks_d;
@@ -420,10 +436,7 @@ module arl_spare_alloc
       if (total_blocks_d > total_high_water_q) begin
         total_high_water_q <= total_blocks_d;
       end
-      if (take_page != page_return) begin
-        free_pages_q <= take_page ? free_pages_q - (SparePageWidth + 1)'(1)
-            : free_pages_q + (SparePageWidth + 1)'(1);
-      end
+      free_pages_q <= (SparePageWidth + 1)'($countones(page_pool_q & ~page_owned_q));
     end
   end
 

@@ -21,6 +21,7 @@ package arl_stats_pkg;
   localparam logic [15:0] RegSpareLevel3 = 16'h248;
   localparam logic [15:0] RegSpareTotal = 16'h24C;
   localparam logic [15:0] RegSpareFreePages = 16'h250;
+  localparam logic [15:0] RegSparePoolSize = 16'h254;
 
   localparam int unsigned StatsCtrlClear = 16;
   localparam int unsigned StatsCtrlError = 30;

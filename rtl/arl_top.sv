@@ -413,6 +413,9 @@ module arl_top
   alloc_free_t [SpareLevels-1:0] walk_alloc_free;
   alloc_stats_t alloc_regs_stats;
 
+  // Spare pool size in effect, from SPARE_POOL_SIZE at the end of init
+  logic [SparePageWidth:0] regs_pool_size;
+
   assign walk_alloc_request = {
     spare_alloc_request[1], spare_alloc_request[0], fixed_walk_alloc_request[FixedLevels-1]
   };
@@ -430,6 +433,7 @@ module arl_top
       .walker_alloc_cancel     (walker_alloc_cancel),
       .walker_alloc_grace_end  (walker_alloc_grace_end),
       .alloc_walker_retry_ready(alloc_walker_retry_ready),
+      .regs_pool_size          (regs_pool_size),
       .cp_alloc_release        (cp_alloc_release),
       .alloc_cp_release_result (alloc_cp_release_result),
       .alloc_cp_report         (alloc_cp_report),
@@ -494,6 +498,7 @@ module arl_top
       .regs_stats_request    (regs_stats_request),
       .stats_regs_snapshot   (stats_regs_snapshot),
       .alloc_regs_stats      (alloc_regs_stats),
+      .regs_pool_size        (regs_pool_size),
       .regs_fe_scrub_idle    (regs_fe_scrub_idle),
       .scrubber_regs_status  (scrubber_regs_status),
       .regs_scrubber_seek    (regs_scrubber_seek),
@@ -509,6 +514,7 @@ module arl_top
       .regs_cp_resume           (regs_cp_resume),
       .cp_regs_status           (cp_regs_status),
       .all_init_done            (all_init_done),
+      .regs_pool_size           (regs_pool_size),
       .cp_table_write           (cp_table_write),
       .cp_fe_tw_valid           (cp_fe_tw_valid),
       .cp_fe_tw_seq             (cp_fe_tw_seq),

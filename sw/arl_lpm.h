@@ -320,7 +320,9 @@
 #define ARL_SPARE_BOUNDS4_MAX         7u
 #define ARL_SPARE_BOUNDS6_MAX         2u
 
-/* Spare page owner, 3 bits */
+/* Spare page owner, 3 bits. Software rewrites the owner of one of its own pages only while no
+   pointer reaches the page, and only after it has seen the completion of the command that removed
+   the last pointer. A fence does not hold back later commands, so it is no substitute. */
 #define ARL_OWNER_WIDTH       3u
 #define ARL_OWNER_LEVEL_LSB   0u
 #define ARL_OWNER_LEVEL_WIDTH 2u
@@ -354,6 +356,18 @@
 #define ARL_SPARE_HIGH_WATER_SHIFT 16u
 #define ARL_SPARE_HIGH_WATER_MASK  0x3FFF0000u
 #define ARL_SPARE_FREE_PAGES_MASK  0x0000007Fu
+
+/* SPARE_POOL_SIZE: pages 0 to size_in_effect - 1 are the allocator's pool and the others are
+   software's. Write size during init; it takes effect when STATUS.init_done rises. */
+#define ARL_REG_SPARE_POOL_SIZE          0x254u
+#define ARL_SPARE_POOL_SIZE_RESET        0x00400040u
+#define ARL_SPARE_POOL_SIZE_MASK         0x0000007Fu
+#define ARL_SPARE_POOL_IN_EFFECT_SHIFT   16u
+#define ARL_SPARE_POOL_IN_EFFECT_MASK    0x007F0000u
+
+/* Page of a spare table address, for the pool check of bulk-load entries */
+#define ARL_SPARE_NODE_PAGE(node)     ((uint32_t)(node) >> 10)
+#define ARL_SPARE_ACTION_PAGE(addr)   ((uint32_t)(addr) >> 13)
 
 /* Field access on little-endian host structures (byte j holds bits [8j+7:8j]) */
 static inline uint64_t arl_field_get(const uint8_t *bytes, unsigned lsb, unsigned width)

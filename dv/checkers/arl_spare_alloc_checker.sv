@@ -34,7 +34,10 @@ module arl_spare_alloc_checker
     input logic                  [    SpareLevels-1:0][SparePageWidth-1:0] current_page_q,
     input logic                  [    SpareLevels-1:0][ PageLiveWidth-1:0] current_next_q,
     input logic                                                            page_return,
-    input logic                  [ SparePageWidth-1:0]                     return_page
+    input logic                  [ SparePageWidth-1:0]                     return_page,
+    input logic                  [   SparePageWidth:0]                     regs_pool_size,
+    input logic                  [     SparePages-1:0]                     page_pool_q,
+    input owner_write_t                                                    alloc_mem_owner_write
 );
 
   typedef enum logic [2:0] {
@@ -181,6 +184,43 @@ module arl_spare_alloc_checker
         draining_q[level] |-> ##[0:SpareBlocks] !draining_q[level])
     else $error("level %0d stale drain did not end", level + 1);
   end
+
+  // Software pages: nothing at or above the pool size is granted, taken, returned or given an
+  // owner, and the size moves only while the allocator owns no page
+  for (genvar page = 0; page < SparePages; page++) begin : gen_pool_mask
+    pool_mask_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> page_pool_q[page] == ($past(
+        regs_pool_size
+    ) > (SparePageWidth + 1)'(page)))
+    else $error("page %0d pool mask does not follow the pool size", page);
+  end
+
+  grant_in_pool_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> (SparePageWidth + 1)'(block_page(grant_block)) < regs_pool_size)
+  else $error("block %0d granted in a software page", grant_block);
+
+  owned_in_pool_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (page_owned_q & ~page_pool_q) == '0)
+  else $error("the allocator holds a software page");
+
+  owner_in_pool_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_mem_owner_write.valid |-> (SparePageWidth + 1)'(alloc_mem_owner_write.page)
+      < regs_pool_size)
+  else $error("owner write to software page %0d", alloc_mem_owner_write.page);
+
+  pool_size_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(regs_pool_size) |-> page_owned_q == '0)
+  else $error("pool size changed while the allocator held pages");
+
+  pool_size_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_pool_size <= (SparePageWidth + 1)'(SparePages))
+  else $error("pool size %0d above the page count", regs_pool_size);
 
   // Block phases, tracked from the grants, the walker's pass controls, the releases and the FIFO
   // pushes. In simulation every block is tracked. The watched block below is the same tracking

@@ -44,6 +44,10 @@ module arl_tb_cmd_proc;
   arl_stats_pkg::stats_request_t regs_stats_request;
   arl_stats_pkg::stats_snapshot_t stats_regs_snapshot = '0;
   arl_walk_pkg::alloc_stats_t alloc_regs_stats = '0;
+  logic [SparePageWidth:0] regs_pool_size;
+
+  // Spare pool pages written into SPARE_POOL_SIZE during init
+  localparam int PoolPages = 5;
   ecc_event_t [EccSources-1:0] ecc_event;
   logic irq;
   table_write_t cp_table_write;
@@ -115,6 +119,7 @@ module arl_tb_cmd_proc;
       .regs_cp_resume           (regs_cp_resume),
       .cp_regs_status           (cp_regs_status),
       .all_init_done            (all_init_done),
+      .regs_pool_size           (regs_pool_size),
       .cp_table_write           (cp_table_write),
       .cp_fe_tw_valid           (cp_fe_tw_valid),
       .cp_fe_tw_seq             (cp_fe_tw_seq),
@@ -189,6 +194,7 @@ module arl_tb_cmd_proc;
       .regs_stats_request    (regs_stats_request),
       .stats_regs_snapshot   (stats_regs_snapshot),
       .alloc_regs_stats      (alloc_regs_stats),
+      .regs_pool_size        (regs_pool_size),
       .regs_fe_scrub_idle    (),
       .scrubber_regs_status  ('0),
       .regs_scrubber_seek    (),
@@ -827,12 +833,25 @@ module arl_tb_cmd_proc;
     return word;
   endfunction
 
+  // First word of the spare tables that software may write, above the pool pages
+  function automatic int unsigned software_first(logic [7:0] id);
+    case (id)
+      8'h70: return PoolPages * 1024;
+      8'h71: return PoolPages * 8192;
+      8'h72: return PoolPages;
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic write_t random_write();
     write_t write;
     table_t entry;
+    int unsigned first;
     entry = tables[$urandom%tables.size()];
+    first = software_first(entry.id);
     write.table_id = entry.id;
-    write.addr = ($urandom % 4 == 0) ? 24'(entry.depth - 1) : 24'($urandom % entry.depth);
+    write.addr = ($urandom % 4 == 0) ? 24'(entry.depth - 1)
+        : 24'(first + $urandom % (entry.depth - first));
     write.data = random_word();
     return write;
   endfunction
@@ -846,7 +865,8 @@ module arl_tb_cmd_proc;
   endfunction
 
   // Bulk load of valid entries, with a bad entry at bad_at when it is not negative
-  task automatic bulk(input int unsigned count, input int bad_at = -1, input logic defer = 1'b0);
+  task automatic bulk(input int unsigned count, input int bad_at = -1, input logic defer = 1'b0,
+                      input int bad_kind = -1);
     longint unsigned addr;
     logic [511:0] entry;
     addr = alloc_list(count);
@@ -855,9 +875,14 @@ module arl_tb_cmd_proc;
       write = random_write();
       if (i == bad_at) begin
         table_t table_entry;
-        case ($urandom % 3)
+        case ((bad_kind >= 0) ? bad_kind : $urandom % 6)
           0: write.table_id = 8'h14;
           1: write.table_id = 8'h85;
+          2, 3, 4: begin  // a spare table word in a pool page, often the last one
+            write.table_id = 8'h70 + 8'(((bad_kind >= 0) ? bad_kind : $urandom % 3 + 2) - 2);
+            write.addr = ($urandom % 2 == 0) ? 24'(software_first(write.table_id) - 1)
+                : 24'($urandom % software_first(write.table_id));
+          end
           default: begin
             table_entry = tables[$urandom%tables.size()];
             write.table_id = table_entry.id;
@@ -877,6 +902,28 @@ module arl_tb_cmd_proc;
     entry[351:320] = count;
     push_command(entry, (bad_at >= 0) ? CplBadCommand : CplDone);
     if (!defer) publish();
+  endtask
+
+  // The first word of each spare table above the pool pages is written
+  task automatic software_page_bulk();
+    longint unsigned addr;
+    logic [511:0] entry;
+    addr = alloc_list(3);
+    for (int i = 0; i < 3; i++) begin
+      write_t write;
+      write_t writes[$];
+      write.table_id = 8'h70 + 8'(i);
+      write.addr = 24'(software_first(write.table_id));
+      write.data = random_word();
+      put_list_entry(addr + 80 * i, write);
+      writes.push_back(write);
+      expect_slot(writes);
+    end
+    entry = command(OpBulkLoad);
+    entry[319:256] = addr;
+    entry[351:320] = 3;
+    push_command(entry, CplDone);
+    publish();
   endtask
 
   // Commit of a fixed level's words (or a root entry) at one address
@@ -1236,6 +1283,7 @@ module arl_tb_cmd_proc;
     reg_write(RegCplBaseHi, CplBase[63:32]);
     reg_write(RegCplSize, CplSize);
     reg_write(RegIrqEnable, 32'h3);
+    reg_write(arl_stats_pkg::RegSparePoolSize, PoolPages);
     reg_write(RegCtrl, 32'h1);
     simple(OpFence, CplDone);
     repeat (100) @(negedge clk);
@@ -1351,6 +1399,8 @@ module arl_tb_cmd_proc;
     bulk(5, 0);
     bulk(6, 3);
     bulk(4, 3);
+    for (int kind = 2; kind <= 4; kind++) bulk(3, 1, 1'b0, kind);
+    software_page_bulk();
     simple(OpFence, CplDone);
     wait_drained("malformed commands");
     expect_read(RegStatus, 32'h0000_0009, "STATUS idle after malformed commands");

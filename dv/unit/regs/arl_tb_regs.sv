@@ -54,6 +54,7 @@ module arl_tb_regs;
   scrub_target_t scrub_seek_target;
   ecc_event_t [EccSources-1:0] ecc_event;
   logic irq;
+  logic [SparePageWidth:0] pool_size;
 
   arl_regs #(
       .EccSources(EccSources)
@@ -85,6 +86,7 @@ module arl_tb_regs;
       .regs_stats_request    (regs_stats_request),
       .stats_regs_snapshot   (stats_regs_snapshot),
       .alloc_regs_stats      (alloc_regs_stats),
+      .regs_pool_size        (pool_size),
       .regs_fe_scrub_idle    (scrub_idle),
       .scrubber_regs_status  (scrub_status),
       .regs_scrubber_seek    (scrub_seek),
@@ -426,6 +428,21 @@ module arl_tb_regs;
     reg_write(RegCtrl, 32'h0);
     if (regs_cp_config.enable) fail("enable output cleared");
 
+    // Spare pool size during init: reset 64, clamped to 64, low byte strobe needed, and the value
+    // in effect follows the written size
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE reset");
+    if (pool_size != 7'd64) fail("pool size output after reset");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0041);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE above 64");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0003, 4'hE);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE without strobe");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'hFFFF_FF82);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0002_0002, "SPARE_POOL_SIZE 2 during init");
+    if (pool_size != 7'd2) fail("pool size output during init");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000, "SPARE_POOL_SIZE 0 during init");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0005);
+
     // Read-only registers ignore writes and show the inputs
     @(negedge clk);
     cp_regs_status.cmd_cons = 32'h1234_5678;
@@ -444,6 +461,14 @@ module arl_tb_regs;
     cp_regs_status.skipping = 1'b1;
     cp_regs_status.idle = 1'b0;
     expect_read(RegStatus, 32'h0000_0005, "STATUS skipping");
+
+    // After init a write changes the size only, and the value in effect stays until reset
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0005, "SPARE_POOL_SIZE at init end");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0030, "SPARE_POOL_SIZE after init");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0040, "SPARE_POOL_SIZE 80 after init");
+    if (pool_size != 7'd5) fail("pool size output moved after init");
 
     // Interrupt causes, enable and write-1-to-clear
     reg_write(RegIrqEnable, 0);

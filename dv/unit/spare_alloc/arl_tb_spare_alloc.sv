@@ -63,6 +63,10 @@ module arl_tb_spare_alloc;
   alloc_stats_t alloc_regs_stats;
   logic init_done;
   ecc_event_t ecc_event;
+  logic [SparePageWidth:0] regs_pool_size;
+
+  // Pages 0 to pool_size - 1 are the allocator's, the others software's
+  int pool_size;
 
   arl_spare_alloc u_alloc (
       .clk                     (clk),
@@ -74,6 +78,7 @@ module arl_tb_spare_alloc;
       .walker_alloc_cancel     (walker_alloc_cancel),
       .walker_alloc_grace_end  (walker_alloc_grace_end),
       .alloc_walker_retry_ready(alloc_walker_retry_ready),
+      .regs_pool_size          (regs_pool_size),
       .cp_alloc_release        (cp_alloc_release),
       .alloc_cp_release_result (alloc_cp_release_result),
       .alloc_cp_report         (alloc_cp_report),
@@ -248,7 +253,7 @@ module arl_tb_spare_alloc;
       count_grant(block, level, tag);
       return;
     end
-    for (int page = Pages - 1; page >= 0; page--) begin
+    for (int page = pool_size - 1; page >= 0; page--) begin
       if (page_owner[page] == 0) pool = page;
     end
     if (pool >= 0) begin
@@ -354,6 +359,10 @@ module arl_tb_spare_alloc;
         end
       end
       if (response.valid === 1'b1 && response.answer == AllocGranted) begin
+        if (page_of(int'(response.block)) >= pool_size) begin
+          fail($sformatf("block %0d granted in software page %0d", response.block, page_of(
+               int'(response.block))));
+        end
         if (held[response.block]) begin
           fail($sformatf("block %0d handed out twice", response.block));
         end
@@ -400,6 +409,11 @@ module arl_tb_spare_alloc;
       end
     end
 
+    if (alloc_mem_owner_write.valid === 1'b1) begin
+      if (int'(alloc_mem_owner_write.page) >= pool_size) begin
+        fail($sformatf("owner write to software page %0d", alloc_mem_owner_write.page));
+      end
+    end
     if (alloc_mem_owner_write.valid === 1'b1) begin
       int code = owner_code(
           int'(alloc_mem_owner_write.page),
@@ -453,7 +467,7 @@ module arl_tb_spare_alloc;
     end
     begin
       int pool = 0;
-      for (int page = 0; page < Pages; page++) if (page_owner[page] == 0) pool++;
+      for (int page = 0; page < pool_size; page++) if (page_owner[page] == 0) pool++;
       if (int'(alloc_regs_stats.free_pages) != pool) begin
         fail($sformatf("%s: free pages %0d, expected %0d", where, alloc_regs_stats.free_pages, pool
              ));
@@ -770,8 +784,9 @@ module arl_tb_spare_alloc;
   task automatic fill_all();
     for (int level = 0; level < Levels; level++) fill_level(level);
     quiet();
-    if (total_live != Blocks) begin
-      fail($sformatf("only %0d of %0d blocks could be granted", total_live, Blocks));
+    if (total_live != pool_size * PageBlocks) begin
+      fail($sformatf("%0d blocks granted with %0d pool pages, expected %0d", total_live, pool_size,
+                     pool_size * PageBlocks));
     end
   endtask
 
@@ -932,25 +947,67 @@ module arl_tb_spare_alloc;
     quiet();
   endtask
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    last_busy_cycle = 0;
-    command_seq = 100;
+  // Reset with a new pool size. The size moves to its value during init, as a register write
+  // during init would move it.
+  task automatic start_pool(int size);
+    @(negedge clk);
+    rst_n = 1'b0;
     walk_alloc_request = '0;
     walk_alloc_free = '0;
     walker_alloc_settle = 1'b0;
     walker_alloc_cancel = 1'b0;
     walker_alloc_grace_end = 1'b0;
     cp_alloc_release = '0;
+    regs_pool_size = (SparePageWidth + 1)'(Pages);
+    pool_size = size;
     model_reset();
-    rst_n = 1'b0;
+    expected_responses.delete();
+    expected_results.delete();
+    expected_reports.delete();
+    expected_owner_writes.delete();
     repeat (3) @(negedge clk);
     #1 rst_n = 1'b1;
+    idle(10);
+    regs_pool_size = (SparePageWidth + 1)'(size);
     while (init_done !== 1'b1) tick();
     idle(4);
-    check_quiet("after init");
+    last_busy_cycle = cycle;
+    check_quiet($sformatf("after init with %0d pool pages", size));
+  endtask
 
+  // Directed: frees and releases of blocks in software pages change nothing. A free is ignored
+  // without a report, and a release is refused and reported.
+  task automatic directed_software_blocks();
+    bit failed;
+    pass(2, 0, 1'b1, failed);
+    if (failed) begin
+      wait_retry_ready();
+    end else begin
+      quiet();
+      grace_end();
+    end
+    quiet();
+    for (int count = 0; count < 8; count++) begin
+      int block = pool_size * PageBlocks + $urandom_range(Blocks - pool_size * PageBlocks - 1);
+      owner_tag_t tag = random_tag($urandom_range(Levels - 1));
+      command_seq++;
+      quiet();
+      tick();
+      walk_alloc_free[tag.level-1] = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: tag};
+      pass_frees.push_back('{block: block, level: tag.level - 1, tag: tag});
+      idle(6);
+      settle();
+      quiet();
+      grace_end();
+      quiet();
+      release_block(block, tag);
+      quiet();
+      if (state[block] != Unused) fail($sformatf("software block %0d changed state", block));
+    end
+  endtask
+
+  // Full pool, then a pool below 64 pages, then none
+  task automatic run_full_pool();
     directed_stale();
     check_quiet("stale");
     directed_regrant();
@@ -975,6 +1032,54 @@ module arl_tb_spare_alloc;
     if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
     fill_all();
     check_quiet("refilled");
+  endtask
+
+  task automatic run_small_pool();
+    directed_stale();
+    check_quiet("small pool, stale");
+    directed_software_blocks();
+    check_quiet("small pool, software blocks");
+    random_traffic(300);
+    check_quiet("small pool, random");
+    directed_wait();
+    check_quiet("small pool, wait");
+    random_traffic(200);
+    check_quiet("small pool, random on a full pool");
+    release_all(100);
+    if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
+    fill_all();
+    check_quiet("small pool, refilled");
+  endtask
+
+  task automatic run_empty_pool();
+    alloc_answer_e answer;
+    for (int level = 0; level < Levels; level++) begin
+      command_seq++;
+      quiet();
+      request(level, answer);
+      idle(4);
+      cancel();
+      wait_retry_ready();
+      if (answer != AllocEmpty) fail($sformatf("level %0d answer with no pool pages", level + 1));
+    end
+    directed_software_blocks();
+    random_traffic(60);
+    fill_all();
+    check_quiet("no pool pages");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    last_busy_cycle = 0;
+    command_seq = 100;
+    rst_n = 1'b0;
+    start_pool(Pages);
+    run_full_pool();
+    start_pool(5);
+    run_small_pool();
+    start_pool(0);
+    run_empty_pool();
 
     // Coverage of the cases this test is meant to reach
     if (answers[AllocStale] == 0) fail("no stale answer seen");
