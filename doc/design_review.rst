@@ -118,8 +118,8 @@ yet.
    * - 12
      - After init, software bulk-loads a level 1 spare node at node 0, sets page 0's owner entry (table 0x72) to level 1 and commits a leaf whose spare_block[0] is 0 with occupancy bit 0 set. The allocator never sees table writes and still holds page 0 in its pool. The first add that needs a level 1 block takes the lowest pool page, which is page 0, and writes block 0 whole, so lookups under the committed leaf read the add's node. A later delete frees block 0 while the leaf still points to it.
      - high
-     - Open. Either the spare tables 0x70 to 0x72 are refused in bulk loads and commits (bad command), so the walker alone creates spare nodes, or the interface gives software a way to take pages out of the allocator's pool.
-     - Planned: top-level test update_software_spare_page, this sequence with lookups under both leaves.
+     - Software takes pages out of the pool. SPARE_POOL_SIZE (0x254), written during init, fixes the pool at pages 0 to size_in_effect - 1 when init ends, and the allocator never grants in or writes the owner of the pages above. A bulk-load entry of tables 0x70 to 0x72 in a pool page stops the load with bad command, and commit targets never name a spare table. Software changes the owner of one of its pages only while no pointer reaches it and after reading the completion of the command that removed the last pointer, which covers the early owner visibility of up to 14 slots.
+     - The spare_alloc unit test runs its model with 64, 5 and 0 pool pages, with frees and releases of software blocks, and its checker asserts that no block is granted and no owner written at or above the pool size. The cmd_proc unit test refuses a bulk-load entry of each spare table in the last pool page and writes the first software word of each, and the regs unit test checks the register before and after init. Top-level test update_pool_empty runs on a pool of two pages, and the ECC tests keep their spare node in page 63 with a pool of 63. Planned: top-level test update_software_spare_page, this sequence with lookups under both leaves.
    * - 13
      - A bulk load's list read has 16 beats outstanding when rst_n is asserted for the block alone, and the host memory, which is not reset, keeps the remaining beats queued. After init the block fetches the ring and then a new bulk load's list with the same read ID, takes the stale beats as list entries and writes them into the tables. A register write accepted by the AXI4-Lite port just before the reset never gets its response either. The interface does not say what a reset does to transfers still outstanding on either port.
      - high

@@ -343,6 +343,7 @@ Offset Name              Access           Reset        Contents
 0x248  SPARE_LEVEL3      RO, write resets 0            Spare level 3 blocks and high-water mark
 0x24C  SPARE_TOTAL       RO, write resets 0            Blocks of all spare levels and mark
 0x250  SPARE_FREE_PAGES  RO               0            Pages in the shared pool
+0x254  SPARE_POOL_SIZE   RW               0x00400040   Pages of the pool, written and in effect
 ====== ================= ================ ============ =========================================
 
 PARAMS
@@ -593,7 +594,40 @@ Bits    Field      Meaning
 ======= ========== =========================================================================
 
 Any write to SPARE_LEVEL1 to 3 or SPARE_TOTAL sets its high_water to the current blocks value,
-whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pages in the shared pool.
+whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pool pages that no spare
+level holds. Software pages (see below) are never counted, and neither are their nodes in the
+block counts.
+
+SPARE_POOL_SIZE
+---------------
+
+The allocator hands out spare blocks from a shared pool of pages, which holds all 64 pages by
+default. Software that builds spare subtrees of its own takes pages out of the pool with this
+register. Pages ``size_in_effect`` to 63 then belong to software.
+
+======= ============== =========================================================================
+Bits    Field          Meaning
+======= ============== =========================================================================
+[6:0]   size           Pool pages from the next init on, 0 to 64. A write above 64 is stored as
+                       64. Reset 64.
+[22:16] size_in_effect Pool pages now, read-only. Reset 64.
+======= ============== =========================================================================
+
+The pool is fixed when init ends. Until STATUS.init_done rises, ``size_in_effect`` follows
+``size``, and from then on it holds, so the pool is pages 0 to ``size_in_effect`` - 1 until the
+next reset. A write after init changes ``size`` only. Because a reset sets ``size`` back to 64,
+software writes the register during every init: the AXI4-Lite port accepts transfers from the third
+cycle after ``rst_n`` is released, and init takes about 2,050 cycles. A write is in effect when a
+STATUS read issued after its response still returns init_done at 0.
+
+The allocator never grants a block in a software page and never writes its owner entry. Bulk loads
+may write the spare tables in software pages only (see `Command checks`_), and software sets their
+owner entries as `Ordering`_ describes. With ``size`` at 0, every add that needs a spare block
+completes with rebuild needed.
+
+For example, software that writes 62 during init owns pages 62 and 63, which are nodes 63,488 to
+65,535 and spare action addresses 507,904 to 524,287. SPARE_FREE_PAGES then reads 62 after init,
+and a bulk load that writes spare node 63,487 stops with bad command.
 
 
 Command and completion rings
@@ -698,7 +732,11 @@ written or released:
 
 A bulk-load entry with an unknown table id or an address beyond its table's depth stops the bulk
 load. The entries before it are written, the rest are not, and the command completes with bad
-command.
+command. The same holds for an entry of a spare table (0x70, 0x71 or 0x72) whose address lies in a
+pool page, that is a page below SPARE_POOL_SIZE.size_in_effect. The page of a spare node is its
+node number divided by 1,024, the page of a spare action address is the address divided by 8,192,
+and an owner entry's address is its page. A commit target never names a spare table, so a commit
+cannot write a pool page either.
 
 Table-write list entry
 ----------------------
@@ -819,7 +857,7 @@ Tables
 Every table is written only through table-write list entries (bulk load or commit) or by the
 update walker. A table id is the memory's unit in bits [7:4] and its memory in bits [3:0].
 Table words in RAM are stored with SECDED, which software never sees. An address at or beyond a
-table's depth is a bad command.
+table's depth is a bad command, and so is a spare table address in a pool page.
 
 =========== ====================== ======================== ======== ================================
 Table id    Table                  Address                  Word     Layout
@@ -1068,6 +1106,12 @@ An entry with valid clear, or with level 0, gives the page no owner, and no leve
 The owner table is held in flops, is cleared by reset and has no SECDED. `Ordering`_ describes
 when an owner change takes effect.
 
+The allocator writes the owner entries of the pool pages (below SPARE_POOL_SIZE.size_in_effect)
+itself, when a level takes a page from the pool and when the page goes back. Software writes the
+owner entries of its own pages with bulk loads, and a bulk load that names a pool page stops with
+bad command. After reset no page has an owner, so software sets the owner of each of its pages
+again after every init.
+
 ECMP and next hop
 -----------------
 
@@ -1138,8 +1182,44 @@ entry, and one 5 to 9 slots ahead reads spare level 3 with it. The owner check a
 action read of a win, which follows the node read of its level, so a lookup up to 5 x S - 1 slots
 ahead can see the new owner entry in the action read of spare level S (for example a lookup 1 to 4
 slots ahead that wins at spare level 1). Such a lookup can fail the owner check and end with
-error, or read a page that was not yet its level's. Software therefore changes a page's owner
-only while no route uses the page.
+error, or read a page that was not yet its level's. The early entry is harmless as long as no
+lookup that can reach the page is within 14 slots ahead of the owner write, and the owner rule
+below guarantees it.
+
+The allocator changes the owner of a pool page only when a level takes the page, and then no
+pointer to it exists yet, or when the page returns to the pool, which happens only after the write
+slot B of the token that freed its last block has left the last stage. Software follows the same
+discipline for its own pages:
+
+#. A page gets its owner before any lookup can reach it. Ring order is enough here, with no wait:
+   the owner entry and the node and action words go in a bulk load, and the commit of the leaf
+   above the new subtree follows it. A lookup that sees the owner write early holds no pointer
+   into the page, so it never reads the page.
+#. Software changes or clears the owner of one of its pages only while no committed word points
+   into it (a leaf ``spare_block`` entry or a spare ``child_block`` with an occupancy bit set),
+   and only after it has read the completion of the command that removed the last such pointer,
+   whether a commit or a delete carried out by the update walker. Only then does it write the bulk
+   load of the new owner entry into the command ring.
+
+The wait for the completion is what makes the rule exact. A commit's completion becomes ready
+only when the resolver has reported done for its table-write slot, which it does in the cycle
+after the slot has left the last stage, and an add or delete completes only after its write slot
+B has left the resolver. Slots never pass each other, so every lookup accepted before that slot
+has left the pipeline as well. A lookup that still holds the old pointer is therefore gone by the
+time software reads the completion, and any lookup within 14 slots ahead of the later owner write
+entered behind the command's last slot and finds no pointer into the page.
+
+Ring order alone is not enough for a change of owner. If the bulk load of the owner entry runs
+right behind the commit that removed the last pointer, a lookup two slots ahead of the commit can
+still follow the old pointer into a level 2 page and meet the new owner entry there. A fence is no
+substitute for the wait either, because the executor does not hold later commands back behind a
+fence, so their slots can be issued before the fence completes.
+
+For example, software retires page 63, which holds a level 1 subtree under leaf L. It commits L
+without the spare pointer, reads that commit's completion, and only then sends a bulk load that
+clears page 63's owner entry. To use the page again for spare level 2, it bulk-loads the new owner
+entry together with a new subtree whose level 1 nodes point into page 63, and then commits the leaf
+above that subtree.
 
 The table below gives the outcome wherever two requests can meet on one address or resource.
 

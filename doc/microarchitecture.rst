@@ -504,6 +504,8 @@ Port                         Dir  Type                       Use
 ``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
 ``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
 ``alloc_mem_owner_write``    out  ``owner_write_t``          Page taken by a level, or returned
+``regs_pool_size``           in   7 bits                     SPARE_POOL_SIZE.size_in_effect, held from
+                                                             the end of init
 ``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
                                                              high-water marks, pages in the pool
 ``init_done``                out  level                      State RAM cleared, ANDed into
@@ -519,6 +521,14 @@ yields the same blocks. Taking a page writes its owner entry on ``alloc_mem_owne
 cycle of the answer. A page goes back to the pool in a cycle without a decision, once its live
 count is zero and it is not its level's current page, so a take and a return never need the
 owner-write port in the same cycle.
+
+Only pages below ``regs_pool_size`` can be picked from the pool. The comparison of each page
+number with the size is registered into a 64-bit mask, which keeps it off the decision path,
+and is valid because the size moves only during init, when no request arrives. Pages above the
+size are never owned, so they are never returned or given an owner write either. The free page
+count is a registered population count of the mask with the owned pages removed. The registers
+(``arl_regs``) hold the size in effect, and the command executor checks bulk-load entries of the
+spare tables against the same value.
 
 Each recycle FIFO is a ring buffer of 8,192 entries (block and page generation) in a RAM with
 SECDED, fronted by a three-entry flop buffer that always holds the head. A push into an empty

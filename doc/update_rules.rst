@@ -221,7 +221,9 @@ Spare block allocation
 ----------------------
 
 The spare pool is 64 pages of 1K nodes, which is 128 blocks of 8 nodes per
-page. A page belongs to the shared pool or to one spare level. A block request
+page. The allocator manages pages 0 to ``size_in_effect`` - 1 of
+SPARE_POOL_SIZE, all 64 unless software wrote a smaller size during init, and
+each of them belongs to the shared pool or to one spare level. A block request
 names the level and the parent pointer, and the allocator answers within two
 cycles, trying in this order:
 
@@ -267,6 +269,28 @@ leave only when their level asks for a block, so such a page can stay out of
 use for a long time, but it takes 255 page returns to get there and nothing is
 ever granted twice. A parked page counts as a pool page in the statistics and
 not as an available one for requests.
+
+Software pages
+--------------
+
+Pages at and above ``size_in_effect`` belong to software. The allocator never
+grants a block there, never writes their owner entries and leaves them out of
+SPARE_FREE_PAGES. Software fills them with bulk loads and points committed
+leaves at them, and the interface's ordering rule says when it may change
+their owner entries.
+
+An update token walks through a software subtree like through any other. It
+edits software nodes in place, creates nodes at clear occupancy bits of
+software blocks, and takes a block from the pool when a full software node
+needs a child block, so a software subtree can hold pool blocks below it. A
+delete that empties a software node clears its pointer as usual, and the
+allocator ignores the free, because it never granted the block, so no report
+names it. The block stays with software, which tracks it from its own routes.
+A release of a software block is refused and reported like any release whose
+tag does not match.
+
+With ``size_in_effect`` at 0 the allocator has no page, every request is
+answered empty, and an add that needs a block completes with rebuild needed.
 
 Owner tags and releases
 -----------------------
