@@ -1198,13 +1198,13 @@ discipline for its own pages:
 #. Software changes or clears the owner of one of its pages only while no committed word points
    into it (a leaf ``spare_block`` entry or a spare ``child_block`` with an occupancy bit set),
    and only after it has read the completion of the command that removed the last such pointer,
-   whether a commit or a delete carried out by the update walker. Only then does it write the bulk
-   load of the new owner entry into the command ring.
+   whether a commit, a bulk load of a software node or a delete carried out by the update walker.
+   Only then does it write the bulk load of the new owner entry into the command ring.
 
-The wait for the completion is what makes the rule exact. A commit's completion becomes ready
-only when the resolver has reported done for its table-write slot, which it does in the cycle
-after the slot has left the last stage, and an add or delete completes only after its write slot
-B has left the resolver. Slots never pass each other, so every lookup accepted before that slot
+The wait for the completion is what makes the rule exact. The completion of a commit or bulk load
+becomes ready only when the resolver has reported done for every table-write slot granted so far,
+which it does for each slot in the cycle after the slot has left the last stage, and an add or
+delete completes only after its write slot B has left the resolver. Slots never pass each other, so every lookup accepted before that slot
 has left the pipeline as well. A lookup that still holds the old pointer is therefore gone by the
 time software reads the completion, and any lookup within 14 slots ahead of the later owner write
 entered behind the command's last slot and finds no pointer into the page.
