@@ -194,10 +194,12 @@ package arl_tb_ecc_pkg;
   endfunction
 
   // A small IPv4 trie held in spare level 1: the root points at an empty leaf at
-  // fixed level 5, whose child 0 descends into one spare node with five bounds
+  // fixed level 5, whose child 0 descends into one spare node with five bounds. The node sits
+  // in the last page, which the tests keep out of the allocator's pool.
   localparam logic [VrfWidth-1:0] SpareVrf = 12'd4000;
   localparam int SpareLeafAddr = 2040;
-  localparam int SpareBlock = 1;
+  localparam int SpareTestPage = SparePages - 1;
+  localparam int SpareBlock = SpareTestPage * SparePageNodes / SpareBlockNodes + 1;
   localparam int SpareNode = SpareBlock * 8;
 
   function automatic void build_spare_vrf(ref list_entry_t list[$], input arl_tb_route_set routes);
@@ -210,10 +212,10 @@ package arl_tb_ecc_pkg;
     int slot[6] = '{0, 0, 1, 0, 2, 0};
     logic [ActionWidth-1:0] action[3] = '{20'h00021, 20'h00022, 20'h80000};
 
-    // Page owner: page 0 belongs to spare level 1
+    // Page owner: the last page belongs to spare level 1
     entry = '0;
     entry.table_id = 8'h72;
-    entry.addr = 0;
+    entry.addr = TableWriteAddrWidth'(SpareTestPage);
     entry.data[2:0] = 3'b101;
     list.push_back(entry);
 

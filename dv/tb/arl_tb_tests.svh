@@ -48,6 +48,18 @@ task automatic bring_up();
   u_cpu.setup_rings();
 endtask
 
+// Bring-up with a spare pool of the given pages, written into SPARE_POOL_SIZE during init
+task automatic bring_up_pool(int pages);
+  logic [31:0] value;
+  apply_reset(8);
+  u_cpu.reg_write(arl_stats_pkg::RegSparePoolSize, 32'(pages));
+  wait_init();
+  u_cpu.reg_read(arl_stats_pkg::RegSparePoolSize, value);
+  check(value == {9'd0, 7'(pages), 9'd0, 7'(pages)}, $sformatf(
+        "SPARE_POOL_SIZE reads %h after init with %0d pages", value, pages));
+  u_cpu.setup_rings();
+endtask
+
 task automatic load_resolver();
   list_entry_t list[$];
   tables_now = new();

@@ -211,14 +211,16 @@ task automatic ram_access(int table_id, int addr, bit write, inout logic [1023:0
       else row = 1024'(u_dut.u_nh_resolver.u_threshold_high_ram.gen_behavioral.mem[addr]);
     end
     8'h70: begin
-      if (addr >= 1024) found = 0;
-      else if (write) u_dut.u_spare_mem.gen_page[0].u_node_ram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_mem.gen_page[0].u_node_ram.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_mem.gen_page[0].u_node_ram.gen_behavioral.mem[addr]);
+      int row_addr = addr - SpareTestPage * SparePageNodes;
+      if (row_addr < 0 || row_addr >= SparePageNodes) found = 0;
+      else if (write) u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr]);
     end
     8'h71: begin
-      if (addr >= 8192) found = 0;
-      else if (write) u_dut.u_spare_mem.gen_page[0].u_action_ram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_mem.gen_page[0].u_action_ram.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_mem.gen_page[0].u_action_ram.gen_behavioral.mem[addr]);
+      int row_addr = addr - SpareTestPage * SparePageNodes * SpareBlockNodes;
+      if (row_addr < 0 || row_addr >= SparePageNodes * SpareBlockNodes) found = 0;
+      else if (write) u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr]);
     end
     default: found = 0;
   endcase
@@ -429,7 +431,7 @@ task automatic test_ecc_correctable();
       8'h81,
       8'h82
   };
-  bring_up();
+  bring_up_pool(SpareTestPage);
   load_resolver();
   load_case_image("skewed_mixed", image);
   load_spare_vrf(spare_routes);
@@ -508,7 +510,7 @@ task automatic test_ecc_uncorrectable();
   logic [31:0] value;
   log_entry_t entries[$];
   bit overflow;
-  bring_up();
+  bring_up_pool(SpareTestPage);
   load_resolver();
   load_case_image("skewed_mixed", image);
   load_spare_vrf(spare_routes);

@@ -198,9 +198,10 @@ task automatic update_lookups(int count, bit never_stall, int valid_percent);
   run_lookups(count, never_stall, valid_percent);
 endtask
 
-// Fresh state after a bring-up
-task automatic update_bring_up();
-  bring_up();
+// Fresh state after a bring-up, with a spare pool of pool_pages when it is not negative
+task automatic update_bring_up(int pool_pages = -1);
+  if (pool_pages < 0) bring_up();
+  else bring_up_pool(pool_pages);
   ledger = new();
   load_resolver();
 endtask
@@ -285,9 +286,9 @@ task automatic directed_leaf(int slot, int index, logic [7:0] bytes[$], int part
 endtask
 
 // Start from directed tries only, with no case image
-task automatic directed_bring_up();
+task automatic directed_bring_up(int pool_pages = -1);
   arl_tb_route_set empty = new();
-  update_bring_up();
+  update_bring_up(pool_pages);
   routes_now = empty;
   model_now = new(routes_now, tables_now);
   routes_cpu = new();
@@ -809,7 +810,41 @@ function automatic int pool_slot(int index);
   return int'({index[0], VrfWidth'(1000 + index / 2)});
 endfunction
 
-// Design review rows 6 and e and the pool running out between the two bounds
+// Spare registers against the block ledger at a quiet point
+task automatic check_spare_registers(int free_pages, string what);
+  logic [31:0] value;
+  for (int level = 1; level <= SpareLevels; level++) begin
+    u_cpu.reg_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * (level - 1)), value);
+    check(int'(value[13:0]) == ledger.count_level(level), $sformatf(
+          "%s: SPARE_LEVEL%0d holds %0d blocks, the ledger %0d", what, level, value[13:0],
+          ledger.count_level(level)));
+  end
+  u_cpu.reg_read(arl_stats_pkg::RegSpareTotal, value);
+  check(int'(value[13:0]) == ledger.live_count(), $sformatf(
+        "%s: SPARE_TOTAL holds %0d blocks, the ledger %0d", what, value[13:0],
+        ledger.live_count()));
+  u_cpu.reg_read(arl_stats_pkg::RegSpareFreePages, value);
+  check(int'(value) == free_pages, $sformatf("%s: SPARE_FREE_PAGES reads %0d, expected %0d", what,
+                                            value, free_pages));
+endtask
+
+// Allocator answers, counted for update_pool_empty
+int unsigned pool_answers_empty = 0;
+int unsigned pool_answers_wait = 0;
+int unsigned pool_answers_stale = 0;
+
+always @(posedge clk) begin
+  if (u_dut.u_spare_alloc.request_valid_q) begin
+    if (u_dut.u_spare_alloc.answer == arl_walk_pkg::AllocEmpty) pool_answers_empty++;
+    if (u_dut.u_spare_alloc.answer == arl_walk_pkg::AllocWait) pool_answers_wait++;
+    if (u_dut.u_spare_alloc.answer == arl_walk_pkg::AllocStale) pool_answers_stale++;
+  end
+end
+
+// Design review rows 6 and e and the pool running out between the two bounds. SPARE_POOL_SIZE
+// gives the allocator two pages, so the pool runs out after 127 adds.
+localparam int PoolEmptyPages = 2;
+
 task automatic test_update_pool_empty();
   list_entry_t list[$];
   logic [7:0] bytes[$];
@@ -817,19 +852,21 @@ task automatic test_update_pool_empty();
   int unsigned delete_seq;
   int unsigned first;
   int unsigned last;
-  int leaves = PoolBlocks / 4 + 1;
+  int pool_blocks = PoolEmptyPages * SparePageNodes / SpareBlockNodes;
+  int leaves = pool_blocks / 4 + 1;
   int owner_seq[int];
-  int pages[2];
   int doomed[int];
-  int unsigned freed_total;
-  block_entry_t freed_blocks[$];
   int current_page;
+  int withdrawn;
   int level_two_slot;
-  directed_bring_up();
-  watchdog_cycles = 12_000_000;
+  int kept_block;
+  int unsigned answers_before;
+  directed_bring_up(PoolEmptyPages);
+  watchdog_cycles = 2_000_000;
   wide_leaf_bytes(bytes);
   for (int n = 0; n < leaves; n++) directed_leaf(pool_slot(n), n, bytes, 1, 0, list);
   u_cpu.bulk_load(list, 512, "pool leaves");
+  check_spare_registers(PoolEmptyPages, "after init");
   start_update_traffic(0);
 
   // Fill the pool to one block: four level 1 blocks per leaf, three in the last
@@ -844,7 +881,7 @@ task automatic test_update_pool_empty();
     end
   end
   last = u_cpu.cmd_prod;
-  wait_all_complete(4_000_000);
+  wait_all_complete(400_000);
   check_statuses(first, last, CplDone, "pool fill");
   for (int unsigned s = first; s < last; s++) begin
     int expected = (s == last - 1) ? 1 : 2;
@@ -858,11 +895,17 @@ task automatic test_update_pool_empty();
       end
     end
   end
-  check(ledger.live_count() == PoolBlocks - 1, $sformatf(
-        "%0d blocks live after the fill, expected %0d", ledger.live_count(), PoolBlocks - 1));
+  check(ledger.live_count() == pool_blocks - 1, $sformatf(
+        "%0d blocks live after the fill, expected %0d", ledger.live_count(), pool_blocks - 1));
+  foreach (ledger.live[block]) begin
+    check(block / (SparePageNodes / SpareBlockNodes) < PoolEmptyPages, $sformatf(
+          "block %0d granted outside the %0d pool pages", block, PoolEmptyPages));
+  end
+  check_spare_registers(0, "pool filled");
   $display("[%0d] pool filled to %0d blocks", cycle, ledger.live_count());
 
   // The low bound takes the last block and the high bound finds none
+  answers_before = pool_answers_empty;
   update_fails(OpAdd, pool_slot(leaves - 1), byte_route(0, 60, 7, 20'h00103), CplRebuild,
                "add with one block left for two bounds", seq);
   send_update(OpAdd, pool_slot(leaves - 1), byte_route(0, 2, 8, 20'h00104), 0, seq);
@@ -871,7 +914,9 @@ task automatic test_update_pool_empty();
   u_cpu.expect_completion(delete_seq, CplSkipped, "delete behind a failed add");
   expect_command(command_fence(), CplSkipped, "fence behind a failed add");
   expect_register(RegStatus, 32'h4, 32'h4, "skipping after rebuild needed");
-  check(ledger.live_count() == PoolBlocks - 1, "blocks changed hands in a failed add");
+  check(pool_answers_empty > answers_before, "the failed add saw no empty answer");
+  check(ledger.live_count() == pool_blocks - 1, "blocks changed hands in a failed add");
+  check_spare_registers(0, "after the failed add");
   update_lookups(1000, 0, 100);
   resume_when_idle();
   start_update_traffic(0);
@@ -881,20 +926,24 @@ task automatic test_update_pool_empty();
               "add into the last block", seq);
   current_page = u_cpu.records[seq].reports.size() > 0 ?
       int'(u_cpu.records[seq].reports[0].block) / (SparePageNodes / SpareBlockNodes) : 0;
-  check(ledger.live_count() == PoolBlocks, $sformatf(
-        "%0d blocks live with the pool empty, expected %0d", ledger.live_count(), PoolBlocks));
+  check(ledger.live_count() == pool_blocks, $sformatf(
+        "%0d blocks live with the pool empty, expected %0d", ledger.live_count(), pool_blocks));
   update_fails(OpAdd, pool_slot(leaves - 1), byte_route(0, 128, 8, 20'h00105), CplRebuild,
                "add with the pool empty", seq);
+  check_spare_registers(0, "pool empty");
   resume_when_idle();
   start_update_traffic(0);
 
   // A delete followed at once by an add that needs the two blocks it frees
+  answers_before = pool_answers_wait;
   send_update(OpDelete, pool_slot(5), byte_route(1, 60, 7, 0), 1, delete_seq);
   send_update(OpAdd, pool_slot(leaves - 1), byte_route(0, 188, 7, 20'h00106), 1, seq);
   u_cpu.expect_completion(delete_seq, CplDone, "delete with the pool empty");
   u_cpu.expect_completion(seq, CplDone, "add at once behind a delete with the pool empty");
   expect_blocks(delete_seq, 0, 2, "delete with the pool empty");
   expect_blocks(seq, 2, 0, "add behind a delete with the pool empty");
+  $display("[%0d] %0d wait answers for the add behind the delete", cycle,
+           pool_answers_wait - answers_before);
   foreach (u_cpu.records[seq].reports[r]) begin
     block_entry_t grant = u_cpu.records[seq].reports[r];
     bit freed = 0;
@@ -905,14 +954,10 @@ task automatic test_update_pool_empty();
     if (grant.kind == ReportGrant) owner_seq[int'(grant.block)] = seq;
   end
 
-  // Free two whole pages of level 1 blocks
-  pages[0] = int'(u_cpu.records[first].reports[0].block) / (SparePageNodes / SpareBlockNodes);
-  if (pages[0] == current_page) pages[0] = (pages[0] + 2) % SparePages;
-  pages[1] = (pages[0] + 1) % SparePages;
-  if (pages[1] == current_page) pages[1] = (pages[1] + 1) % SparePages;
+  // Free the level 1 page that is not the current one
+  withdrawn = (current_page == 0) ? 1 : 0;
   foreach (ledger.live[block]) begin
-    int page = block / (SparePageNodes / SpareBlockNodes);
-    if ((page == pages[0] || page == pages[1]) && owner_seq.exists(block)) begin
+    if (block / (SparePageNodes / SpareBlockNodes) == withdrawn && owner_seq.exists(block)) begin
       doomed[owner_seq[block]] = 1;
     end
   end
@@ -921,22 +966,23 @@ task automatic test_update_pool_empty();
     send_update(OpDelete, int'(sent_slot[s]), sent_route[s], 1, seq);
   end
   last = u_cpu.cmd_prod;
-  wait_all_complete(400000);
+  wait_all_complete(400_000);
   check_statuses(first, last, CplDone, "page withdrawal");
   foreach (ledger.live[block]) begin
-    int page = block / (SparePageNodes / SpareBlockNodes);
-    check(page != pages[0] && page != pages[1], $sformatf(
-          "block %0d of withdrawn page %0d still live", block, page));
+    check(block / (SparePageNodes / SpareBlockNodes) != withdrawn, $sformatf(
+          "block %0d of withdrawn page %0d still live", block, withdrawn));
   end
-  $display("[%0d] pages %0d and %0d withdrawn by %0d deletes, %0d blocks live", cycle, pages[0],
-           pages[1], last - first, ledger.live_count());
+  check_spare_registers(1, "page withdrawn");
+  $display("[%0d] page %0d withdrawn by %0d deletes, %0d blocks live", cycle, withdrawn,
+           last - first, ledger.live_count());
 
-  // Level 2 takes a page: fill one level 1 node of a live leaf, then split it
+  // Level 2 takes the page: fill one level 1 node of a live leaf, then split it
   level_two_slot = -1;
   for (int n = leaves - 2; n > 0 && level_two_slot < 0; n--) begin
     if (!(pool_slot(n) >> VrfWidth) && routes_cpu.find(pool_slot(n), byte_route(0, 60, 7, 0)) >= 0)
       level_two_slot = pool_slot(n);
   end
+  check(level_two_slot >= 0, "no IPv4 leaf kept its /7 for the level 2 split");
   for (int n = 0; n < 3; n++) begin
     update_done(OpAdd, level_two_slot, byte_route(0, 54 + 2 * n, 8, 20'(32'h110 + n)), 0, 0,
                 "level 1 node filling", seq);
@@ -944,11 +990,45 @@ task automatic test_update_pool_empty();
   update_done(OpAdd, level_two_slot, make_route(0, 128'h3640_0000, 10, 20'h00114), 1, 0,
               "first level 2 block after level 1 held every page", seq);
   check(count_reports(u_cpu.records[seq], ReportGrant, 2) == 1, "the split took no level 2 block");
+  foreach (u_cpu.records[seq].reports[r]) begin
+    check(int'(u_cpu.records[seq].reports[r].block) / (SparePageNodes / SpareBlockNodes) ==
+          withdrawn, $sformatf("level 2 took %s, not a block of page %0d", show_block(
+          u_cpu.records[seq].reports[r]), withdrawn));
+  end
+  check_spare_registers(0, "level 2 took the page");
 
-  // Level 1 again: its recycle FIFO now holds only entries of returned pages
+  // A level 1 block of the current page goes back into the FIFO behind the stale entries of the
+  // withdrawn page
+  kept_block = -1;
+  foreach (ledger.live[block]) begin
+    int s = owner_seq.exists(block) ? owner_seq[block] : -1;
+    if (kept_block < 0 && s >= 0 && int'(ledger.live[block].level) == 1 && sent_op[s] == OpAdd &&
+        int'(sent_slot[s]) != level_two_slot && int'(sent_slot[s]) != pool_slot(leaves - 1) &&
+        routes_cpu.find(int'(sent_slot[s]), sent_route[s]) >= 0)
+      kept_block = block;
+  end
+  check(kept_block >= 0, "no level 1 route left to delete");
+  update_done(OpDelete, int'(sent_slot[owner_seq[kept_block]]), sent_route[owner_seq[kept_block]],
+              -1, 0, "delete of a route on the current level 1 page", delete_seq);
+  check(count_reports(u_cpu.records[delete_seq], ReportFree, 1) > 0,
+        "the delete on the current page freed no block");
+
+  // Level 1 again: its recycle FIFO now starts with entries of the page that level 2 holds
+  answers_before = pool_answers_stale;
   update_done(OpAdd, pool_slot(leaves - 1), byte_route(0, 88, 8, 20'h00115), 1, 0,
               "level 1 add over stale recycle entries", seq);
+  check(pool_answers_stale > answers_before, "the add met no stale recycle entry");
+  foreach (u_cpu.records[seq].reports[r]) begin
+    bit freed = 0;
+    foreach (u_cpu.records[delete_seq].reports[f]) begin
+      if (u_cpu.records[delete_seq].reports[f].block == u_cpu.records[seq].reports[r].block)
+        freed = 1;
+    end
+    check(freed, $sformatf("add over stale entries granted %s, which the last delete did not free",
+                           show_block(u_cpu.records[seq].reports[r])));
+  end
   drain();
+  check_spare_registers(0, "end");
   update_lookups(3000, 0, 90);
 endtask
 

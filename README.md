@@ -38,7 +38,8 @@ one committed word.
 - Spare block allocator: 64 pages of 1K nodes shared by the three spare levels, blocks of eight,
   a recycle FIFO per level, page return to a shared pool, owner tags with the granting command's
   sequence number, tentative grants settled at the verdict, and frees held until every lookup that
-  could reach them has left.
+  could reach them has left. SPARE_POOL_SIZE, written during init, leaves the top pages to
+  software for subtrees of its own.
 - Command ring over a 128-bit AXI4 manager: add, delete, bulk load, commit (hitless, one
   table-write slot, with a checked release list), fence, completion ring with block reports, and
   interrupt; AXI4-Lite registers.
@@ -132,17 +133,12 @@ commands and the skipping rule.
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
 weakness found by a probe, a review or by reasoning.
 
-- `update_pool_empty` (the spare pool running out between the low and the high bound) fills all
-  8,192 blocks with about 4,095 adds, about 545,000 cycles, and runs past the 1800 s per-test
-  time-out of the -O0 build. It is listed in `dv/known_failures.txt` and has not passed in CI.
-  The -O1 build runs 1.8 times faster but its C++ took 23 minutes to compile.
 - Coverage (90 % of lines and branches) and the formal proofs of the block's properties
   (allocator conservation, ordering of tokens and lookups, fixed latency) are not set up. The
   allocator checker carries the three conservation properties in a single-expression form for a
   later SymbiYosys run; all concurrent assertions in `dv/checkers/` run in simulation only.
 - Open rows of the design review (`doc/design_review.rst`, rows 11 to 18): a resume after an AXI
-  halt behind a failed add also clears the skipping state; bulk loads and commits may write the
-  spare tables behind the allocator's back; a reset of the block alone with AXI transfers
+  halt behind a failed add also clears the skipping state; a reset of the block alone with AXI transfers
   outstanding is not specified; the replace rule in the update semantics describes in-place
   rewrites that the walk stages do not do; the allocator RAMs and the statistics copies are not
   scrubbed; an uncorrectable action read of a token at level 5 or a spare level does not abort
@@ -171,10 +167,12 @@ weakness found by a probe, a review or by reasoning.
 - With SCRUB_INTERVAL at 0 and a lookup in every slot, a statistics snapshot that follows another
   one waits for the first slot that is not a lookup.
 - A page-owner change written by a table write is seen early by lookups up to 14 slots ahead of
-  its slot at spare levels 2 and 3, so software changes a page's owner only while no route uses
-  it. The allocator changes owners only of pages that no lookup can reach.
+  its slot at spare levels 2 and 3. The interface's owner rule (change the owner of a software
+  page only after reading the completion of the command that removed its last pointer) makes this
+  harmless, but the top-level test that shows it, `update_software_spare_page`, is not written
+  yet. The allocator changes owners only of pages that no lookup can reach.
 - The top-level ECC tests plant errors in the behavioural arrays of the RAM wrappers, so they run
-  on the simulation build only, and only page 0 of the spare pool is reached.
+  on the simulation build only, and only page 63 of the spare pool, a software page, is reached.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset; it was not reproduced or investigated.
 - lint, elab, test and mutants take well over the ten- and thirty-minute aims: the top-level tests
