@@ -20,6 +20,7 @@ module arl_cmd_exec
     // Configuration
     input ctrl_config_t regs_cp_config,
     input logic         regs_cp_resume,
+    input logic         regs_cp_resume_idle,
     input logic         all_init_done,
 
     // Command ring prefetch
@@ -542,9 +543,11 @@ module arl_cmd_exec
       end else if (regs_cp_resume) begin
         halted_q <= 1'b0;
       end
+      // A resume written while commands are still queued keeps skipping, so the commands
+      // behind a failed update still complete skipped. Software resumes again once idle.
       if (set_skipping) begin
         skipping_q <= 1'b1;
-      end else if (regs_cp_resume) begin
+      end else if (regs_cp_resume_idle) begin
         skipping_q <= 1'b0;
       end
 

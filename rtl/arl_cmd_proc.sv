@@ -165,6 +165,7 @@ module arl_cmd_proc
   logic                                                             complete_written;
   logic                                                             complete_idle;
   ctrl_error_t                                                      complete_error;
+  logic                                                             resume_idle;
 
   arl_axi_manager #(
       .ReadClients   (ReadClients),
@@ -317,6 +318,7 @@ module arl_cmd_proc
       .rst_n                    (rst_n),
       .regs_cp_config           (regs_cp_config),
       .regs_cp_resume           (regs_cp_resume),
+      .regs_cp_resume_idle      (resume_idle),
       .all_init_done            (all_init_done),
       .ring_run                 (ring_run),
       .ring_restart             (ring_restart),
@@ -417,6 +419,9 @@ module arl_cmd_proc
     cp_regs_status.error = exec_error.valid ? exec_error : complete_error;
     cp_regs_status.error.source = exec_error.source | complete_error.source;
   end
+
+  // Resume strobe with STATUS.idle as the write takes effect
+  assign resume_idle = regs_cp_resume && cp_regs_status.idle;
 
   logic unused_ok;
   assign unused_ok = ^{ring_entry_count, ring_peek_header, ring_peek_error, ring_peek_resp,

@@ -1031,10 +1031,12 @@ module arl_tb_cmd_proc;
 
   // Add or delete that reaches the walker. The walker model answers with status, after sending
   // a few grant and free reports when the pass is done.
-  task automatic update(input logic [7:0] status, input logic defer = 1'b0);
+  task automatic update(input logic [7:0] status, input logic defer = 1'b0,
+                        input logic [7:0] opcode = 8'h00);
     logic [511:0] entry;
     update_plan_t plan;
     entry = command(($urandom % 2 == 0) ? OpAdd : OpDelete);
+    if (opcode != 8'h00) entry[7:0] = opcode;
     entry[8] = $urandom % 2;
     entry[9] = $urandom % 2;
     entry[31] = $urandom % 2;
@@ -1643,6 +1645,90 @@ module arl_tb_cmd_proc;
       u_host.clear_regions();
       resume();
       wait_drained("completion write resume");
+    end
+
+    // A failed add, then a ring-fetch error on the delete queued behind it. The resume written
+    // while halted, with STATUS.idle clear, ends the halt only, so the delete completes skipped
+    // and never reaches the walker. A second resume at idle ends skipping.
+    begin
+      longint unsigned bad_entry;
+      logic [511:0] entry;
+      simple(OpFence, CplDone);
+      wait_drained("before the fetch error behind a failed add");
+      update(CplRebuildNeeded, 1'b1, OpAdd);
+      bad_entry = CmdBase + 64 * (cmd_prod % CmdSize);
+      u_host.add_region(bad_entry + 16, bad_entry + 32, 2'b10);
+      entry = command(OpDelete);
+      entry[31] = 1'b0;
+      entry[39:32] = 8'd16;
+      push_command(entry, CplSkipped);
+      simple(OpFence, CplSkipped, 1'b1);
+      publish();
+      wait_halted("fetch error behind a failed add");
+      expect_read(RegStatus, 32'h0000_0007, "STATUS halted while skipping");
+      expect_read(RegCmdCons, cmd_prod - 2, "CMD_CONS at the delete behind the failed add");
+      expect_read(RegErrStatus, 32'h201, "ERR_STATUS fetch error behind a failed add");
+      u_host.clear_regions();
+      resume();
+      wait_drained("resume while not idle after a fetch error");
+      expect_read(RegStatus, 32'h0000_000D, "STATUS skipping after a resume while not idle");
+      reg_write(RegCtrl, 32'h3);
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after the resume at idle");
+      update(CplDone, 1'b0, OpDelete);
+      wait_drained("delete after the resume at idle");
+    end
+
+    // The same with a completion-write error on the failed add's own completion
+    begin
+      longint unsigned slot_addr;
+      logic [31:0] prod_before;
+      logic [511:0] entry;
+      reg_read(RegCplProd, prod_before);
+      slot_addr = CplBase + 16 * (prod_before % CplSize);
+      u_host.add_region(slot_addr, slot_addr + 16, 2'b10);
+      update(CplRebuildNeeded, 1'b1, OpAdd);
+      entry = command(OpDelete);
+      entry[31] = 1'b1;
+      entry[39:32] = 8'd48;
+      push_command(entry, CplSkipped);
+      simple(OpFence, CplSkipped, 1'b1);
+      publish();
+      wait_halted("completion write error behind a failed add");
+      expect_read(RegStatus, 32'h0000_0007, "STATUS halted on the failed add's completion");
+      expect_read(RegCplProd, prod_before, "CPL_PROD after the failed completion write");
+      u_host.clear_regions();
+      resume();
+      wait_drained("resume while not idle after a completion error");
+      expect_read(RegStatus, 32'h0000_000D, "STATUS skipping after the completion retry");
+      reg_write(RegCtrl, 32'h3);
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after the second resume");
+      update(CplDone, 1'b0, OpAdd);
+      wait_drained("add after the second resume");
+    end
+
+    // Resume with commands queued and no halt: disabled behind a failed delete, so STATUS.idle
+    // is clear at the resume, which leaves skipping set
+    begin
+      logic [511:0] entry;
+      update(CplBadCommand, 1'b0, OpDelete);
+      wait_drained("failed delete");
+      reg_write(RegCtrl, 32'h0);
+      entry = command(OpAdd);
+      entry[31] = 1'b0;
+      entry[39:32] = 8'd24;
+      push_command(entry, CplSkipped);
+      simple(OpFence, CplSkipped, 1'b1);
+      publish();
+      repeat (200) @(negedge clk);
+      expect_read(RegStatus, 32'h0000_0005, "STATUS skipping with commands queued");
+      reg_write(RegCtrl, 32'h2);
+      repeat (20) @(negedge clk);
+      expect_read(RegStatus, 32'h0000_0005, "STATUS after a resume with commands queued");
+      reg_write(RegCtrl, 32'h1);
+      wait_drained("queued commands after a resume while not idle");
+      expect_read(RegStatus, 32'h0000_000D, "STATUS skipping once the queue drained");
+      reg_write(RegCtrl, 32'h3);
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after the resume at idle");
     end
 
     // Final state
