@@ -201,6 +201,8 @@ module arl_top
       .walker_fe_write_valid   (walker_fe_write_valid),
       .fe_walker_write_grant   (fe_walker_write_grant),
       .spare_walker_slot_kind  (spare_slot[SpareLevels].kind),
+      .spare_walker_slot_error (spare_slot[SpareLevels].error),
+      .spare_walker_action_error(spare_action[SpareLevels].error),
       .stage_walker_status     (stage_walker_status),
       .walker_walk_token       (walker_walk_token),
       .walker_walk_control     (walker_walk_control),

@@ -29,6 +29,8 @@ module arl_update_walker
 
     // Walk stages
     input  slot_kind_e                   spare_walker_slot_kind,
+    input  logic                         spare_walker_slot_error,
+    input  logic                         spare_walker_action_error,
     input  walk_status_t  [WalkStages:0] stage_walker_status,
     output walk_token_t                  walker_walk_token,
     output walk_control_t                walker_walk_control,
@@ -100,6 +102,34 @@ module arl_update_walker
   // A /0 route lives in the root entry, so a missing trie does not matter to it
   assign root_missing = status_any.no_root && (token_q.length != '0);
 
+  // Token slots after the resolver's merge. The last spare level's action read reaches the
+  // resolver ActionLag cycles behind its slot and no walk stage sees it, so we repeat the merge
+  // here for the two token slots.
+  logic                 token_out;
+  logic [ActionLag-1:0] token_out_q;
+  logic [ActionLag-1:0] token_error_q;
+  logic                 token_abort_q;
+
+  assign token_out = (spare_walker_slot_kind == SlotTokenLow)
+      || (spare_walker_slot_kind == SlotTokenHigh);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_out_q   <= '0;
+      token_error_q <= '0;
+      token_abort_q <= 1'b0;
+    end else begin
+      token_out_q   <= {token_out_q[ActionLag-2:0], token_out};
+      token_error_q <= {token_error_q[ActionLag-2:0], spare_walker_slot_error};
+      if (start_q) begin
+        token_abort_q <= 1'b0;
+      end else if (token_out_q[ActionLag-1]
+                   && (token_error_q[ActionLag-1] || spare_walker_action_error)) begin
+        token_abort_q <= 1'b1;
+      end
+    end
+  end
+
   logic high_passed;
   logic pass_done;
   logic pass_retry;
@@ -111,7 +141,7 @@ module arl_update_walker
     pass_done   = 1'b0;
     pass_retry  = 1'b0;
     fail_status = CplDone;
-    if (status_any.ecc_abort) begin
+    if (status_any.ecc_abort || token_abort_q) begin
       fail_status = CplEccAbort;
     end else if (status_any.bad) begin
       fail_status = CplBadCommand;

@@ -3,7 +3,9 @@
 // The testbench plays the command executor, the scheduler, the pipeline after the front end, the
 // walk stages and the allocator. It keeps its own model of the head: bounds from the prefix, the
 // verdict from the statuses seen up to VerdictDelay cycles after the high slot, and the cycle in
-// which every pulse is due.
+// which every pulse is due. Token slots leave spare level 3 with error flags, on the slot or on
+// its action read two cycles later, and an error on either token slot must give ECC abort while
+// an error on any other slot must not.
 // Testbench code: processes drive at the falling edge with blocking assignments and share counters
 // between processes, so these style checks do not apply here.
 /* verilator lint_off BLKSEQ */
@@ -42,6 +44,8 @@ module arl_tb_update_walker;
   logic walker_fe_write_valid;
   logic fe_walker_write_grant;
   slot_kind_e spare_walker_slot_kind;
+  logic spare_walker_slot_error;
+  logic spare_walker_action_error;
   walk_status_t [WalkStages:0] stage_walker_status;
   walk_token_t walker_walk_token;
   walk_control_t walker_walk_control;
@@ -64,6 +68,8 @@ module arl_tb_update_walker;
       .walker_fe_write_valid   (walker_fe_write_valid),
       .fe_walker_write_grant   (fe_walker_write_grant),
       .spare_walker_slot_kind  (spare_walker_slot_kind),
+      .spare_walker_slot_error (spare_walker_slot_error),
+      .spare_walker_action_error(spare_walker_action_error),
       .stage_walker_status     (stage_walker_status),
       .walker_walk_token       (walker_walk_token),
       .walker_walk_control     (walker_walk_control),
@@ -169,6 +175,7 @@ module arl_tb_update_walker;
   int unsigned write_grant_delay;
   int unsigned passes_run = 0;
   int unsigned outcomes[5];
+  int unsigned token_error_passes[4];
 
   typedef enum int {
     OutcomeDone,
@@ -178,11 +185,18 @@ module arl_tb_update_walker;
     OutcomeRetry
   } outcome_e;
 
-  // Slot kinds after spare level 3: traffic, with the token pair where the pipeline puts it
+  // Slot kinds after spare level 3: traffic, with the token pair where the pipeline puts it.
+  // Error flags of the token pair follow the plan of the pass (bit 0 low slot, 1 high slot, 2 low
+  // action, 3 high action), and other slots carry random errors.
   int unsigned high_due = 0;
   bit high_pending = 1'b0;
+  logic [3:0] token_error_plan = '0;
+  slot_kind_e kind_back1 = SlotIdle;
+  slot_kind_e kind_back2 = SlotIdle;
 
   always @(negedge clk) begin
+    kind_back2 = kind_back1;
+    kind_back1 = spare_walker_slot_kind;
     if (high_pending && cycle == high_due) begin
       spare_walker_slot_kind = SlotTokenHigh;
       high_pending = 1'b0;
@@ -196,6 +210,16 @@ module arl_tb_update_walker;
         default: spare_walker_slot_kind = SlotScrub;
       endcase
     end
+    case (spare_walker_slot_kind)
+      SlotTokenLow: spare_walker_slot_error = token_error_plan[0];
+      SlotTokenHigh: spare_walker_slot_error = token_error_plan[1];
+      default: spare_walker_slot_error = ($urandom % 4 == 0);
+    endcase
+    case (kind_back2)
+      SlotTokenLow: spare_walker_action_error = token_error_plan[2];
+      SlotTokenHigh: spare_walker_action_error = token_error_plan[3];
+      default: spare_walker_action_error = ($urandom % 4 == 0);
+    endcase
   end
 
   // Random status bits on random stages, each set somewhere in the read pass
@@ -238,7 +262,7 @@ module arl_tb_update_walker;
 
   task automatic run_pass(input walk_command_t command, input bounds_t bounds,
                           input walk_status_t planned, input walk_status_t late,
-                          output outcome_e verdict);
+                          input logic [3:0] token_errors, output outcome_e verdict);
     int unsigned start_cycle;
     int unsigned grant_delay;
     int unsigned planned_stage[5];
@@ -298,6 +322,7 @@ module arl_tb_update_walker;
     high_cycle = token_grant_cycle + 1 + PipeDelay;
     high_due = high_cycle;
     high_pending = 1'b1;
+    token_error_plan = token_errors;
 
     // Each planned bit is raised on a random stage at a random cycle up to the verdict, and each
     // late bit just after it, where the verdict must not see it
@@ -327,6 +352,7 @@ module arl_tb_update_walker;
       if (cycle == high_cycle + VerdictDelay) begin
         for (int stage = 0; stage <= WalkStages; stage++) seen = seen | stage_walker_status[stage];
         verdict = verdict_of(seen, command.length);
+        if (token_errors != '0) verdict = OutcomeEcc;
         if (verdict == OutcomeDone) begin
           expect_pulse(PulseSettle, cycle + 1);
         end else begin
@@ -339,8 +365,12 @@ module arl_tb_update_walker;
       if (cycle > start_cycle + 1 && walker_fe_token_valid) fail("second token request");
       @(negedge clk);
     end
+    token_error_plan = '0;
     passes_run++;
     outcomes[verdict]++;
+    if (token_errors != '0 && seen == '0) begin
+      for (int kind = 0; kind < 4; kind++) if (token_errors[kind]) token_error_passes[kind]++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -368,6 +398,7 @@ module arl_tb_update_walker;
     forever begin
       walk_status_t planned;
       walk_status_t late;
+      logic [3:0] token_errors;
       outcome_e outcome;
       outcome = (pass_count < retries) ? OutcomeRetry : final_outcome;
       no_root = ($urandom % 2 == 0);
@@ -380,7 +411,14 @@ module arl_tb_update_walker;
       if (outcome == OutcomeDone && command.length == 0 && $urandom % 2 == 0) planned.no_root = 1;
       late = '0;
       if ($urandom % 3 == 0) late = walk_status_t'(5'b1 << ($urandom % 5));
-      run_pass(command, bounds, planned, late, verdict);
+      // Half the ECC aborts come from the token slots alone, with no stage status at all
+      token_errors = '0;
+      if (outcome == OutcomeEcc && $urandom % 2 == 0) begin
+        planned = '0;
+        token_errors = 4'b1 << ($urandom % 4);
+        if ($urandom % 4 == 0) token_errors = token_errors | 4'($urandom);
+      end
+      run_pass(command, bounds, planned, late, token_errors, verdict);
       pass_count++;
 
       if (verdict == OutcomeRetry) begin
@@ -482,6 +520,8 @@ module arl_tb_update_walker;
     fe_walker_token_grant = 1'b0;
     fe_walker_write_grant = 1'b0;
     spare_walker_slot_kind = SlotIdle;
+    spare_walker_slot_error = 1'b0;
+    spare_walker_action_error = 1'b0;
     stage_walker_status = '0;
     alloc_walker_retry_ready = 1'b1;
     repeat (4) @(negedge clk);
@@ -539,6 +579,12 @@ module arl_tb_update_walker;
     if (longest_pass == 0 || longest_pass >= CommandRate) begin
       fail($sformatf("pass of %0d cycles does not fit the command rate of %0d", longest_pass,
                      CommandRate));
+    end
+    $display("ECC aborts from token errors alone: low slot %0d, high slot %0d, low action %0d, high action %0d",
+             token_error_passes[0], token_error_passes[1], token_error_passes[2],
+             token_error_passes[3]);
+    foreach (token_error_passes[kind]) begin
+      if (token_error_passes[kind] < 5) fail("too few ECC aborts from one kind of token error");
     end
     if (outcomes[OutcomeRetry] < 20 || outcomes[OutcomeEcc] < 20 || outcomes[OutcomeBad] < 20
         || outcomes[OutcomeRebuild] < 20 || outcomes[OutcomeDone] < 100) begin
