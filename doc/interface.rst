@@ -37,7 +37,8 @@ Clock and reset
 Port       Dir Width Meaning
 ========== === ===== ================================================================
 clk        in  1     533 MHz clock
-rst_n      in  1     Asynchronous reset, active low, released synchronously inside
+rst_n      in  1     Asynchronous reset, active low, released synchronously inside.
+                     Also the ARESETn of both AXI ports (see `AXI ports at reset`_)
 ========== === ===== ================================================================
 
 Lookup request
@@ -365,8 +366,8 @@ Bits  Field  Meaning
 [0]   enable The command processor fetches and executes commands while this bit is 1.
               Clearing it stops the processor before the next command, and a command already
               executing runs to its completion.
-[1]   resume Writing 1 clears the halt and the skipping state. Reads 0. `Skipping rule`_
-              says when software may write it after a failed add or delete.
+[1]   resume Writing 1 clears the halt. It clears the skipping state only when STATUS.idle
+              is set (see `Skipping rule`_). Reads 0.
 ===== ====== ================================================================================
 
 STATUS
@@ -807,10 +808,23 @@ Skipping rule
 -------------
 
 When an add or delete completes with any status other than done, STATUS.skipping is set, and
-every later command (fence and commit included) completes with skipped and is not executed until
-software writes CTRL.resume. A bad command of another opcode does not start skipping. The reason
-for the rule, and when software may write CTRL.resume, are given in `Skipping after a failed
-update`_.
+every later command (fence and commit included) completes with skipped and is not executed. A bad
+command of another opcode does not start skipping. The reason for the rule is given in `Skipping
+after a failed update`_.
+
+Skipping ends when CTRL.resume is written while STATUS.idle is set, that is when every command
+that software wrote has completed. The block samples STATUS.idle in the cycle after the CTRL
+write transfers, which is the cycle in which the write takes effect. A resume written while
+STATUS.idle is clear still clears a halt, but skipping stays set, so the commands that are still
+queued behind the failed add or delete complete skipped. Software then writes CTRL.resume again
+once STATUS.idle is set.
+
+For example, add A fails with rebuild needed, and the ring still holds delete D of the same
+route. The ring fetch of D gets SLVERR, so the block halts with CMD_CONS at D and STATUS.idle
+clear. Software clears ERR_STATUS and writes CTRL.resume. D is fetched again and completes
+skipped, and STATUS then reads halted 0, skipping 1, idle 1. A second CTRL.resume ends skipping,
+and software writes D again if it still wants it. A completion-write error behind a failed add
+ends the same way.
 
 
 Tables
@@ -1175,7 +1189,8 @@ Release list and block grants             A release acts only when its owner tag
                                           freeing slot has left the last stage.
 Resume and a failed command               CTRL.resume re-fetches the command at CMD_CONS after a fetch
                                           error (a bulk load then starts again from its first entry)
-                                          or retries the failed completion write.
+                                          or retries the failed completion write. It ends skipping
+                                          only when STATUS.idle is set.
 Completion write and CPL_CONS             The block compares against CPL_CONS as last written. A write
                                           that frees room lets the waiting completion proceed.
 ========================================= ==============================================================
@@ -1196,6 +1211,7 @@ rises. A reset clears every piece of control state:
 * all credits return to the front end, and the result FIFO is emptied;
 * the command processor forgets every command and completion in flight, and the registers take
   their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
+* a bulk load in progress is abandoned, and its entries not yet written are never written;
 * the halted and skipping states and the error log are cleared;
 * the page owner table is cleared, so no spare page has an owner.
 
@@ -1207,12 +1223,37 @@ codeword of zero data. All tiles of a RAM are cleared at once, one row per cycle
 STATUS.init_done rises about 2,050 cycles after ``rst_n`` is released (2,048 rows, the reset
 synchronizer and a few cycles of handshake), and in any build it must rise within 4,096 cycles.
 The command processor fetches nothing before STATUS.init_done, and ``req_ready`` first rises two
-cycles after it. The AXI4-Lite port accepts transfers from the third cycle after ``rst_n`` is
-released, so software can program the rings during init and poll STATUS.init_done.
+cycles after it. Because the AXI4-Lite port accepts transfers from the third cycle after ``rst_n``
+is released (see `AXI ports at reset`_), software can program the rings during init and poll
+STATUS.init_done.
 
 Because every table is zero after init, every lookup then returns miss with ``res_len``,
 ``res_action`` and ``res_next_hop`` zero, until software loads tables. The contents of the RAMs
 are not reset otherwise, and a simulation starts RAMs and flops from random values.
+
+AXI ports at reset
+------------------
+
+``rst_n`` is also the reset (ARESETn) of the AXI4 manager port and of the AXI4-Lite port. It must
+be asserted together with the reset of the interconnect on both ports, so a transfer that is
+outstanding when the reset comes is dropped on both sides. The block forgets the reads and writes
+it has issued and the register access it has taken, and the interconnect returns no beat or
+response for them after the reset.
+
+Resetting the block alone while a transfer is outstanding on either port is not supported. The
+host side would still hold the outstanding beats, and the block would take a read beat that
+arrives after init for a beat of a new fetch with the same read ID, for example a stale list
+entry of the bulk load that the reset cut short. A register access taken just before the reset
+would never get its response either. The testbench's host memory and register master follow
+``rst_n``, as the interconnect would.
+
+After ``rst_n`` rises, the ports open in this order. Take edge 1 as the first rising edge of
+``clk`` at which ``rst_n`` is high. The reset synchronizer releases the logic after edge 2, and
+the AXI4-Lite port holds ``awready``, ``wready`` and ``arready`` low up to edge 3. A register
+access offered in the first cycle after ``rst_n`` rises is therefore taken at edge 4 at the
+earliest, at the end of the third cycle after release, and it then takes effect like any other
+access. The AXI4 manager issues no read and no write before STATUS.init_done is set, and a
+lookup offered in the first cycle after release is accepted only after STATUS.init_done.
 
 
 Errors
@@ -1244,6 +1285,7 @@ Completion write  The completions of that write are not counted, and CPL_PROD do
 ================= ======================================================================
 
 In each case ERR_STATUS and ERR_ADDR record the access, STATUS.halted and IRQ_STATUS.error are
-set, and lookups continue as before. Writing CTRL.resume clears the halt and the skipping state.
-The block then fetches the command at CMD_CONS again, or retries the completion write. Software
-should clear ERR_STATUS before it resumes.
+set, and lookups continue as before. Writing CTRL.resume clears the halt, and the block then
+fetches the command at CMD_CONS again, or retries the completion write. Software should clear
+ERR_STATUS before it resumes. A halt leaves STATUS.idle clear, so a resume written while halted
+never clears the skipping state (see `Skipping rule`_).

@@ -68,7 +68,7 @@ levels above. A child ``c`` of the update set has the stored length ``s(c)``.
      - length ``len(p)``, action slot of the new action
    * - add with replace flag
      - ``s(c) = len(p)``
-     - the action table entry of the child's slot is rewritten, with no length or counter change
+     - action slot of the new action, with no length or counter change
    * - delete with replacement ``q``
      - ``s(c) = len(p)`` and ``r < len(q)``
      - length ``len(q)``, action slot of ``q``'s action
@@ -77,7 +77,19 @@ levels above. A child ``c`` of the update set has the stored length ``s(c)``.
      - length 0
 
 Every other child is left alone. This keeps each route stored only where the
-rule puts it, so a later delete finds every copy. An add of a route that is
+rule puts it, so a later delete finds every copy.
+
+A replace follows the same pattern as an add. The children of the update set
+that hold the route, that is whose stored length is ``len(p)``, are repointed
+to the one new action slot of their node (see `Free action slot`_), and the
+new action is written there. The old action entries are never rewritten in
+place, because the children of one node can reach the route's action through
+more than one slot. For example, adding 10.0.0.0/22 gives children c0 to c3 of
+one node slot 0. Adding 10.0.2.0/23 moves c2 and c3 to slot 1, and deleting it
+with replacement 10.0.0.0/22 gives c2 and c3 a new slot holding the /22's
+action, so two slots hold it. A replace of the /22 then repoints all four
+children to one new slot, and every address under the /22 that no more
+specific route covers returns the new action. An add of a route that is
 already stored must carry the replace flag, or its spare bounds are counted
 twice. A delete must name a stored route. When either of its bounds is not
 found as an existing bound, the delete writes nothing and completes with bad
@@ -211,11 +223,14 @@ if the add failed and the delete ran, the delete would decrement a counter
 that belongs to another route with the same bound, and remove that route's
 bound.
 
-Software must write ``CTRL.resume`` only when ``STATUS.idle`` is set, that is
-when every command it wrote has completed. A resume written as soon as the
-failed completion is seen lets a delete or a release that is still in the
-ring run, although the command before it never took effect. After the
-resume, software writes again the commands that it still wants.
+Skipping ends only at a ``CTRL.resume`` written while ``STATUS.idle`` is set,
+that is when every command that software wrote has completed. A resume
+written as soon as the failed completion is seen would let a delete or a
+release that is still in the ring run, although the command before it never
+took effect, so the block keeps skipping then and clears only a halt. The
+halt of an AXI error response needs such a resume before the queued commands
+can complete at all (see the interface's skipping rule). After the resume at
+idle, software writes again the commands that it still wants.
 
 Spare block allocation
 ----------------------
