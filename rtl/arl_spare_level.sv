@@ -158,6 +158,7 @@ module arl_spare_level
       .level_walk_read_s3 (read_s3),
       .mem_walk_node_s3   (mem_level_node_resp),
       .pe_walk_info       (pe_walk_info),
+      .level_walk_slot    (next_slot),
       .walk_mem_pending   (level_mem_pending)
   );
 

@@ -28,6 +28,10 @@ module arl_spare_walk
     input  logic                     level_walk_read_s3,
     input  spare_node_resp_t         mem_walk_node_s3,
     input  spare_walk_info_t         pe_walk_info,
+    // Only kind and error of the leaving slot matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                    level_walk_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output spare_pending_load_t      walk_mem_pending
 );
 
@@ -352,6 +356,11 @@ module arl_spare_walk
   // ---------------------------------------------------------------------------------------------
 
   logic failed;
+  logic token_error_out;
+
+  // An error merged into a token slot here (the level above's action read) or earlier
+  assign token_error_out = walker_walk_token.valid && level_walk_slot.error
+      && ((level_walk_slot.kind == SlotTokenLow) || (level_walk_slot.kind == SlotTokenHigh));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,6 +371,7 @@ module arl_spare_walk
       if (read_error_s3 || (judge_j0 && changes_j0 && (|(present_j0 & read_failed_j0)))) begin
         walk_status.ecc_abort <= 1'b1;
       end
+      if (token_error_out) walk_status.ecc_abort <= 1'b1;
       if (stage_q[1] && (edit_a_bad_e1 || edit_b_bad_e1)) walk_status.bad <= 1'b1;
       if ((stage_q[1] && (edit_a_rebuild_e1 || edit_b_rebuild_e1)) || answer_rebuild) begin
         walk_status.rebuild <= 1'b1;

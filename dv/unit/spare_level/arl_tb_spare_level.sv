@@ -1274,6 +1274,10 @@ module arl_tb_spare_level;
     $display("spare_level: %0d routes stored after the random passes, %0d keys checked",
              routes.size(), random_checked);
     if (routes.size() < 10 || random_checked < 500) fail("random passes stored too few routes");
+    $display("spare_level: %0d passes aborted by an error the token slots carried",
+             walk_token_aborts);
+    if (walk_token_aborts != 4) fail("token error passes missing");
+    if (walk_replaces != 1) fail("replace pass missing");
     if (errors == 0) begin
       $display("TEST PASSED spare_level");
       $finish;

@@ -82,6 +82,7 @@
 
   // Model results of one pass, index 0 for spare level 1
   walk_status_t m_status[SpareLevels];
+  logic m_token_error[SpareLevels];
   mentry_t m_entry[SpareLevels][2];
   mbound_t m_next[SpareLevels][2];
   int unsigned m_child[SpareLevels][2];
@@ -104,6 +105,8 @@
   int unsigned walk_frees;
   int unsigned walk_nodes_checked;
   int unsigned walk_actions_checked;
+  int unsigned walk_token_aborts;
+  int unsigned walk_replaces;
 
   function automatic logic [127:0] key_of(input logic family, input logic [127:0] key);
     return family ? key : {key[127:96], 96'h0};
@@ -225,6 +228,61 @@
     return node_fault_of(node) == 2 || !owner_is(node >> 10, level, cycle);
   endfunction
 
+  // Error flag of a token slot as it leaves each spare level, by the lookup rules: an error it
+  // brings, the level above's action error merged into it, or its own node read
+  function automatic void model_token_errors(input slot_t slot_in, input action_result_t action_in,
+                                             input int unsigned at_cycle);
+    slot_t slot;
+    action_result_t carried;
+    slot = slot_in;
+    carried = action_in;
+    for (int unsigned level = 1; level <= SpareLevels; level++) begin
+      action_result_t produced;
+      produced = '0;
+      if (carried.error) slot.error = 1'b1;
+      if (slot.next_level == LevelIdWidth'(5 + level)) begin
+        int unsigned node;
+        int unsigned page;
+        node = int'(slot.next_addr[15:0]);
+        page = node >> 10;
+        slot.next_level = LevelNone;
+        if (!owner_is(page, level, at_cycle + (level - 1) * SpareLevelLatency)
+            || node_fault_of(node) == 2) begin
+          slot.error = 1'b1;
+        end else begin
+          spare_node_t word;
+          int unsigned limit;
+          int unsigned branch;
+          word = node_of(node);
+          limit = int'(word.count);
+          if (slot.family == FamilyIpv6 && limit > 2) limit = 2;
+          branch = 0;
+          for (int unsigned bound = 0; bound < limit; bound++) begin
+            if (slot.family == FamilyIpv6) begin
+              if (slot.key >= word.bounds[128*bound+:128]) branch++;
+            end else begin
+              if (slot.key[127:96] >= word.bounds[32*bound+:32]) branch++;
+            end
+          end
+          if (word.length[branch] > slot.match_len) begin
+            int unsigned addr;
+            addr = node * 8 + int'(word.slot[branch]);
+            slot.match_len = word.length[branch];
+            produced.valid = 1'b1;
+            produced.error = !owner_is(page, level, at_cycle + level * SpareLevelLatency)
+                || action_fault_of(addr) == 2;
+          end
+          if (level < SpareLevels && word.child_occupancy[branch]) begin
+            slot.next_level = LevelIdWidth'(6 + level);
+            slot.next_addr  = NodeAddrWidth'(word.child_block * 8 + branch);
+          end
+        end
+      end
+      if (slot.error) m_token_error[level-1] = 1'b1;
+      carried = produced;
+    end
+  endfunction
+
   // One spare level of the pass, on the model tables
   function automatic void model_level(input walk_token_t token, input int unsigned level,
                                       input mbound_t in_bound[2]);
@@ -235,6 +293,7 @@
     family = token.family;
     index = level - 1;
     m_status[index] = '0;
+    if (m_token_error[index]) m_status[index].ecc_abort = 1'b1;
     for (int unsigned bound = 0; bound < 2; bound++) begin
       m_entry[index][bound] = '{used: 1'b0, node: 0, image: empty_image(), node_write: 1'b0,
                                 action_write: 1'b0, action_slot: 0, created: 1'b0};
@@ -553,14 +612,16 @@
   // Slots of one phase of a pass. Every phase goes out through one call of step, because each
   // call of step carries its own copy of the lookup model into the simulator.
   slot_t phase_slot[$];
+  action_result_t phase_action[int unsigned];
 
   task automatic send_phase(input walk_token_t token, input logic commit);
     foreach (phase_slot[index]) begin
       if (phase_slot[index].kind == SlotWriteA && commit) apply_commit(token);
-      step(phase_slot[index], '0);
+      step(phase_slot[index], phase_action.exists(index) ? phase_action[index] : '0);
       walk_control = '0;
     end
     phase_slot.delete();
+    phase_action.delete();
   endtask
 
   function automatic void apply_commit(input walk_token_t token);
@@ -635,11 +696,42 @@
     end
   endfunction
 
+  // The token slots may bring an error flag from above (slot_error) or a level 5 action read
+  // that failed (action_error), bit 0 for the low slot and bit 1 for the high slot
   task automatic walk_pass(input string name, input walk_token_t token, input mbound_t entry[2],
-                           input int unsigned root, input logic commit);
+                           input int unsigned root, input logic commit,
+                           input logic [1:0] slot_error = '0, input logic [1:0] action_error = '0);
     slot_t slot;
+    slot_t token_slot[2];
+    action_result_t token_action[2];
     logic done;
     walk_passes++;
+    slot = '0;
+    slot.kind = SlotTokenLow;
+    slot.family = token.family;
+    slot.vrf = token.vrf;
+    slot.key = key_of(token.family, token.low_bound);
+    slot.next_level = entry[0].path == PathReadCode ? LevelIdWidth'(6) : LevelNone;
+    slot.next_addr = NodeAddrWidth'(entry[0].node);
+    token_slot[0] = slot;
+    slot.kind = SlotTokenHigh;
+    slot.key = token.high_is_top ? key_of(token.family, '1) : key_of(token.family, token.high_bound);
+    slot.top = token.high_is_top;
+    slot.next_level = entry[1].path == PathReadCode ? LevelIdWidth'(6) : LevelNone;
+    slot.next_addr = NodeAddrWidth'(entry[1].node);
+    token_slot[1] = slot;
+    foreach (m_token_error[level]) m_token_error[level] = 1'b0;
+    for (int unsigned bound = 0; bound < 2; bound++) begin
+      token_slot[bound].error = slot_error[bound];
+      token_action[bound] = '0;
+      if (action_error[bound]) begin
+        token_action[bound].valid = 1'b1;
+        token_action[bound].action = ActionWidth'($urandom());
+        token_action[bound].error = 1'b1;
+      end
+      // The low slot is driven two cycles from now and the high slot three
+      model_token_errors(token_slot[bound], token_action[bound], cycle + 2 + bound);
+    end
     model_pass(token, entry);
     alloc_seen.delete();
     alloc_seen_level.delete();
@@ -651,21 +743,11 @@
     walk_bound[0][1] = bound_of(entry[1]);
     token_reads.delete();
     token_read_level.delete();
-    slot = '0;
-    phase_slot.push_back(slot);
-    slot.kind = SlotTokenLow;
-    slot.family = token.family;
-    slot.vrf = token.vrf;
-    slot.key = key_of(token.family, token.low_bound);
-    slot.next_level = entry[0].path == PathReadCode ? LevelIdWidth'(6) : LevelNone;
-    slot.next_addr = NodeAddrWidth'(entry[0].node);
-    phase_slot.push_back(slot);
-    slot.kind = SlotTokenHigh;
-    slot.key = token.high_is_top ? key_of(token.family, '1) : key_of(token.family, token.high_bound);
-    slot.top = token.high_is_top;
-    slot.next_level = entry[1].path == PathReadCode ? LevelIdWidth'(6) : LevelNone;
-    slot.next_addr = NodeAddrWidth'(entry[1].node);
-    phase_slot.push_back(slot);
+    phase_slot.push_back('0);
+    phase_slot.push_back(token_slot[0]);
+    phase_action[1] = token_action[0];
+    phase_slot.push_back(token_slot[1]);
+    phase_action[2] = token_action[1];
     push_idle(WalkSettle);
     walk_control.start = 1'b1;
     send_phase(token, 1'b0);
@@ -839,6 +921,11 @@
     int expect_requests;
     int expect_frees;
     logic expect_rebuild_last;
+    logic [1:0] slot_error;
+    logic [1:0] action_error;
+    int flip_action;
+    logic expect_token_abort;
+    int expect_replace_slot;
   } pass_t;
 
   setup_write_t setup_queue[$];
@@ -927,12 +1014,27 @@
     pass.expect_requests = -1;
     pass.expect_frees = -1;
     pass.expect_rebuild_last = 1'b0;
+    pass.slot_error = '0;
+    pass.action_error = '0;
+    pass.flip_action = -1;
+    pass.expect_token_abort = 1'b0;
+    pass.expect_replace_slot = -1;
     return pass;
   endfunction
 
   function automatic logic [127:0] v4(input logic [31:0] value);
     return {value, 96'h0};
   endfunction
+
+  task automatic flip_action_bits_walk(input int unsigned addr, input int unsigned first,
+                                       input int unsigned second);
+    int unsigned row;
+    row = addr % SparePageActions;
+    if (addr / SparePageActions != WalkPage1) fail("action flip outside the walk's level 1 page");
+    u_mem.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+    u_mem.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+    action_fault[addr] = 2;
+  endtask
 
   task automatic flip_node_bits_walk(input int unsigned node, input int unsigned first,
                                      input int unsigned second);
@@ -1130,6 +1232,49 @@
     pass.name = "allocator granted";
     pass.mode = AllocGranted;
     pass_queue.push_back(pass);
+
+    // Replace of a route whose four children reach its action through two slots: all four are
+    // repointed to the one first free slot, 2, and the new action is written there
+    node = WalkPage1 * 1024 + 13;
+    setup_node(node, make_node(FamilyIpv4, '{v4(32'h10000000), v4(32'h20000000),
+                                             v4(32'h30000000), v4(32'h40000000),
+                                             v4(32'h50000000)}, '{1, 1, 1, 1, 1},
+                               '{3, 6, 6, 6, 6, 3}, '{0, 3, 3, 4, 4, 1}, 0, 8'h00));
+    setup_actions(node);
+    pass = plain_pass("replace over two slots", make_token(WalkReplace, FamilyIpv4,
+        v4(32'h10000000), v4(32'h50000000), 1'b0, 6), node);
+    pass.expect_replace_slot = 2;
+    pass_queue.push_back(pass);
+
+    // Token slots that bring an error into spare level 1: a failed level 5 action read merged
+    // here, or a flag set above. The flag stays with the slot, so every spare level aborts.
+    node = WalkPage1 * 1024 + 12;
+    setup_node(node, make_node(FamilyIpv4, '{v4(32'h40000000), v4(32'h60000000)}, '{1, 1},
+                               '{0, 10, 0}, '{0, 2, 0}, 0, 8'h00));
+    setup_actions(node);
+    pass = plain_pass("level 5 action error on the low slot", make_token(WalkAdd, FamilyIpv4,
+        v4(32'h48000000), v4(32'h49000000), 1'b0, 16), node);
+    pass.action_error = 2'b01;
+    pass.expect_token_abort = 1'b1;
+    pass_queue.push_back(pass);
+    pass.name = "level 5 action error on the high slot";
+    pass.action_error = 2'b10;
+    pass_queue.push_back(pass);
+    pass.name = "error flag on the high slot";
+    pass.action_error = 2'b00;
+    pass.slot_error = 2'b10;
+    pass_queue.push_back(pass);
+
+    // Both token slots win at level 1 and read an uncorrectable action word there. Level 1 is
+    // clean, and levels 2 and 3 see the error merged into the slots.
+    pass = plain_pass("spare action error of a win", make_token(WalkAdd, FamilyIpv4,
+        v4(32'h48000000), v4(32'h49000000), 1'b0, 16), node);
+    pass.flip_action = node * 8 + 2;
+    pass.expect_token_abort = 1'b1;
+    pass_queue.push_back(pass);
+    pass = plain_pass("after the action errors", make_token(WalkAdd, FamilyIpv4,
+        v4(32'h48000000), v4(32'h49000000), 1'b0, 16), node);
+    pass_queue.push_back(pass);
   endfunction
 
   // Random adds and deletes on one IPv4 node, with the model tables checked against a
@@ -1255,6 +1400,8 @@
     walk_frees = 0;
     walk_nodes_checked = 0;
     walk_actions_checked = 0;
+    walk_token_aborts = 0;
+    walk_replaces = 0;
     plan_walk_tests();
 
     // Level 1's page through a table write, levels 2 and 3 through the allocator's owner port
@@ -1292,7 +1439,31 @@
       if (pass.push_block != 0) alloc_blocks[pass.push_level-1].push_front(pass.push_block);
       alloc_mode[0] = pass.mode;
       if (pass.flip) flip_node_bits_walk(pass.root, 5, 9);
-      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit);
+      if (pass.flip_action >= 0) flip_action_bits_walk(pass.flip_action, 3, 11);
+      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit, pass.slot_error,
+                pass.action_error);
+      if (pass.expect_replace_slot >= 0) begin
+        image_t replaced;
+        replaced = image_of(node_of(pass.root), FamilyIpv4);
+        walk_replaces++;
+        if (m_status[0] != '0 || !m_entry[0][0].action_write
+            || m_entry[0][0].action_slot != pass.expect_replace_slot) begin
+          fail($sformatf("%s: the model does not repoint to slot %0d", pass.name,
+                         pass.expect_replace_slot));
+        end
+        for (int unsigned child = 1; child <= 4; child++) begin
+          if (replaced.slot[child] != pass.expect_replace_slot || replaced.length[child] != 6
+              || action_of(pass.root * 8 + replaced.slot[child]) != pass.token.action) begin
+            fail($sformatf("%s: child %0d not on the new action after the write", pass.name, child));
+          end
+        end
+      end
+      if (pass.expect_token_abort) begin
+        walk_token_aborts++;
+        if (!m_status[SpareLevels-1].ecc_abort || m_token_error[0] == (pass.flip_action >= 0)) begin
+          fail($sformatf("%s: the model places the token error elsewhere", pass.name));
+        end
+      end
       if (pass.expect_requests >= 0 && m_requests.size() != pass.expect_requests) begin
         fail($sformatf("%s: the model expects %0d requests", pass.name, m_requests.size()));
       end
@@ -1319,6 +1490,11 @@
       if (pass.flip) begin
         setup_queue.push_front('{before_pass: pass_index + 1, mem: MemSpareNode, addr: pass.root,
                                  data: TableWriteDataWidth'(node_of(pass.root))});
+      end
+      if (pass.flip_action >= 0) begin
+        setup_queue.push_front('{before_pass: pass_index + 1, mem: MemSpareAction,
+                                 addr: pass.flip_action,
+                                 data: TableWriteDataWidth'(action_of(pass.flip_action))});
       end
     end
     alloc_mode[0] = AllocGranted;
