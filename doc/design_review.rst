@@ -113,8 +113,8 @@ yet.
    * - 11
      - Add A of 10.1.0.0/16 fails with rebuild needed, and the ring still holds delete D of the same route, whose bounds are shared with other stored routes. The ring fetch of D gets SLVERR, so the processor halts with CMD_CONS at D and STATUS.idle clear. Only CTRL.resume clears the halt, and it clears the skipping state too, so D is fetched again and executed. It decrements the counters of the shared bounds and removes another route's bound. A completion write error behind a failed add ends the same way, and in both cases the rule of row g (resume only when idle) cannot be kept.
      - high
-     - Open. A resume written while STATUS.idle is clear should clear only the halt, so the commands behind the failed one still complete skipped, and a second resume at idle clears skipping.
-     - Planned: top-level test add_fail_fetch_error, a failed add followed by SLVERR on the next ring fetch and on a later completion write, checking that the queued delete completes skipped and that the other route still resolves. The models leave out AXI errors, so no model run covers it.
+     - CTRL.resume always clears the halt, and it clears skipping only when STATUS.idle is set as the write takes effect. The command processor qualifies the resume strobe with STATUS.idle before the executor's skipping flag sees it. A resume written while halted therefore leaves skipping set, the queued delete completes skipped, and a second resume at idle ends skipping. The interface's CTRL register, AXI error and skipping rule sections state it.
+     - The cmd_proc unit test: a failed add followed by SLVERR on the ring fetch of the delete behind it, the same with SLVERR on the failed add's own completion write, and a resume written while disabled with commands queued. In each case the queued commands complete skipped without reaching the walker, STATUS reads skipping after the first resume and neither skipping nor halted after the resume at idle. Top-level test add_fail_fetch_error. The models leave out AXI errors, so no model run covers it.
    * - 12
      - After init, software bulk-loads a level 1 spare node at node 0, sets page 0's owner entry (table 0x72) to level 1 and commits a leaf whose spare_block[0] is 0 with occupancy bit 0 set. The allocator never sees table writes and still holds page 0 in its pool. The first add that needs a level 1 block takes the lowest pool page, which is page 0, and writes block 0 whole, so lookups under the committed leaf read the add's node. A later delete frees block 0 while the leaf still points to it.
      - high
@@ -123,13 +123,13 @@ yet.
    * - 13
      - A bulk load's list read has 16 beats outstanding when rst_n is asserted for the block alone, and the host memory, which is not reset, keeps the remaining beats queued. After init the block fetches the ring and then a new bulk load's list with the same read ID, takes the stale beats as list entries and writes them into the tables. A register write accepted by the AXI4-Lite port just before the reset never gets its response either. The interface does not say what a reset does to transfers still outstanding on either port.
      - high
-     - Open. The interface must state that rst_n is asserted only together with the reset of both AXI4 interconnects, or only while STATUS.idle is set with CTRL.enable at 0 and no register access pending.
-     - Planned: top-level test reset_mid_bulk_load with the host memory model not reset. The testbench's host memory takes the block's rst_n, so reset_mid_traffic cannot show it.
+     - The interface's reset section now states that rst_n is also the ARESETn of both AXI ports and must be asserted together with the interconnect's reset on both, so an outstanding transfer is dropped on both sides, and that a reset of the block alone with a transfer outstanding is not supported. The RTL was checked against that section and needed no change: the AXI4-Lite readies and valids are low while rst_n is low, the first register transfer completes at the fourth rising edge with rst_n high (the third cycle after release), the AXI4 manager's valids are flops cleared by the reset, and no fetch starts before STATUS.init_done.
+     - Top-level tests reset_mid_bulk_load and reset_mid_traffic, with the host memory and register master following rst_n, and the reset checks of the top-level port checker.
    * - 14
      - Adding 10.0.0.0/22 gives children c0 to c3 of one node slot 0. Adding 10.0.2.0/23 moves c2 and c3 to slot 1, and deleting it with replacement 10.0.0.0/22 gives c2 and c3 a new slot holding the /22's action, so two slots hold it. An add of the /22 with the replace flag then rewrites, as the update semantics state it, the action entry of each matching child's slot, but an entry holds one action write per node, so c2 and c3 keep the old action. A builder-loaded node whose routes share a slot by action value is changed for every route on that slot.
      - medium
-     - Open. The storing rule for a replace should read like the one for an add, with every matching child repointed to one new slot from the first-zero encoder and the new action written there. The walk stages already do this.
-     - Planned: top-level test update_replace_two_slots, this sequence at a fixed level and at a spare level with lookups in all four children.
+     - The update semantics now give the replace rule of an add: every child of the update set whose stored length is len(p) is repointed to one new slot from the first-zero encoder, and the new action is written there. The fixed walk stages (arl_walk_stage) and the spare node edit (arl_spare_node_edit) already did this, with no length or counter change, so the RTL is unchanged.
+     - Top-level test update_replace_two_slots, this sequence at a fixed level and at a spare level with lookups in all four children. The spare_level unit test's pass "replace over two slots": four children of a spare node on two slots move to the first free slot, with lookups under every child before and after the write slots.
    * - 15
      - A block is owned under a stable route for days, and its allocator state word is never read because no scrub slot names the allocator's RAMs. After two upsets the delete that frees it reads the word uncorrectable and ignores the free, so the block stays live and its page never returns to the pool. A waiting recycle FIFO entry that reads back uncorrectable is dropped, but its page number is in the lost word, so that page's count of waiting entries never reaches zero and it is parked for good after 255 further returns. The two statistics copies are missing from the scrub order as well, although the interface says every SECDED word is scrubbed.
      - low
@@ -138,8 +138,8 @@ yet.
    * - 16
      - An add's token low slot wins at fixed level 5, and its action read is uncorrectable. The error is merged into the slot at spare level 1, whose walk stage checks only its own node read, and a spare level's action error is merged at the next spare level or in the resolver, which no stage checks. The add completes done, although an uncorrectable read anywhere in the read pass must give ECC abort. The walker uses no action value that it reads, so no table word is wrong.
      - low
-     - Open. Each spare walk stage sets ecc_abort when a token slot leaves it with its error flag set, and the head checks the flag of both token slots after the resolver's merge, which is before the verdict at H+8.
-     - Planned: top-level test update_ecc_abort with the error in the level 5 action word and in a spare level 3 action word that a token slot reads.
+     - The fixed stages already set ecc_abort for a token slot that leaves with its error flag set, which catches the action errors of fixed levels 0 to 4. Each spare walk stage (arl_spare_walk) now does the same, which catches fixed level 5's action error at spare level 1 and the action errors of spare levels 1 and 2 one level down. The walker head repeats the resolver's merge for both token slots from spare level 3's slot and action error flags, which catches spare level 3's action error at H+3, before the verdict at H+8.
+     - Top-level test update_ecc_abort_action, with the error in the level 5 action word and in a spare level 3 action word that a token slot reads. The update_walker unit test gives ECC abort for an error on either token slot or on either token's action read after spare level 3, and no abort for the random errors on other slots. The spare_level unit test passes "level 5 action error on the low slot" and "on the high slot", "error flag on the high slot" and "spare action error of a win" check the statuses of all three levels against the model and that nothing stays parked.
    * - 17
      - SCRUB_INTERVAL is 0 and every slot is a lookup apart from token slots. Snapshot 1 of VRF 5 takes its read at once and parks a lookup of VRF 9. Snapshot 2 of VRF 7 then takes the next token slot, so the parked count is not added there. The interface says the buffer empties at that slot and that the first snapshot after it never waits, but snapshot 3 waits for the next slot that is not a lookup.
      - low

@@ -327,7 +327,12 @@ requests go from level 5 and spare levels 1 and 2 to the allocator and are answe
 later. The stages are six or more cycles apart, so no two requests meet.
 
 The head takes the verdict VerdictDelay cycles after the token high slot leaves spare level 3.
-ECC abort wins over bad command, which wins over retry, which wins over rebuild needed. On done it
+ECC abort wins over bad command, which wins over retry, which wins over rebuild needed. Every
+level's action read is merged into the slot one level further down, where that level's walk
+stage catches an error on a token slot. Spare level 3's action is merged only in the resolver,
+ActionLag cycles behind its slot, so the head repeats that merge for the two token slots from
+spare level 3's ``next_slot`` error and ``next_action`` error and takes an error there for ECC
+abort as well. It has the answer at H+3, well before the verdict at H+8. On done it
 pulses the allocator's settle and then requests the write slots; otherwise it pulses ``drop`` and
 the allocator's cancel. On retry it runs the same command again once the allocator reports no
 block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
@@ -458,6 +463,11 @@ J+3   Removal of bounds whose counter fell to zero, answer to request A
 J+4   Answer to request B, entry images, ``next_walk_bound`` and ``prev_walk_amend`` registered
 J+5   Entries loaded into the spare memory
 ===== =========================================================================================
+
+The stage also sets ``ecc_abort`` when a token slot leaves the level with its ``error`` flag set,
+as the fixed stages do. This catches the action read of the level above, which is merged into the
+slot here (fixed level 5's action at spare level 1), and any error the slot brought with it. The
+status is set before the judge, so the stage parks nothing.
 
 A node has a child block when its occupancy mask is not zero, because block 0 is a valid block
 number. A request that gets no answer two cycles later (valid clear) counts as an empty pool. A
