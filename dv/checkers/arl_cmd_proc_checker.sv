@@ -21,6 +21,7 @@ module arl_cmd_proc_checker
     input logic                                  resolver_cp_tw_done_valid,
     input logic         [TableWriteSeqWidth-1:0] resolver_cp_tw_done_seq,
     input ctrl_status_t                          cp_regs_status,
+    input logic                                  regs_cp_resume,
 
     // Prefetch and completion queues
     input logic                           ring_entry_valid,
@@ -155,6 +156,10 @@ module arl_cmd_proc_checker
   // Error reports name exactly one source
   error_source :
   assert property (cp_regs_status.error.valid |-> $onehot(cp_regs_status.error.source));
+
+  // Skipping ends only at a resume that takes effect while the block is idle
+  skipping_ends_at_idle :
+  assert property ($fell(cp_regs_status.skipping) |-> $past(regs_cp_resume && cp_regs_status.idle));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
