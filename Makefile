@@ -9,7 +9,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: lint elab test mutants unit model sizing cases synth-unit
+.PHONY: lint elab test mutants unit model sizing cases synth-unit synth
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -57,3 +57,7 @@ cases:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [PARAMS=Name=Value]"; exit 1; }
 	syn/synth_unit.sh $(UNIT) $(BUILD)/synth_$(UNIT) $(PARAMS)
+
+# The whole block at full size with the ASAP7 macros, timed per unit at the slow corner, outside CI
+synth:
+	syn/synth_top.sh $(BUILD)/synth_top

@@ -41,6 +41,28 @@ proc path_cells {path_end} {
   return [expr {[llength $cells] - 2}]
 }
 
+# Slowest single stage of a path and the number of loads on the net it drives. Synthesis does not
+# buffer the nets into macro pins, so a stage of several hundred ps marks a net that placement
+# will buffer rather than logic depth.
+proc worst_stage {path_end} {
+  set worst 0.0
+  set worst_pin {}
+  set previous {}
+  foreach point [get_property $path_end points] {
+    set arrival [get_property $point arrival]
+    if {$previous ne {} && $arrival - $previous > $worst} {
+      set worst [expr {$arrival - $previous}]
+      set worst_pin [get_property $point pin]
+    }
+    set previous $arrival
+  }
+  set loads 0
+  if {$worst_pin ne {}} {
+    set loads [expr {[llength [get_pins -of_objects [get_nets -of_objects $worst_pin]]] - 1}]
+  }
+  return [list $worst $loads]
+}
+
 # One line per group on stdout, and the full path in the detail report
 proc summarize {label args} {
   set path_ends {}
@@ -55,7 +77,9 @@ proc summarize {label args} {
   set slack [get_property $path_end slack]
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
-  puts [format "%-28s %8.1f %5d  %s -> %s" $label $slack [path_cells $path_end] $start $end]
+  lassign [worst_stage $path_end] stage loads
+  puts [format "%-28s %8.1f %5d %6.1f %6d  %s -> %s" $label $slack [path_cells $path_end] $stage \
+    $loads $start $end]
   set detail [open $::env(ARL_DETAIL) a]
   puts $detail "==== [string trim $label]"
   close $detail
@@ -74,7 +98,8 @@ set launch [all_registers -clock_pins]
 
 file delete -force $::env(ARL_DETAIL)
 puts ""
-puts [format "%-28s %8s %5s  %s" "Endpoint group" "Slack" "Cells" "Worst path"]
+puts [format "%-28s %8s %5s %6s %6s  %s" "Endpoint group" "Slack" "Cells" "Stage" "Loads" \
+  "Worst path"]
 foreach stage [lsort -dictionary [dict keys $groups]] {
   set pins [dict get $groups $stage]
   summarize "$stage ([llength $pins] D pins)" -to $pins
