@@ -4,8 +4,24 @@ BUILD ?= build
 SEED ?= 1
 VERILATOR ?= verilator
 TOP_FILES := rtl/arl_top.f
+
+# C++ jobs of one unit build; the test and mutant runners lower it when builds run side by side
+UNIT_JOBS ?= 2
+
+# Compiler cache shared by every unit build, mutant copies included. Generated files that a
+# mutant leaves alone compile to the same object, so only the mutated module's files are
+# rebuilt. The cache lives in the build folder because CI starts with an empty HOME.
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR CCACHE_BASEDIR
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# One C++ file per generated file (no grouping), so the cache sees the unchanged ones
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j 2
+	--x-assign unique --x-initial unique -O2 -j $(UNIT_JOBS) --output-groups 0 \
+	-MAKEFLAGS "OBJCACHE=$(OBJCACHE)"
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
@@ -26,7 +42,7 @@ test:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) SEED=$(SEED) dv/run_tests.sh
 
-# The 30 deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
+# The deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 mutants:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) dv/mutants/run.sh
@@ -38,7 +54,10 @@ unit:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$(U)/files.f --top-module arl_tb_$(U) \
 		-Mdir $(BUILD)/unit_$(U) -o sim >$(BUILD)/unit_$(U).build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit_$(U).build.log; exit 1; }
-	$(BUILD)/unit_$(U)/sim $(SIM_RUN_FLAGS) | tee $(BUILD)/unit_$(U).log
+	@rm -f $(BUILD)/unit_$(U).log
+	$(BUILD)/unit_$(U)/sim $(SIM_RUN_FLAGS) >$(BUILD)/unit_$(U).log 2>&1; \
+		status=$$?; cat $(BUILD)/unit_$(U).log; \
+		test $$status -eq 0 || { echo "unit $(U): simulation exited with status $$status"; exit 1; }
 	@grep -q "^TEST PASSED" $(BUILD)/unit_$(U).log
 
 # Murphi protocol models, outside CI
