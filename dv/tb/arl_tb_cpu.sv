@@ -75,11 +75,13 @@ module arl_tb_cpu (
 
   // Register access
   task automatic acquire_bus();
+    /*verilator no_inline_task*/
     while (bus_busy) @(posedge clk);
     bus_busy = 1;
   endtask
 
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    /*verilator no_inline_task*/
     bit address_done = 0;
     bit data_done = 0;
     int order = $urandom_range(2);
@@ -129,6 +131,7 @@ module arl_tb_cpu (
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     acquire_bus();
     araddr  <= addr;
     arvalid <= 1'b1;
@@ -158,6 +161,7 @@ module arl_tb_cpu (
   endtask
 
   task automatic wait_init_done(int limit);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int polls = 0;
     do begin
@@ -175,6 +179,7 @@ module arl_tb_cpu (
 
   // Ring setup after reset
   task automatic setup_rings();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     cmd_prod = 0;
     cpl_seen = 0;
@@ -214,6 +219,7 @@ module arl_tb_cpu (
 
   // Command submission; the ring never holds more than it can
   task automatic submit(logic [511:0] entry, bit open_window, output int unsigned seq);
+    /*verilator no_inline_task*/
     arl_tb_command_record record = new();
     while (cmd_prod - cmd_consumed >= CmdSize) service(200);
     seq = cmd_prod;
@@ -347,6 +353,7 @@ module arl_tb_cpu (
 
   // Interrupt service: acknowledge, consume completions, return ring space
   task automatic service(int wait_cycles);
+    /*verilator no_inline_task*/
     logic [31:0] cause;
     logic [31:0] produced;
     for (int n = 0; n < wait_cycles && !irq; n++) @(posedge clk);
@@ -369,6 +376,7 @@ module arl_tb_cpu (
   endtask
 
   task automatic wait_completion(int unsigned seq, int limit, output logic [7:0] status);
+    /*verilator no_inline_task*/
     int waited = 0;
     status = 8'hFF;
     while (!completions.exists(
@@ -389,6 +397,7 @@ module arl_tb_cpu (
   endtask
 
   task automatic expect_completion(int unsigned seq, logic [7:0] expected, string what);
+    /*verilator no_inline_task*/
     logic [7:0] status;
     wait_completion(seq, 60000, status);
     check(status == expected, $sformatf(
@@ -398,11 +407,13 @@ module arl_tb_cpu (
   // Table-write list in host memory
   task automatic write_list(ref list_entry_t list[$], input int first, input int count,
                             output longint unsigned addr);
+    /*verilator no_inline_task*/
     addr = host.allocate(80 * count);
     for (int n = 0; n < count; n++) host.write_list_entry(addr + 80 * n, list[first+n]);
   endtask
 
   task automatic bulk_load(ref list_entry_t list[$], input int chunk, input string what);
+    /*verilator no_inline_task*/
     int unsigned seq;
     int unsigned sent[$];
     int first = 0;

@@ -1,4 +1,10 @@
 // Top-level tests, selected with +TEST=<name>
+//
+// A new test is a task test_<name>() run from an initial block of its own, like those at the
+// end of this file. Every task opens with /*verilator no_inline_task*/ so that the optimized
+// build compiles it as a function of its own. The exceptions are the CPU model's
+// reg_read_at_reset_release, which drives arvalid with "=" where the model also uses "<=", and
+// every task that calls it (test_reset), because Verilator accepts that mix only inlined.
 
 string case_root = "dv/tests/cases";
 longint unsigned watchdog_cycles = 1_500_000;
@@ -26,6 +32,7 @@ longint unsigned release_cycle = 0;
 
 // The first reset must be an edge, so rst_n starts high for a moment
 task automatic apply_reset(int cycles);
+  /*verilator no_inline_task*/
   #1;
   rst_n = 1'b0;
   repeat (cycles) @(posedge clk);
@@ -36,6 +43,7 @@ endtask
 
 // STATUS.init_done must rise within 4096 cycles of the reset release
 task automatic wait_init();
+  /*verilator no_inline_task*/
   u_cpu.init_low_cycle = 0;
   u_cpu.wait_init_done(400);
   check(u_cpu.init_low_cycle < release_cycle + 4096, $sformatf(
@@ -43,12 +51,14 @@ task automatic wait_init();
 endtask
 
 task automatic bring_up();
+  /*verilator no_inline_task*/
   apply_reset(8);
   wait_init();
   u_cpu.setup_rings();
 endtask
 
 task automatic load_resolver();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   tables_now = new();
   tables_now.generate_tables(256, 16, list);
@@ -67,6 +77,7 @@ function automatic arl_tb_route_set read_routes(string case_name, string file_na
 endfunction
 
 task automatic load_image(string case_name, string file_name);
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   string path = {case_root, "/", case_name, "/", file_name};
   if (!read_list_file(path, list)) begin
@@ -77,6 +88,7 @@ task automatic load_image(string case_name, string file_name);
 endtask
 
 task automatic load_case(string case_name);
+  /*verilator no_inline_task*/
   routes_now = read_routes(case_name, "routes.txt");
   if (routes_now.vrf_list.size() == 0) finish_test();
   load_image(case_name, "image.txt");
@@ -87,6 +99,7 @@ endtask
 
 // Traffic phases
 task automatic start_traffic(bit never_stall, int valid_percent);
+  /*verilator no_inline_task*/
   consumer_never_stall = never_stall;
   latency_exact = never_stall && results_pending == 0 && !req_valid;
   traffic_valid_percent = valid_percent;
@@ -96,6 +109,7 @@ task automatic start_traffic(bit never_stall, int valid_percent);
 endtask
 
 task automatic drain();
+  /*verilator no_inline_task*/
   int waited = 0;
   traffic_enable = 0;
   while ((req_valid || results_pending != 0) && waited < 50000) begin
@@ -110,6 +124,7 @@ task automatic drain();
 endtask
 
 task automatic run_lookups(int count, bit never_stall, int valid_percent);
+  /*verilator no_inline_task*/
   int unsigned checked_before = results_checked;
   start_traffic(never_stall, valid_percent);
   traffic_limit = count;
@@ -132,6 +147,7 @@ endtask
 // Register helpers
 task automatic expect_register(logic [15:0] addr, logic [31:0] mask, logic [31:0] expected,
                                string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   u_cpu.reg_read(addr, value);
   check((value & mask) == expected, $sformatf(
@@ -139,6 +155,7 @@ task automatic expect_register(logic [15:0] addr, logic [31:0] mask, logic [31:0
 endtask
 
 task automatic wait_irq(int limit, string what);
+  /*verilator no_inline_task*/
   int waited = 0;
   while (!irq && waited < limit) begin
     @(posedge clk);
@@ -170,10 +187,12 @@ function automatic list_entry_t root_entry(logic [VrfWidth-1:0] vrf, logic famil
 endfunction
 
 task automatic submit_list(ref list_entry_t list[$], output longint unsigned addr);
+  /*verilator no_inline_task*/
   u_cpu.write_list(list, 0, list.size(), addr);
 endtask
 
 task automatic expect_command(logic [511:0] command, logic [7:0] status, string what);
+  /*verilator no_inline_task*/
   int unsigned seq;
   u_cpu.submit(command, 0, seq);
   u_cpu.expect_completion(seq, status, what);
@@ -181,6 +200,7 @@ endtask
 
 // Lookup tests on a builder image
 task automatic test_lookup(string case_name);
+  /*verilator no_inline_task*/
   bring_up();
   load_resolver();
   load_case(case_name);
@@ -189,6 +209,7 @@ task automatic test_lookup(string case_name);
 endtask
 
 task automatic test_corner();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   route_t route;
   arl_tb_route_set empty_vrfs = new();
@@ -248,6 +269,7 @@ function automatic arl_tb_route_set route_difference(arl_tb_route_set from_set,
 endfunction
 
 task automatic test_commit(string case_name);
+  /*verilator no_inline_task*/
   arl_tb_route_set routes_before;
   arl_tb_route_set routes_after;
   list_entry_t commit_list[$];
@@ -294,6 +316,7 @@ task automatic test_commit(string case_name);
 endtask
 
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   bring_up();
   load_resolver();
   load_case("skewed_mixed");
@@ -350,6 +373,7 @@ endtask
 
 // AXI error responses on ring fetch, list fetch and completion write
 task automatic test_axi_error();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   arl_tb_resolver_tables tables_after;
   longint unsigned list_addr;
@@ -448,6 +472,7 @@ endtask
 
 // Malformed commands complete with bad command and leave the tables alone
 task automatic test_bad_command();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t entry;
   longint unsigned list_addr;
@@ -536,6 +561,7 @@ endtask
 
 // Adds and deletes execute, and after a failed one later commands are skipped
 task automatic test_add_delete();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   longint unsigned list_addr;
   arl_tb_resolver_tables tables_after;
@@ -597,6 +623,7 @@ endtask
 
 // Latency and throughput at line rate with no updates
 task automatic test_measure();
+  /*verilator no_inline_task*/
   real throughput;
   bring_up();
   load_resolver();
@@ -616,6 +643,7 @@ endtask
 // Snapshot of one VRF's counters through the registers
 task automatic stats_snapshot(int unsigned vrf, bit clear, output longint unsigned lookups,
                               output longint unsigned default_hits);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] low;
   logic [31:0] high;
@@ -638,6 +666,7 @@ endtask
 
 // Per-VRF counters against the lookups checked by the scoreboard, with a clear under traffic
 task automatic test_stats();
+  /*verilator no_inline_task*/
   longint unsigned lookups;
   longint unsigned default_hits;
   longint unsigned cleared_lookups;

@@ -87,6 +87,7 @@ endfunction
 // other than page 0 are left out, because the tests keep their spare words there.
 task automatic ram_access(int table_id, int addr, bit write, inout logic [1023:0] row,
                           output bit found);
+  /*verilator no_inline_task*/
   found = 1;
   if (!write) row = '0;
   case (table_id)
@@ -226,6 +227,7 @@ endtask
 
 // One flipped bit is correctable; two bits of granule 0 are not
 task automatic plant_error(int table_id, int addr, int bits);
+  /*verilator no_inline_task*/
   logic [1023:0] row;
   planted_t entry;
   bit found;
@@ -246,6 +248,7 @@ task automatic plant_error(int table_id, int addr, int bits);
 endtask
 
 task automatic restore_planted();
+  /*verilator no_inline_task*/
   bit found;
   foreach (planted[n]) begin
     logic [1023:0] row = planted[n].clean;
@@ -261,6 +264,7 @@ endfunction
 
 // Error log, newest entry first
 task automatic read_error_log(output log_entry_t entries[$], output bit overflow);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] info;
   logic [31:0] addr;
@@ -287,15 +291,18 @@ task automatic read_error_log(output log_entry_t entries[$], output bit overflow
 endtask
 
 task automatic clear_error_log();
+  /*verilator no_inline_task*/
   u_cpu.reg_write(ErrorLogStatusReg, 32'h0);
 endtask
 
 task automatic read_scrub_pass(output logic [31:0] passes);
+  /*verilator no_inline_task*/
   u_cpu.reg_read(ScrubPassesReg, passes);
 endtask
 
 // Statistics snapshot: wait for idle, request, wait for idle, read the four halves
 task automatic wait_stats_idle(output logic [31:0] control);
+  /*verilator no_inline_task*/
   int polls = 0;
   do begin
     u_cpu.reg_read(StatsCtrlReg, control);
@@ -309,6 +316,7 @@ int stats_wait_limit = 0;
 
 task automatic read_vrf_counters(int vrf, bit clear, output longint unsigned lookups,
                                  output longint unsigned defaults);
+  /*verilator no_inline_task*/
   logic [31:0] control;
   logic [31:0] low;
   logic [31:0] high;
@@ -335,6 +343,7 @@ task automatic read_vrf_counters(int vrf, bit clear, output longint unsigned loo
 endtask
 
 task automatic clear_ecc_counters();
+  /*verilator no_inline_task*/
   u_cpu.reg_write(EccCorrectedReg, 32'h0);
   u_cpu.reg_write(EccUncorrectableReg, 32'h0);
 endtask
@@ -370,6 +379,7 @@ function automatic void resolver_words(int table_id, ref int words[$]);
 endfunction
 
 task automatic load_case_image(string case_name, ref list_entry_t image[$]);
+  /*verilator no_inline_task*/
   string path = {case_root, "/", case_name, "/image.txt"};
   load_case(case_name);
   image.delete();
@@ -377,6 +387,7 @@ task automatic load_case_image(string case_name, ref list_entry_t image[$]);
 endtask
 
 task automatic load_spare_vrf(ref arl_tb_route_set spare_routes);
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int slot = int'({1'b0, SpareVrf});
   spare_routes = new();
@@ -408,6 +419,7 @@ endfunction
 
 // A single flipped bit in every kind of RAM is corrected on the fly, counted and logged
 task automatic test_ecc_correctable();
+  /*verilator no_inline_task*/
   list_entry_t image[$];
   arl_tb_route_set spare_routes;
   int table_ids[$] = '{
@@ -494,6 +506,7 @@ endtask
 
 // Two flipped bits: the lookups that read the word end with error, the rest stay exact
 task automatic test_ecc_uncorrectable();
+  /*verilator no_inline_task*/
   list_entry_t image[$];
   arl_tb_route_set spare_routes;
   arl_tb_fault_model faults;
@@ -595,6 +608,7 @@ endtask
 
 // The scrubber finds a planted single-bit error under full traffic and writes it back
 task automatic test_scrub_correct();
+  /*verilator no_inline_task*/
   list_entry_t image[$];
   arl_tb_route_set one_vrf = new();
   logic [31:0] passes_before;
@@ -713,6 +727,7 @@ endfunction
 // One command with its window; the model moves on only when it completes done
 task automatic windowed_command(logic [511:0] command, arl_tb_model after, string what,
                                 output logic [7:0] status);
+  /*verilator no_inline_task*/
   int unsigned seq;
   model_next  = after;
   window_open = 1;
@@ -727,6 +742,7 @@ task automatic windowed_command(logic [511:0] command, arl_tb_model after, strin
 endtask
 
 task automatic test_scrub_updates();
+  /*verilator no_inline_task*/
   route_t added[$];
   int added_slot[$];
   bit updates_work = 1;
@@ -838,6 +854,7 @@ longint unsigned vrf_cleared_default[int];
 // A snapshot under traffic lies between the lookups answered before the request
 // and those accepted by the end of the read; after the drain it is exact
 task automatic check_vrf_counters(int vrf, bit exact, bit clear, string what);
+  /*verilator no_inline_task*/
   longint unsigned base_count = vrf_cleared.exists(vrf) ? vrf_cleared[vrf] : 0;
   longint unsigned base_default = vrf_cleared.exists(vrf) ? vrf_cleared_default[vrf] : 0;
   longint unsigned low_count = (vrf_done.exists(vrf) ? vrf_done[vrf] : 0) - base_count;
@@ -868,6 +885,7 @@ task automatic check_vrf_counters(int vrf, bit exact, bit clear, string what);
 endtask
 
 task automatic test_vrf_counters(bit one_vrf);
+  /*verilator no_inline_task*/
   arl_tb_route_set traffic = new();
   int vrfs[$];
   bring_up();
@@ -938,6 +956,7 @@ endtask
 
 // Member replace and weight change in service, each with one commit of the group
 task automatic test_ecmp_replace();
+  /*verilator no_inline_task*/
   arl_tb_route_set ecmp_routes = new();
   arl_tb_model model_before;
   int changes = 0;
@@ -1050,6 +1069,7 @@ typedef enum int {
 } failed_list_e;
 
 task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1:0] action);
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   longint unsigned list_addr;
   longint unsigned release_addr;
@@ -1131,6 +1151,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
 endtask
 
 task automatic test_axi_error_commit_list();
+  /*verilator no_inline_task*/
   arl_tb_route_set target = new();
   bring_up();
   load_resolver();

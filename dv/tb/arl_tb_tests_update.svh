@@ -96,6 +96,7 @@ endfunction
 // Update commands
 task automatic send_update(logic [7:0] op, int slot, route_t route, bit lookups_see_it,
                            output int unsigned seq);
+  /*verilator no_inline_task*/
   route_t other = '0;
   bit flag = 0;
   if (op == OpAdd) begin
@@ -134,6 +135,7 @@ function automatic int count_reports(arl_tb_command_record record, logic [7:0] k
 endfunction
 
 task automatic expect_blocks(int unsigned seq, int grants, int frees, string what);
+  /*verilator no_inline_task*/
   arl_tb_command_record record = u_cpu.records[seq];
   check(count_reports(record, ReportGrant, 0) == grants && count_reports(
         record, ReportFree, 0) == frees, $sformatf(
@@ -144,6 +146,7 @@ endtask
 // An update expected to complete done, with the blocks it must report
 task automatic update_done(logic [7:0] op, int slot, route_t route, int grants, int frees,
                            string what, output int unsigned seq);
+  /*verilator no_inline_task*/
   send_update(op, slot, route, 1, seq);
   u_cpu.expect_completion(seq, CplDone, {what, ": ", show_route(slot, route)});
   if (grants >= 0) expect_blocks(seq, grants, frees, what);
@@ -152,18 +155,21 @@ endtask
 // An update expected to fail: lookups must never see it
 task automatic update_fails(logic [7:0] op, int slot, route_t route, logic [7:0] status,
                             string what, output int unsigned seq);
+  /*verilator no_inline_task*/
   send_update(op, slot, route, 0, seq);
   u_cpu.expect_completion(seq, status, {what, ": ", show_route(slot, route)});
   expect_blocks(seq, 0, 0, what);
 endtask
 
 task automatic wait_all_complete(int limit);
+  /*verilator no_inline_task*/
   logic [7:0] status;
   if (u_cpu.cmd_prod > 0) u_cpu.wait_completion(u_cpu.cmd_prod - 1, limit, status);
 endtask
 
 task automatic check_statuses(int unsigned first, int unsigned last, logic [7:0] expected,
                               string what);
+  /*verilator no_inline_task*/
   int wrong = 0;
   for (int unsigned seq = first; seq < last; seq++) begin
     if (u_cpu.records.exists(seq) && u_cpu.records[seq].status != expected) begin
@@ -180,6 +186,7 @@ endtask
 
 // CTRL.resume only while STATUS.idle
 task automatic resume_when_idle();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int polls = 0;
   do begin
@@ -194,24 +201,28 @@ endtask
 
 // Lookups counted from an idle pipeline, after any free-running traffic
 task automatic update_lookups(int count, bit never_stall, int valid_percent);
+  /*verilator no_inline_task*/
   drain();
   run_lookups(count, never_stall, valid_percent);
 endtask
 
 // Fresh state after a bring-up
 task automatic update_bring_up();
+  /*verilator no_inline_task*/
   bring_up();
   ledger = new();
   load_resolver();
 endtask
 
 task automatic update_attach_case();
+  /*verilator no_inline_task*/
   ledger = new();
   routes_cpu = routes_now.clone();
   traffic_sets = {routes_cpu};
 endtask
 
 task automatic update_case(string case_name);
+  /*verilator no_inline_task*/
   update_bring_up();
   load_case(case_name);
   update_attach_case();
@@ -270,6 +281,7 @@ endfunction
 // A VRF slot rooted at one leaf; with a default route when the action is not zero
 task automatic directed_leaf(int slot, int index, logic [7:0] bytes[$], int part_bytes,
                              logic [ActionWidth-1:0] default_action, ref list_entry_t list[$]);
+  /*verilator no_inline_task*/
   route_t route;
   list.push_back(table_entry(8'h60, leaf_address(index), node_word(
                  bytes, part_bytes, 0, leaf_action_base(index))));
@@ -286,6 +298,7 @@ endtask
 
 // Start from directed tries only, with no case image
 task automatic directed_bring_up();
+  /*verilator no_inline_task*/
   arl_tb_route_set empty = new();
   update_bring_up();
   routes_now = empty;
@@ -296,6 +309,7 @@ endtask
 
 // Keys of a route for the traffic: the route itself is enough
 task automatic start_update_traffic(bit never_stall);
+  /*verilator no_inline_task*/
   traffic_sets = {routes_cpu};
   start_traffic(never_stall, 100);
 endtask
@@ -313,6 +327,7 @@ endfunction
 // Random add, replace and delete stream
 task automatic random_stream(int count, bit uniform, int slots[$], output int unsigned first,
                              output int unsigned last);
+  /*verilator no_inline_task*/
   first = u_cpu.cmd_prod;
   for (int n = 0; n < count; n++) begin
     int slot = slots[stream_range(0, slots.size() - 1)];
@@ -342,6 +357,7 @@ int unsigned stream_rebuilds = 0;
 int unsigned stream_commands = 0;
 
 task automatic settle_stream(int unsigned first, int unsigned last, string what);
+  /*verilator no_inline_task*/
   bit failed = 0;
   wait_all_complete(400000);
   for (int unsigned seq = first; seq < last; seq++) begin
@@ -368,6 +384,7 @@ endtask
 
 // Random updates in runs of one ring's worth
 task automatic random_stream_settled(int count, bit uniform, int slots[$], string what);
+  /*verilator no_inline_task*/
   for (int done_count = 0; done_count < count; done_count += CmdSize) begin
     int unsigned first;
     int unsigned last;
@@ -379,6 +396,7 @@ task automatic random_stream_settled(int count, bit uniform, int slots[$], strin
 endtask
 
 task automatic test_update_random(string case_name, bit uniform, int seeds[$]);
+  /*verilator no_inline_task*/
   foreach (seeds[s]) begin
     int slots[$];
     int unsigned first;
@@ -403,6 +421,7 @@ endtask
 
 // /0, host and top-of-space routes in both families
 task automatic test_update_host_default();
+  /*verilator no_inline_task*/
   int slots[$];
   int unsigned seq;
   update_case("skewed_mixed");
@@ -443,6 +462,7 @@ endtask
 
 // Bounds equal to a fixed bound and to a spare bound
 task automatic test_update_equal_bound();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   directed_bring_up();
@@ -501,6 +521,7 @@ endfunction
 // Node with six bounds, then a route with two new bounds: the node gets a child
 // block and both bounds go down. A delete then leaves zero counts in place.
 task automatic test_update_counter_zero();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   route_t first;
@@ -542,6 +563,7 @@ endtask
 
 // Design review row 2: pairs judged against the low bound's tentative image
 task automatic test_update_pair_forward();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int four = directed_slot(0, 0);
@@ -595,6 +617,7 @@ endtask
 
 // Design review row 1: slots of children that keep a longer route survive
 task automatic test_update_slot_nesting();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int slot = directed_slot(0, 0);
@@ -649,6 +672,7 @@ endtask
 
 // Release list entry of a block the ledger holds
 task automatic write_release_list(block_entry_t releases[$], output longint unsigned addr);
+  /*verilator no_inline_task*/
   addr = host.allocate(16 * (releases.size() + 1));
   foreach (releases[n]) host.write_line(addr + 16 * n, encode_block_entry(releases[n]), '1);
 endtask
@@ -658,6 +682,7 @@ endtask
 task automatic commit_with_releases(list_entry_t targets[$], block_entry_t releases[$],
                                     int delta_slot[$], logic [7:0] delta_op[$],
                                     route_t delta_route[$], output int unsigned seq);
+  /*verilator no_inline_task*/
   longint unsigned target_addr = 0;
   longint unsigned release_addr = 0;
   if (targets.size() > 0) submit_list(targets, target_addr);
@@ -680,6 +705,7 @@ endfunction
 
 // Design review row 3 and a commit of the same range as an update, in both orders
 task automatic test_update_commit_order();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -811,6 +837,7 @@ endfunction
 
 // Design review rows 6 and e and the pool running out between the two bounds
 task automatic test_update_pool_empty();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   logic [7:0] bytes[$];
   int unsigned seq;
@@ -954,6 +981,7 @@ endtask
 
 // Design review row 4 and its mirror
 task automatic test_update_stale_release();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1029,6 +1057,7 @@ endtask
 
 // Design review row b: detach, release, re-grant to the same position, stale release
 task automatic test_update_release_regrant();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1077,6 +1106,7 @@ endtask
 
 // Design review row h: a skipped commit changes no block owner
 task automatic test_update_skipped_commit();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1114,6 +1144,7 @@ endtask
 
 // Design review row 5: a released block whose other nodes were populated
 task automatic test_update_block_reuse();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1163,6 +1194,7 @@ endtask
 // Pipeline model run pipeline_no_grace: a freed block is granted again only
 // after the freeing write slots
 task automatic test_update_free_grace();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned first;
@@ -1193,6 +1225,7 @@ endtask
 
 // Three spare levels of IPv6 nodes, each full at two bounds
 task automatic ipv6_chain(int slot, output route_t deepest);
+  /*verilator no_inline_task*/
   int unsigned seq;
   update_done(OpAdd, slot, make_route(1, 128'h4000 << 112, 2, 20'h00190), 1, 0, "chain level 1",
               seq);
@@ -1204,6 +1237,7 @@ endtask
 
 // Design review row a, with rebuild needed for want of room at spare level 3
 task automatic test_update_failed_skip();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned delete_seq;
@@ -1237,6 +1271,7 @@ endtask
 
 // A long add and delete churn with commits; every block ends released or freed
 task automatic test_update_churn();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1336,6 +1371,7 @@ endtask
 // that 128.0.0.0/7 puts its low bound below one leaf and its high bound below the other
 task automatic split_trie(int slot, int index, logic [ActionWidth-1:0] default_action,
                           ref list_entry_t list[$]);
+  /*verilator no_inline_task*/
   route_t route;
   list.push_back(table_entry(8'h50, int'(DirectedInnerBase) + index, node_word(
                  '{8'h81}, 1, leaf_address(index), 0)));
@@ -1357,12 +1393,14 @@ endtask
 
 // Two bits of granule 0 of a level 5 node word
 task automatic flip_leaf_bits(int leaf);
+  /*verilator no_inline_task*/
   u_dut.g_fixed[5].u_fixed_level.u_mem.u_node_ram.gen_behavioral.mem[leaf][3] ^= 1'b1;
   u_dut.g_fixed[5].u_fixed_level.u_mem.u_node_ram.gen_behavioral.mem[leaf][41] ^= 1'b1;
 endtask
 
 // Uncorrectable leaf word on the high bound's path (design review row a with ECC)
 task automatic test_update_ecc_abort();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned delete_seq;
@@ -1411,6 +1449,7 @@ endtask
 // Pipeline model run pipeline_scrub_writes_pending: scrubbing during updates,
 // including one that fails after its low bound parked words
 task automatic test_update_scrub_pending();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int slots[$];
   int unsigned seq;
@@ -1447,6 +1486,7 @@ endtask
 // The directed node words themselves, loaded with lengths and actions in place of
 // updates, so that a directed test cannot fail on its own trie encoding
 task automatic test_update_directed_image();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   logic [7:0] bytes[$];
   logic [TableWriteDataWidth-1:0] lengths;
@@ -1534,6 +1574,7 @@ function automatic void measure_pick(int slots[$], output int slot, output route
 endfunction
 
 task automatic no_block_update(int slots[$], int index, output int unsigned seq);
+  /*verilator no_inline_task*/
   int slot;
   route_t route;
   measure_pick(slots, slot, route);
@@ -1547,6 +1588,7 @@ task automatic no_block_update(int slots[$], int index, output int unsigned seq)
 endtask
 
 task automatic test_update_measure();
+  /*verilator no_inline_task*/
   int slots[$];
   int unsigned seq;
   int unsigned first;
