@@ -5,32 +5,62 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
+unit_limit=${UNIT_TIMEOUT:-1800}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
 
-# Unit testbenches, several at once
+# Top-level build and tests in the background, because they are the longest chain of the run
+top_pid=
+if [ -x dv/tb/run_top.sh ]; then
+  BUILD=$build SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
+  top_pid=$!
+fi
+
+# Unit testbenches, several at once and at a lower priority than the top-level chain. The
+# largest builds start first. Each build compiles on one core, and the compiler cache keeps
+# their objects for the mutant runs.
 run_unit() {
-  local unit=$1 build=$2 seed=$3
-  if make -s unit U="$unit" BUILD="$build" SEED="$seed" >"$build/results/unit_$unit.out" 2>&1; then
+  local unit=$1 build=$2 seed=$3 limit=$4
+  local rc
+  timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$build" SEED="$seed" \
+    UNIT_JOBS=1 >"$build/results/unit_$unit.out" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ]; then
     echo pass >"$build/results/unit_$unit.status"
   else
+    [ $rc -eq 124 ] || [ $rc -eq 137 ] &&
+      echo "unit $unit: timed out after $limit s" >>"$build/results/unit_$unit.out"
     echo fail >"$build/results/unit_$unit.status"
   fi
 }
 export -f run_unit
-ls dv/unit | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed"
+units=$(ls dv/unit)
+first="spare_level fixed_level cmd_proc spare_alloc"
+{
+  for unit in $first; do
+    [ -d "dv/unit/$unit" ] && echo "$unit"
+  done
+  for unit in $units; do
+    [[ " $first " == *" $unit "* ]] || echo "$unit"
+  done
+} | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"
 
-# Top-level tests, one build
-if [ -x dv/tb/run_top.sh ]; then
-  BUILD=$build SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results"
-else
-  echo "missing dv/tb/run_top.sh" >"$build/results/top_runner.out"
-  echo fail >"$build/results/top_runner.status"
+if [ -n "$top_pid" ]; then
+  wait "$top_pid"
+  cat "$build/top.out"
 fi
 
-# Tally; tests listed in dv/known_failures.txt are reported but do not fail the run
+# Tally; tests listed in dv/known_failures.txt are reported but do not fail the run. A unit
+# without a result and a top-level runner that did not finish count as failures.
 passed=0
 failed=0
+for unit in $units; do
+  [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
+done
+if [ ! -f "$build/results/top_runner.done" ]; then
+  echo "top-level runner missing or stopped early, see $build/top.out" >"$build/results/top_runner.out"
+  echo fail >"$build/results/top_runner.status"
+fi
 for status in "$build"/results/*.status; do
   name=$(basename "$status" .status)
   if [ "$(cat "$status")" = pass ]; then

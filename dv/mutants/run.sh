@@ -14,13 +14,17 @@ cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
-# The spare-level and fixed-level unit tests take up to 15 minutes to build on a loaded machine
-limit=${TIMEOUT:-2400}
+limit=${TIMEOUT:-1200}
 proof_limit=${PROOF_TIMEOUT:-1200}
 out=$build/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 mkdir -p "$out"
+
+# Every copy compiles through one compiler cache, the one that make test fills, so a mutant
+# rebuilds only the generated files of the module it changes
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
+export CCACHE_BASEDIR=$PWD
 
 if [ -f "$waivers" ] && [ "$(grep -cv '^\(#\|$\)' "$waivers")" -gt 2 ]; then
   echo "more than two waivers in $waivers"
@@ -40,7 +44,7 @@ rm -f "$out"/*.status
 run_test() {
   local tree=$1 test=$2 log=$3
   timeout --kill-after=30 "$limit" make -C "$tree" -s unit U="$test" BUILD=build SEED="$seed" \
-    >"$log" 2>&1
+    UNIT_JOBS=1 >"$log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     echo "no-kill (time-out)"
@@ -54,9 +58,21 @@ run_test() {
   rm -rf "$tree/build/unit_$test"
 }
 
-# A passing unmutated run reads as survived
+# A passing unmutated run reads as survived. The unit's result from make test stands in for it
+# when it is newer than every source the unit reads.
 run_baseline() {
   local test=$1 tree=$out/base_$1
+  local result=$build/results/unit_$test.status
+  if [ -f "$result" ] && [ -z "$(find rtl dv/unit/"$test" dv/checkers Makefile -newer "$result" \
+    -print -quit)" ]; then
+    if grep -qx pass "$result"; then
+      echo survived >"$out/base_$test.status"
+    else
+      echo "failed in make test" >"$out/base_$test.status"
+    fi
+    cp "$build/results/unit_$test.out" "$out/base_$test.log"
+    return
+  fi
   rm -rf "$tree"
   mkdir -p "$tree"
   cp -r rtl dv Makefile "$tree"/
@@ -107,11 +123,16 @@ run_mutant() {
 }
 
 export -f run_test run_baseline run_proof run_mutant
-export out limit proof_limit seed
+export out limit proof_limit seed build
 
-# Unmutated runs first: each unit test must pass before its mutants mean anything
-cut -f2 <<<"$selected" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline {}'
-xargs -P "$jobs" -L1 bash -c 'run_mutant "$0" "$1"' <<<"$selected"
+# Unmutated runs first: each unit test must pass before its mutants mean anything. Rows of the
+# units with the largest builds start first.
+order="spare_level fixed_level cmd_proc spare_alloc"
+rows=$(awk -F'\t' -v order=" $order " \
+  '{ rank = index(order, " " $2 " "); print (rank ? rank : 999) "\t" NR "\t" $0 }' <<<"$selected" |
+  sort -n -k1,1 -k2,2 | cut -f3-)
+cut -f2 <<<"$rows" | awk '!seen[$0]++' | xargs -P "$jobs" -I{} bash -c 'run_baseline {}'
+xargs -P "$jobs" -L1 bash -c 'run_mutant "$0" "$1"' <<<"$rows"
 
 killed=0
 proved=0
