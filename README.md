@@ -98,8 +98,31 @@ make lint elab test mutants
 | `make synth-unit UNIT=<module> [PARAMS=Name=Value]` | one module through the flow's synthesis with per-stage timing at the slow corner, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
-(standard library only). The top-level testbench is built once at -O0 (about 7 minutes) and its
-tests run side by side, one per core.
+(standard library only), and ccache, which `.ci/run` installs when it is missing.
+
+The top-level testbench is built once at -O2 and its tests run side by side, one per core, while
+the unit testbenches build at a lower priority. Every task of the top-level testbench opens with
+`/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of copying it
+into each caller. That cut the generated C++ from 146 MB to 66 MB, and the -O2 build now costs
+about the CPU time the old -O0 build did while it simulates about 20 times faster. New tests
+keep that form, which the head of `dv/tb/arl_tb_tests.svh` describes.
+
+Unit testbenches compile through ccache, whose cache is kept in `build/ccache` because CI starts
+with an empty home folder. The mutant runs share that cache, so a mutant compiles again only the
+generated files that hold its module (3 of 44 for a spare-level row). Each mutant row takes the
+unmutated result of its unit from `make test` when that result is newer than every source the
+unit reads, and rows of the largest builds start first.
+
+A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
+build error or a missing result is a failure. The time-outs are guards, well above the measured
+run times:
+
+| run | time-out |
+|---|---|
+| one top-level test | 900 s |
+| one unit testbench, build and run | 1800 s |
+| one mutant row, build and run | 1200 s |
+| one equivalence proof | 1200 s |
 
 ## Measured results
 
