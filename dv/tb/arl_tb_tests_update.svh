@@ -96,6 +96,7 @@ endfunction
 // Update commands
 task automatic send_update(logic [7:0] op, int slot, route_t route, bit lookups_see_it,
                            output int unsigned seq);
+  /*verilator no_inline_task*/
   route_t other = '0;
   bit flag = 0;
   if (op == OpAdd) begin
@@ -134,6 +135,7 @@ function automatic int count_reports(arl_tb_command_record record, logic [7:0] k
 endfunction
 
 task automatic expect_blocks(int unsigned seq, int grants, int frees, string what);
+  /*verilator no_inline_task*/
   arl_tb_command_record record = u_cpu.records[seq];
   check(count_reports(record, ReportGrant, 0) == grants && count_reports(
         record, ReportFree, 0) == frees, $sformatf(
@@ -144,6 +146,7 @@ endtask
 // An update expected to complete done, with the blocks it must report
 task automatic update_done(logic [7:0] op, int slot, route_t route, int grants, int frees,
                            string what, output int unsigned seq);
+  /*verilator no_inline_task*/
   send_update(op, slot, route, 1, seq);
   u_cpu.expect_completion(seq, CplDone, {what, ": ", show_route(slot, route)});
   if (grants >= 0) expect_blocks(seq, grants, frees, what);
@@ -152,18 +155,21 @@ endtask
 // An update expected to fail: lookups must never see it
 task automatic update_fails(logic [7:0] op, int slot, route_t route, logic [7:0] status,
                             string what, output int unsigned seq);
+  /*verilator no_inline_task*/
   send_update(op, slot, route, 0, seq);
   u_cpu.expect_completion(seq, status, {what, ": ", show_route(slot, route)});
   expect_blocks(seq, 0, 0, what);
 endtask
 
 task automatic wait_all_complete(int limit);
+  /*verilator no_inline_task*/
   logic [7:0] status;
   if (u_cpu.cmd_prod > 0) u_cpu.wait_completion(u_cpu.cmd_prod - 1, limit, status);
 endtask
 
 task automatic check_statuses(int unsigned first, int unsigned last, logic [7:0] expected,
                               string what);
+  /*verilator no_inline_task*/
   int wrong = 0;
   for (int unsigned seq = first; seq < last; seq++) begin
     if (u_cpu.records.exists(seq) && u_cpu.records[seq].status != expected) begin
@@ -180,6 +186,7 @@ endtask
 
 // CTRL.resume only while STATUS.idle
 task automatic resume_when_idle();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int polls = 0;
   do begin
@@ -194,12 +201,14 @@ endtask
 
 // Lookups counted from an idle pipeline, after any free-running traffic
 task automatic update_lookups(int count, bit never_stall, int valid_percent);
+  /*verilator no_inline_task*/
   drain();
   run_lookups(count, never_stall, valid_percent);
 endtask
 
 // Fresh state after a bring-up, with a spare pool of pool_pages when it is not negative
 task automatic update_bring_up(int pool_pages = -1);
+  /*verilator no_inline_task*/
   if (pool_pages < 0) bring_up();
   else bring_up_pool(pool_pages);
   ledger = new();
@@ -207,12 +216,14 @@ task automatic update_bring_up(int pool_pages = -1);
 endtask
 
 task automatic update_attach_case();
+  /*verilator no_inline_task*/
   ledger = new();
   routes_cpu = routes_now.clone();
   traffic_sets = {routes_cpu};
 endtask
 
 task automatic update_case(string case_name);
+  /*verilator no_inline_task*/
   update_bring_up();
   load_case(case_name);
   update_attach_case();
@@ -271,6 +282,7 @@ endfunction
 // A VRF slot rooted at one leaf; with a default route when the action is not zero
 task automatic directed_leaf(int slot, int index, logic [7:0] bytes[$], int part_bytes,
                              logic [ActionWidth-1:0] default_action, ref list_entry_t list[$]);
+  /*verilator no_inline_task*/
   route_t route;
   list.push_back(table_entry(8'h60, leaf_address(index), node_word(
                  bytes, part_bytes, 0, leaf_action_base(index))));
@@ -287,6 +299,7 @@ endtask
 
 // Start from directed tries only, with no case image
 task automatic directed_bring_up(int pool_pages = -1);
+  /*verilator no_inline_task*/
   arl_tb_route_set empty = new();
   update_bring_up(pool_pages);
   routes_now = empty;
@@ -297,6 +310,7 @@ endtask
 
 // Keys of a route for the traffic: the route itself is enough
 task automatic start_update_traffic(bit never_stall);
+  /*verilator no_inline_task*/
   traffic_sets = {routes_cpu};
   start_traffic(never_stall, 100);
 endtask
@@ -314,6 +328,7 @@ endfunction
 // Random add, replace and delete stream
 task automatic random_stream(int count, bit uniform, int slots[$], output int unsigned first,
                              output int unsigned last);
+  /*verilator no_inline_task*/
   first = u_cpu.cmd_prod;
   for (int n = 0; n < count; n++) begin
     int slot = slots[stream_range(0, slots.size() - 1)];
@@ -343,6 +358,7 @@ int unsigned stream_rebuilds = 0;
 int unsigned stream_commands = 0;
 
 task automatic settle_stream(int unsigned first, int unsigned last, string what);
+  /*verilator no_inline_task*/
   bit failed = 0;
   wait_all_complete(400000);
   for (int unsigned seq = first; seq < last; seq++) begin
@@ -369,6 +385,7 @@ endtask
 
 // Random updates in runs of one ring's worth
 task automatic random_stream_settled(int count, bit uniform, int slots[$], string what);
+  /*verilator no_inline_task*/
   for (int done_count = 0; done_count < count; done_count += CmdSize) begin
     int unsigned first;
     int unsigned last;
@@ -380,6 +397,7 @@ task automatic random_stream_settled(int count, bit uniform, int slots[$], strin
 endtask
 
 task automatic test_update_random(string case_name, bit uniform, int seeds[$]);
+  /*verilator no_inline_task*/
   foreach (seeds[s]) begin
     int slots[$];
     int unsigned first;
@@ -404,6 +422,7 @@ endtask
 
 // /0, host and top-of-space routes in both families
 task automatic test_update_host_default();
+  /*verilator no_inline_task*/
   int slots[$];
   int unsigned seq;
   update_case("skewed_mixed");
@@ -444,6 +463,7 @@ endtask
 
 // Bounds equal to a fixed bound and to a spare bound
 task automatic test_update_equal_bound();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   directed_bring_up();
@@ -502,6 +522,7 @@ endfunction
 // Node with six bounds, then a route with two new bounds: the node gets a child
 // block and both bounds go down. A delete then leaves zero counts in place.
 task automatic test_update_counter_zero();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   route_t first;
@@ -543,6 +564,7 @@ endtask
 
 // Design review row 2: pairs judged against the low bound's tentative image
 task automatic test_update_pair_forward();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int four = directed_slot(0, 0);
@@ -596,6 +618,7 @@ endtask
 
 // Design review row 1: slots of children that keep a longer route survive
 task automatic test_update_slot_nesting();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int slot = directed_slot(0, 0);
@@ -650,6 +673,7 @@ endtask
 
 // Release list entry of a block the ledger holds
 task automatic write_release_list(block_entry_t releases[$], output longint unsigned addr);
+  /*verilator no_inline_task*/
   addr = host.allocate(16 * (releases.size() + 1));
   foreach (releases[n]) host.write_line(addr + 16 * n, encode_block_entry(releases[n]), '1);
 endtask
@@ -659,6 +683,7 @@ endtask
 task automatic commit_with_releases(list_entry_t targets[$], block_entry_t releases[$],
                                     int delta_slot[$], logic [7:0] delta_op[$],
                                     route_t delta_route[$], output int unsigned seq);
+  /*verilator no_inline_task*/
   longint unsigned target_addr = 0;
   longint unsigned release_addr = 0;
   if (targets.size() > 0) submit_list(targets, target_addr);
@@ -681,6 +706,7 @@ endfunction
 
 // Design review row 3 and a commit of the same range as an update, in both orders
 task automatic test_update_commit_order();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -846,6 +872,7 @@ end
 localparam int PoolEmptyPages = 2;
 
 task automatic test_update_pool_empty();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   logic [7:0] bytes[$];
   int unsigned seq;
@@ -1034,6 +1061,7 @@ endtask
 
 // Design review row 4 and its mirror
 task automatic test_update_stale_release();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1109,6 +1137,7 @@ endtask
 
 // Design review row b: detach, release, re-grant to the same position, stale release
 task automatic test_update_release_regrant();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1157,6 +1186,7 @@ endtask
 
 // Design review row h: a skipped commit changes no block owner
 task automatic test_update_skipped_commit();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1194,6 +1224,7 @@ endtask
 
 // Design review row 5: a released block whose other nodes were populated
 task automatic test_update_block_reuse();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1243,6 +1274,7 @@ endtask
 // Pipeline model run pipeline_no_grace: a freed block is granted again only
 // after the freeing write slots
 task automatic test_update_free_grace();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned first;
@@ -1273,6 +1305,7 @@ endtask
 
 // Three spare levels of IPv6 nodes, each full at two bounds
 task automatic ipv6_chain(int slot, output route_t deepest);
+  /*verilator no_inline_task*/
   int unsigned seq;
   update_done(OpAdd, slot, make_route(1, 128'h4000 << 112, 2, 20'h00190), 1, 0, "chain level 1",
               seq);
@@ -1284,6 +1317,7 @@ endtask
 
 // Design review row a, with rebuild needed for want of room at spare level 3
 task automatic test_update_failed_skip();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned delete_seq;
@@ -1317,6 +1351,7 @@ endtask
 
 // A long add and delete churn with commits; every block ends released or freed
 task automatic test_update_churn();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   list_entry_t targets[$];
   block_entry_t releases[$];
@@ -1416,6 +1451,7 @@ endtask
 // that 128.0.0.0/7 puts its low bound below one leaf and its high bound below the other
 task automatic split_trie(int slot, int index, logic [ActionWidth-1:0] default_action,
                           ref list_entry_t list[$]);
+  /*verilator no_inline_task*/
   route_t route;
   list.push_back(table_entry(8'h50, int'(DirectedInnerBase) + index, node_word(
                  '{8'h81}, 1, leaf_address(index), 0)));
@@ -1437,12 +1473,14 @@ endtask
 
 // Two bits of granule 0 of a level 5 node word
 task automatic flip_leaf_bits(int leaf);
+  /*verilator no_inline_task*/
   u_dut.g_fixed[5].u_fixed_level.u_mem.u_node_ram.gen_behavioral.mem[leaf][3] ^= 1'b1;
   u_dut.g_fixed[5].u_fixed_level.u_mem.u_node_ram.gen_behavioral.mem[leaf][41] ^= 1'b1;
 endtask
 
 // Uncorrectable leaf word on the high bound's path (design review row a with ECC)
 task automatic test_update_ecc_abort();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int unsigned delete_seq;
@@ -1491,6 +1529,7 @@ endtask
 // Pipeline model run pipeline_scrub_writes_pending: scrubbing during updates,
 // including one that fails after its low bound parked words
 task automatic test_update_scrub_pending();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int slots[$];
   int unsigned seq;
@@ -1527,6 +1566,7 @@ endtask
 // The directed node words themselves, loaded with lengths and actions in place of
 // updates, so that a directed test cannot fail on its own trie encoding
 task automatic test_update_directed_image();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   logic [7:0] bytes[$];
   logic [TableWriteDataWidth-1:0] lengths;
@@ -1614,6 +1654,7 @@ function automatic void measure_pick(int slots[$], output int slot, output route
 endfunction
 
 task automatic no_block_update(int slots[$], int index, output int unsigned seq);
+  /*verilator no_inline_task*/
   int slot;
   route_t route;
   measure_pick(slots, slot, route);
@@ -1627,6 +1668,7 @@ task automatic no_block_update(int slots[$], int index, output int unsigned seq)
 endtask
 
 task automatic test_update_measure();
+  /*verilator no_inline_task*/
   int slots[$];
   int unsigned seq;
   int unsigned first;
