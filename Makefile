@@ -18,10 +18,12 @@ export CCACHE_DIR CCACHE_BASEDIR
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# One C++ file per generated file (no grouping), so the cache sees the unchanged ones
+# One C++ file per generated file (no grouping), so the cache sees the unchanged ones. The
+# C++ is compiled at -O1, which takes about half the time of the default -Os, because the unit
+# builds cost far more than the unit simulations.
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j $(UNIT_JOBS) --output-groups 0 \
-	-MAKEFLAGS "OBJCACHE=$(OBJCACHE)"
+	-MAKEFLAGS "OBJCACHE=$(OBJCACHE) OPT_FAST=-O1"
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 

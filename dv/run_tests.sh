@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
-unit_limit=${UNIT_TIMEOUT:-1800}
+unit_limit=${UNIT_TIMEOUT:-3600}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
 

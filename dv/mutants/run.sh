@@ -58,18 +58,14 @@ run_test() {
   rm -rf "$tree/build/unit_$test"
 }
 
-# A passing unmutated run reads as survived. The unit's result from make test stands in for it
-# when it is newer than every source the unit reads.
+# A passing unmutated run reads as survived. A pass of the unit in make test stands in for it
+# when it is newer than every source the unit reads; anything else is run again here.
 run_baseline() {
   local test=$1 tree=$out/base_$1
   local result=$build/results/unit_$test.status
-  if [ -f "$result" ] && [ -z "$(find rtl dv/unit/"$test" dv/checkers Makefile -newer "$result" \
-    -print -quit)" ]; then
-    if grep -qx pass "$result"; then
-      echo survived >"$out/base_$test.status"
-    else
-      echo "failed in make test" >"$out/base_$test.status"
-    fi
+  if [ -f "$result" ] && grep -qx pass "$result" &&
+    [ -z "$(find rtl dv/unit/"$test" dv/checkers Makefile -newer "$result" -print -quit)" ]; then
+    echo survived >"$out/base_$test.status"
     cp "$build/results/unit_$test.out" "$out/base_$test.log"
     return
   fi
