@@ -107,11 +107,11 @@ into each caller. That cut the generated C++ from 146 MB to 66 MB, and the -O2 b
 about the CPU time the old -O0 build did while it simulates about 20 times faster. New tests
 keep that form, which the head of `dv/tb/arl_tb_tests.svh` describes.
 
-Unit testbenches compile through ccache, whose cache is kept in `build/ccache` because CI starts
-with an empty home folder. The mutant runs share that cache, so a mutant compiles again only the
-generated files that hold its module (3 of 44 for a spare-level row). Each mutant row takes the
-unmutated result of its unit from `make test` when that result is newer than every source the
-unit reads, and rows of the largest builds start first.
+Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
+starts with an empty home folder. The mutant runs share that cache, so a mutant compiles again only
+the generated files that hold its module (3 of 44 for a spare-level row). The unmutated run of each
+unit is taken from `make test` when the unit passed there after the last change to any source it
+reads, and rows of the largest builds start first.
 
 A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
 build error or a missing result is a failure. The time-outs are guards, well above the measured
@@ -120,7 +120,7 @@ run times:
 | run | time-out |
 |---|---|
 | one top-level test | 900 s |
-| one unit testbench, build and run | 1800 s |
+| one unit testbench, build and run | 3600 s |
 | one mutant row, build and run | 1200 s |
 | one equivalence proof | 1200 s |
 
