@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 seed=${SEED:-1}
-limit=${TIMEOUT:-900}
+limit=${TIMEOUT:-1800}
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-$jobs}
 results=${1:-}

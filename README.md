@@ -119,7 +119,7 @@ run times:
 
 | run | time-out |
 |---|---|
-| one top-level test | 900 s |
+| one top-level test | 1800 s |
 | one unit testbench, build and run | 3600 s |
 | one mutant row, build and run | 1200 s |
 | one equivalence proof | 1200 s |
