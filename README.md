@@ -103,9 +103,10 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 The top-level testbench is built once at -O2 and its tests run side by side, one per core, while
 the unit testbenches build at a lower priority. Every task of the top-level testbench opens with
 `/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of copying it
-into each caller. That cut the generated C++ from 146 MB to 66 MB, and the -O2 build now costs
-about the CPU time the old -O0 build did while it simulates about 20 times faster. New tests
-keep that form, which the head of `dv/tb/arl_tb_tests.svh` describes.
+into each caller, and new tests keep that form (see the head of `dv/tb/arl_tb_tests.svh`). That cut
+the generated C++ from 146 MB to 66 MB, and the -O2 build now costs about the CPU time the old -O0
+build did while it simulates about 20 times faster. The 40 tests simulate 5.1 M cycles in about 17
+CPU minutes, the longest (`update_pool_empty`, 639,000 cycles) in about 2.
 
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so a mutant compiles again only
