@@ -14,8 +14,10 @@ work=$(realpath "$1")
 root=$(realpath "$(dirname "$0")/..")
 timeout_minutes=${ARL_SYNTH_TIMEOUT:-90}
 
+# The speed script of ABC runs for hours on the flattened block, so the whole block is mapped
+# with the flow's area script. Its paths come out slower than those of make synth-unit.
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT=arl_top
-  WORK_HOME="$work" NUM_CORES=2)
+  WORK_HOME="$work" NUM_CORES=2 ABC_AREA=1)
 
 cd "$root"
 results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
@@ -34,14 +36,15 @@ if [ "${ARL_SYNTH_SKIP:-0}" != 1 ]; then
   echo "synthesis wall time: $(($(date +%s) - start)) s" >>"$work/synth_resources.txt"
 fi
 
-# Timing as synthesized, then with the macro nets buffered by gain
+# Timing as synthesized and, side by side, with the macro nets buffered by gain
 export ARL_LIBS=$libs ARL_NETLIST="$results/1_2_yosys.v" ARL_SDC="$root/syn/constraint.sdc" \
   ARL_TOP=arl_top
 ARL_DETAIL="$work/top_paths.rpt" \
-  sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/top_timing.txt" 2>&1
+  sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/top_timing.txt" 2>&1 &
 ARL_DETAIL="$work/top_paths_buffered.rpt" ARL_LEFS=$lefs ARL_BUFFER_GAIN=4 \
-  /usr/bin/time -v openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
-  >"$work/top_timing_buffered.txt" 2>&1
+  openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
+  >"$work/top_timing_buffered.txt" 2>&1 &
+wait
 
 # Summary: cells, macros, SRAM bits and area from the synthesis statistics, then the timing
 python3 "$root/syn/synth_report.py" "$reports/synth_stat.txt" "$work/synth_resources.txt" \

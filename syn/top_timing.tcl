@@ -46,7 +46,7 @@ proc scope_of {name depth} {
     }
   }
   if {$found == 0} {
-    return arl_top
+    return $::env(ARL_TOP)
   }
   return [join $scope .]
 }
@@ -151,4 +151,4 @@ foreach unit [lsort -dictionary [dict keys $units]] {
 }
 set inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 summarize "input to register" -from $inputs -to $data_pins
-summarize "register to output" -to [all_outputs]
+summarize "to output" -to [all_outputs]
