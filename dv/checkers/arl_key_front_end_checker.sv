@@ -12,9 +12,15 @@ module arl_key_front_end_checker
     input ecc_event_t     ecc_event
 );
 
-  // Reset
+  // Reset. The first edge of a simulation samples flops that the reset has not reached yet.
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+  end
+
   idle_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> next_slot.kind == SlotIdle)
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> next_slot.kind == SlotIdle)
   else $error("next_slot not idle during reset");
 
   // Init gating

@@ -32,7 +32,14 @@ module arl_result_fifo_checker
       res_valid && res_ready
   ));
 
+  // The first edge of a simulation samples flops that the reset has not reached yet
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+  end
+
   reset_idle_a :
-  assert property (@(posedge clk) !rst_n |-> !res_valid);
+  assert property (@(posedge clk) reset_seen_q && !rst_n |-> !res_valid);
 
 endmodule
