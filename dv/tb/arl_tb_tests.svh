@@ -815,3 +815,4 @@ end
 
 `include "arl_tb_tests_update.svh"
 `include "arl_tb_tests_ecc.svh"
+`include "arl_tb_tests_alloc.svh"
