@@ -5,37 +5,6 @@ localparam logic [15:0] SparePoolSizeReg = 16'h254;
 localparam int PageBlocks = SparePageNodes / SpareBlockNodes;
 localparam int PageActions = SparePageNodes * 8;
 
-// Model with key ranges whose walk reads an uncorrectable word
-class arl_tb_range_fault_model extends arl_tb_model;
-  int fault_slot[$];
-  logic [KeyWidth-1:0] fault_low[$];
-  logic [KeyWidth-1:0] fault_high[$];
-  int unsigned hits = 0;
-
-  function new(arl_tb_route_set route_set, arl_tb_resolver_tables resolver_tables);
-    super.new(route_set, resolver_tables);
-  endfunction
-
-  function void add_fault(int slot, logic [KeyWidth-1:0] low, logic [KeyWidth-1:0] high);
-    fault_slot.push_back(slot);
-    fault_low.push_back(low);
-    fault_high.push_back(high);
-  endfunction
-
-  virtual function expect_t predict(logic [VrfWidth-1:0] vrf, logic family,
-                                    logic [KeyWidth-1:0] key, logic [HashWidth-1:0] hash);
-    expect_t result = super.predict(vrf, family, key, hash);
-    foreach (fault_slot[n]) begin
-      if (fault_slot[n] == int'({family, vrf}) && key >= fault_low[n] && key <= fault_high[n]) begin
-        hits++;
-        result = '0;
-        result.status = ResError;
-      end
-    end
-    return result;
-  endfunction
-endclass
-
 // Lookups accepted per probe range, to show that each child of a node was looked up
 int probe_slot[$];
 logic [KeyWidth-1:0] probe_low[$];
@@ -704,71 +673,84 @@ task automatic test_ecc_abort_action();
   int unsigned seq;
   int four = directed_slot(0, 0);
   int six = directed_slot(1, 1);
-  route_t outer = byte_route(0, 10, 8, 20'h000C0);
-  route_t inner = make_route(0, 128'h0A01_0000, 16, 20'h000C1);
-  route_t deepest;
+  route_t upper = byte_route(0, 128, 1, 20'h000C0);
+  route_t inner = make_route(0, 128'hC0A8_0000, 16, 20'h000C1);
+  route_t chain[$];
   route_t replaced;
   int level_three = -1;
   int node;
   int live_before;
-  arl_tb_model exact;
-  arl_tb_range_fault_model faults;
   bit plant = $test$plusargs("PLANT_ECC_NO_FAULT");
   directed_bring_up();
-  directed_leaf(four, 0, '{8'h0A, 8'h0B}, 1, 20'h000C2, list);
+  directed_leaf(four, 0, '{8'h80}, 1, 20'h000C2, list);
   directed_leaf(six, 1, '{}, 1, 20'h000C3, list);
   u_cpu.bulk_load(list, 8, "directed leaves");
   alloc_traffic(null);
 
-  // Level 5: 10/8 on child 1 of the leaf, its action in slot 0
-  update_done(OpAdd, four, outer, 0, 0, "/8 on fixed bounds", seq);
-  ipv6_chain(six, deepest);
+  // Level 5: 128/1 on the leaf's top child, its action in slot 0
+  update_done(OpAdd, four, upper, 0, 0, "/1 on a fixed bound and the top of space", seq);
+
+  // Spare levels 1 to 3 of IPv6 nodes full at two bounds, with F000::/4 on the top child of
+  // the level 3 node, so every key from F000:: on wins there
+  chain = {make_route(1, 128'hC000 << 112, 2, 20'h000D0), make_route(1, 128'hA000 << 112, 3,
+                                                                      20'h000D1),
+           make_route(1, 128'hE000 << 112, 3, 20'h000D2), make_route(1, 128'hD000 << 112, 4,
+                                                                      20'h000D3),
+           make_route(1, 128'hF000 << 112, 4, 20'h000D4)};
+  foreach (chain[n]) begin
+    update_done(OpAdd, six, chain[n], n % 2 == 0 ? 1 : 0, 0, "IPv6 chain", seq);
+    if (n % 2 == 0) begin
+      check(count_reports(u_cpu.records[seq], ReportGrant, n / 2 + 1) == 1, $sformatf(
+            "IPv6 chain route %0d took no level %0d block", n, n / 2 + 1));
+    end
+  end
   for (int b = 0; b < PoolBlocks; b++) begin
     if (ledger.live.exists(b) && ledger.live[b].level == 3) level_three = b;
   end
   check(level_three >= 0, "no level 3 block after the chain");
   drain();
-  exact = model_now;
-  faults = new(model_now.routes, tables_now);
-  if (!plant) faults.add_fault(four, {32'h0A00_0000, 96'd0}, {32'h0AFF_FFFF, {96{1'b1}}});
+  add_probe(four, upper);
+  add_probe(six, chain[4]);
 
+  // The add's low bound wins at the leaf and reads the bad action word
   clear_ecc_counters();
   clear_error_log();
   plant_error(8'h63, leaf_action_base(0), 2);
-  model_now = faults;
+  if (!plant) model_now.poisoned[four] = upper.addr;
   live_before = ledger.live_count();
-  abort_and_skip(four, inner, outer, 8'h63, "add whose low bound reads a bad level 5 action");
+  abort_and_skip(four, inner, upper, 8'h63, "add whose low bound reads a bad level 5 action");
   check(ledger.live_count() == live_before, "blocks changed hands in an aborted add");
+  foreach (probe_hits[n]) probe_hits[n] = 0;
   alloc_traffic(null);
   repeat (2000) @(posedge clk);
   drain();
-  check(faults.hits > 0, "no lookup read the bad level 5 action");
+  check(probe_hits[0] > 0, "no lookup read the bad level 5 action");
   restore_planted();
-  model_now = exact;
+  model_now.poisoned.delete(four);
   update_lookups(2000, 1, 100);
   resume_when_idle();
 
-  // Spare level 3: 5400::/6 on child 1 of the node below level 2 child 1, slot 0
-  node = level_three * SpareBlockNodes + 1;
+  // Spare level 3: node of level 2 child 2, its top child in slot 0
+  node = level_three * SpareBlockNodes + 2;
   $display("[%0d] level 3 block %0d, node %0d, action %h", cycle, level_three, node, node * 8);
-  faults = new(model_now.routes, tables_now);
-  if (!plant) faults.add_fault(six, 128'h5400 << 112, (128'h5800 << 112) - 1);
   clear_ecc_counters();
   clear_error_log();
   spare_action_flip(node * 8);
   planted.push_back('{8'h71, node * 8, '0});
-  model_now = faults;
-  replaced = deepest;
+  if (!plant) model_now.poisoned[six] = chain[4].addr;
+  replaced = chain[4];
   replaced.action = 20'h000C4;
-  abort_and_skip(six, replaced, deepest, 8'h71, "replace whose low bound reads a bad level 3 action");
+  abort_and_skip(six, replaced, chain[4], 8'h71,
+                 "replace whose low bound reads a bad level 3 action");
   check(ledger.live_count() == live_before, "blocks changed hands in an aborted replace");
+  foreach (probe_hits[n]) probe_hits[n] = 0;
   alloc_traffic(null);
   repeat (2000) @(posedge clk);
   drain();
-  check(faults.hits > 0, "no lookup read the bad level 3 action");
+  check(probe_hits[1] > 0, "no lookup read the bad level 3 action");
   spare_action_flip(node * 8);
   planted.delete();
-  model_now = exact;
+  model_now.poisoned.delete(six);
   update_lookups(2000, 1, 100);
   resume_when_idle();
 
