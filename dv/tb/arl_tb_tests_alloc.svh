@@ -86,11 +86,10 @@ function automatic logic [TableWriteDataWidth-1:0] pointing_leaf(logic [7:0] byt
   return word;
 endfunction
 
-// Reset with SPARE_POOL_SIZE written during init, then a fresh directed state
-task automatic pool_bring_up(int size);
-  arl_tb_route_set empty = new();
+// Reset with SPARE_POOL_SIZE written during init. Tests that load spare pages by hand
+// keep them out of the allocator's pool this way.
+task automatic bring_up_software_pages(int size);
   logic [31:0] value;
-  int in_effect = size > 64 ? 64 : size;
   apply_reset(8);
   u_cpu.reg_read(SparePoolSizeReg, value);
   check(value[6:0] == 7'd64, $sformatf("SPARE_POOL_SIZE reads %h after reset, size 64 expected",
@@ -100,6 +99,13 @@ task automatic pool_bring_up(int size);
   check(!value[0], "init_done already set when SPARE_POOL_SIZE was written");
   wait_init();
   u_cpu.setup_rings();
+endtask
+
+// The same with a fresh directed state
+task automatic pool_bring_up(int size);
+  arl_tb_route_set empty = new();
+  int in_effect = size > 64 ? 64 : size;
+  bring_up_software_pages(size);
   expect_register(SparePoolSizeReg, 32'h007F_007F, {9'd0, 7'(in_effect), 9'd0, 7'(in_effect)},
                   "SPARE_POOL_SIZE after init");
   expect_register(SpareFreePagesReg, 32'h7F, 32'(in_effect), "SPARE_FREE_PAGES after init");
@@ -365,6 +371,7 @@ task automatic test_owner_order();
   int upper_node = upper_block * SpareBlockNodes;
   int lower_node = moved_block * SpareBlockNodes + 1;
   bit early = $test$plusargs("PROBE_OWNER_EARLY");
+  bit ahead = $test$plusargs("PROBE_OWNER_AHEAD");
   route_t old_routes[$];
   route_t new_routes[$];
   arl_tb_route_set keys = new();
@@ -409,16 +416,25 @@ task automatic test_owner_order();
   // Commit away the last pointer, then change the owner once its completion is posted
   targets = {table_entry(8'h60, leaf_address(0), pointing_leaf('{}, 0, 0, 8'h00))};
   foreach (delta_op[n]) delta_op[n] = OpDelete;
-  commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, commit_seq);
   list = {owner_entry(moved_page, 2)};
-  if (early) begin
+  if (ahead) begin
+    // Probe only: the owner write goes ahead of the detach, while the leaf still points at the page
+    submit_list(list, list_addr);
+    u_cpu.submit(command_bulk_load(list_addr, 1), 0, seq);
+    commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, commit_seq);
+    u_cpu.expect_completion(seq, CplDone, "owner change ahead of the detach");
+    u_cpu.expect_completion(commit_seq, CplDone, "detach of the old subtree");
+    $display("[%0d] probe: owner change ahead of the detach", cycle);
+  end else if (early) begin
     // Probe only: the owner write is queued behind the detach before its completion
+    commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, commit_seq);
     submit_list(list, list_addr);
     u_cpu.submit(command_bulk_load(list_addr, 1), 0, seq);
     u_cpu.expect_completion(commit_seq, CplDone, "detach of the old subtree");
     u_cpu.expect_completion(seq, CplDone, "early owner change");
     $display("[%0d] probe: owner change queued behind the detach before its completion", cycle);
   end else begin
+    commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, commit_seq);
     u_cpu.expect_completion(commit_seq, CplDone, "detach of the old subtree");
     u_cpu.bulk_load(list, 1, "owner change after the detach completed");
   end
@@ -455,14 +471,31 @@ task automatic test_owner_order();
   run_lookups(3000, 1, 100);
 endtask
 
-// Throughput with adds that wait for blocks in grace and run again
+// Throughput with adds that meet stale recycle entries or blocks in grace and run again
 int unsigned retry_lost_slots = 0;
 longint unsigned retry_from = 0;
 longint unsigned retry_to = 0;
+longint unsigned slot_cycles[$];
 
 always @(posedge clk) begin
-  if (rst_n && !req_ready && cycle >= retry_from && cycle < retry_to) retry_lost_slots++;
+  if (rst_n && !req_ready && cycle >= retry_from && cycle < retry_to) begin
+    retry_lost_slots++;
+    if (slot_cycles.size() < 64) slot_cycles.push_back(cycle - retry_from);
+  end
 end
+
+// Page of the blocks that these commands report, -1 when they name more than one
+function automatic int report_page(int unsigned first, int unsigned last);
+  int page = -2;
+  for (int unsigned s = first; s < last; s++) begin
+    foreach (u_cpu.records[s].reports[r]) begin
+      int this_page = int'(u_cpu.records[s].reports[r].block) / PageBlocks;
+      if (page == -2) page = this_page;
+      else if (page != this_page) page = -1;
+    end
+  end
+  return page;
+endfunction
 
 task automatic test_measure_retries();
   int Leaves = PageBlocks / 4;
@@ -476,34 +509,57 @@ task automatic test_measure_retries();
   int unsigned delete_seq[$];
   int unsigned add_seq[$];
   longint unsigned start;
+  int old_page;
+  int new_page;
+  string timeline;
   real rate;
   real lost_per_pair;
-  pool_bring_up(1);
+  pool_bring_up(2);
   watchdog_cycles = 3_000_000;
 
-  // One pool page, filled by two-block adds
+  // Level 1 fills one pool page and takes the other for one more add
   wide_leaf_bytes(bytes);
-  for (int n = 0; n < Leaves; n++) begin
+  for (int n = 0; n <= Leaves; n++) begin
     slots.push_back(directed_slot(n, n % 2));
-    directed_leaf(slots[n], n, bytes, 1, n % 4 == 0 ? 20'(32'h380 + n) : 0, list);
+    directed_leaf(slots[n], n, bytes, 1, n % 4 == 0 ? 20'(200 + n / 4) : 0, list);
   end
   u_cpu.bulk_load(list, 64, "directed leaves");
   alloc_traffic(null);
   first = u_cpu.cmd_prod;
-  foreach (slots[n]) begin
+  for (int n = 0; n < Leaves; n++) begin
     logic family = slots[n] >> VrfWidth;
-    send_update(OpAdd, slots[n], byte_route(family, 60, 7, 20'(32'h400 + n)), 1, seq);
-    send_update(OpAdd, slots[n], byte_route(family, 188, 7, 20'(32'h500 + n)), 1, seq);
+    send_update(OpAdd, slots[n], byte_route(family, 60, 7, 20'(n)), 1, seq);
+    send_update(OpAdd, slots[n], byte_route(family, 188, 7, 20'(64 + n)), 1, seq);
   end
   wait_all_complete(400000);
   check_statuses(first, u_cpu.cmd_prod, CplDone, "pool fill");
-  check_report_pages(first, u_cpu.cmd_prod, 1, "pool fill");
-  check(ledger.live_count() == PageBlocks, $sformatf("%0d blocks live after the fill, expected %0d",
-                                                     ledger.live_count(), PageBlocks));
-  expect_register(SpareFreePagesReg, 32'h7F, 32'h0, "SPARE_FREE_PAGES with the pool page taken");
+  check_report_pages(first, u_cpu.cmd_prod, 2, "pool fill");
+  old_page = report_page(first, u_cpu.cmd_prod);
+  check(old_page >= 0, "the first 128 level 1 blocks do not share one page");
+  first = u_cpu.cmd_prod;
+  update_done(OpAdd, slots[Leaves], byte_route(slots[Leaves] >> VrfWidth, 60, 7, 20'h00090), 2, 0,
+              "add that takes the second pool page", seq);
+  new_page = report_page(first, u_cpu.cmd_prod);
+  check(new_page >= 0 && new_page != old_page, $sformatf(
+        "the add after a full page took blocks of page %0d, the full page is %0d", new_page,
+        old_page));
+  expect_register(SpareFreePagesReg, 32'h7F, 32'h0, "SPARE_FREE_PAGES with both pool pages taken");
+
+  // Every route of the full page but one is deleted, so its blocks wait in the recycle FIFO
+  first = u_cpu.cmd_prod;
+  for (int n = 1; n < Leaves; n++) begin
+    logic family = slots[n] >> VrfWidth;
+    send_update(OpDelete, slots[n], byte_route(family, 60, 7, 0), 1, seq);
+    send_update(OpDelete, slots[n], byte_route(family, 188, 7, 0), 1, seq);
+  end
+  send_update(OpDelete, slots[0], byte_route(0, 188, 7, 0), 1, seq);
+  wait_all_complete(400000);
+  check_statuses(first, u_cpu.cmd_prod, CplDone, "page emptying");
+  check(ledger.live_count() == 4, $sformatf("%0d blocks live, expected 4", ledger.live_count()));
   drain();
 
-  // A delete and at once an add that needs the blocks it frees, one pair per two periods
+  // Pairs of a delete and at once an add that needs the blocks it frees. The first delete
+  // returns the old page to the pool, so the first add meets its stale FIFO entries.
   clear_statistics();
   start_traffic(1, 100);
   check(latency_exact, "latency is not checked exactly");
@@ -513,15 +569,14 @@ task automatic test_measure_retries();
   measure_from = start + ExpectedLatency;
   measure_to = measure_from + Period * Pairs;
   retry_lost_slots = 0;
+  slot_cycles.delete();
   retry_from = start;
   retry_to = start + Period * Pairs;
   for (int p = 0; p < Pairs; p++) begin
-    int slot = slots[p % Leaves];
-    logic family = slot >> VrfWidth;
     while (cycle < start + Period * p) @(posedge clk);
-    send_update(OpDelete, slot, byte_route(family, 60, 7, 0), 1, seq);
+    send_update(OpDelete, slots[0], byte_route(0, 60, 7, 0), 1, seq);
     delete_seq.push_back(seq);
-    send_update(OpAdd, slot, byte_route(family, 60, 7, 20'(32'h600 + p)), 1, seq);
+    send_update(OpAdd, slots[0], byte_route(0, 60, 7, 20'(128 + p)), 1, seq);
     add_seq.push_back(seq);
   end
   while (cycle < measure_to + 10) @(posedge clk);
@@ -532,14 +587,22 @@ task automatic test_measure_retries();
     expect_blocks(delete_seq[p], 0, 2, "delete ahead of an add");
     expect_blocks(add_seq[p], 2, 0, "add behind a delete");
   end
-  check_report_pages(delete_seq[0], u_cpu.cmd_prod, 1, "pairs");
+  check(report_page(add_seq[0], add_seq[0] + 1) == new_page, $sformatf(
+        "the add after the old page returned took blocks of page %0d, expected %0d",
+        report_page(add_seq[0], add_seq[0] + 1), new_page));
+  expect_register(SpareFreePagesReg, 32'h7F, 32'h1, "SPARE_FREE_PAGES after the old page returned");
+  check_report_pages(delete_seq[0], u_cpu.cmd_prod, 2, "pairs");
+  timeline = "";
+  foreach (slot_cycles[n]) if (slot_cycles[n] >= Period && slot_cycles[n] < 2 * Period)
+    timeline = {timeline, $sformatf(" %0d", slot_cycles[n] - Period)};
+  $display("[%0d] slots of pair 1 in cycles after its delete was written:%s", cycle, timeline);
   rate = real'(measure_results) / real'(Period * Pairs);
   lost_per_pair = real'(retry_lost_slots) / real'(Pairs);
   $display("MEASURE retry_results_per_cycle=%0.4f lost_slots_per_pair=%0.2f latency_min=%0d latency_max=%0d",
            rate, lost_per_pair, latency_min, latency_max);
   check(rate >= 528.0 / 533.0, $sformatf(
         "%0.4f results per cycle with retrying adds, below 528/533", rate));
-  // A delete and an add take eight slots, so more shows that adds ran again
+  // A delete and an add take eight slots, so more shows that an add ran again
   check(retry_lost_slots > 8 * Pairs, $sformatf(
         "%0d slots taken by %0d pairs, so no add ran again", retry_lost_slots, Pairs));
   check(latency_min == ExpectedLatency && latency_max == ExpectedLatency, $sformatf(

@@ -429,7 +429,7 @@ task automatic test_ecc_correctable();
       8'h81,
       8'h82
   };
-  bring_up();
+  bring_up_software_pages(0);
   load_resolver();
   load_case_image("skewed_mixed", image);
   load_spare_vrf(spare_routes);
@@ -508,7 +508,7 @@ task automatic test_ecc_uncorrectable();
   logic [31:0] value;
   log_entry_t entries[$];
   bit overflow;
-  bring_up();
+  bring_up_software_pages(0);
   load_resolver();
   load_case_image("skewed_mixed", image);
   load_spare_vrf(spare_routes);
