@@ -59,6 +59,7 @@ endtask
 
 // Bring-up with a spare pool of the given pages, written into SPARE_POOL_SIZE during init
 task automatic bring_up_pool(int pages);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   apply_reset(8);
   u_cpu.reg_write(arl_stats_pkg::RegSparePoolSize, 32'(pages));

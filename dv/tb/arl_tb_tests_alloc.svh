@@ -30,6 +30,7 @@ function automatic void add_probe(int slot, route_t route);
 endfunction
 
 task automatic check_probes(string what);
+  /*verilator no_inline_task*/
   foreach (probe_slot[n]) begin
     check(probe_hits[n] > 0, $sformatf("%s: no lookup in vrf %0d family %0d %h to %h", what,
                                        probe_slot[n][VrfWidth-1:0], probe_slot[n][VrfWidth],
@@ -40,6 +41,7 @@ endtask
 
 // Lookups from an idle pipeline, with every probe range hit among them
 task automatic probe_lookups(int count, string what);
+  /*verilator no_inline_task*/
   drain();
   foreach (probe_hits[n]) probe_hits[n] = 0;
   run_lookups(count, 1, 100);
@@ -89,6 +91,7 @@ endfunction
 // Reset with SPARE_POOL_SIZE written during init. Tests that load spare pages by hand
 // keep them out of the allocator's pool this way.
 task automatic bring_up_software_pages(int size);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   apply_reset(8);
   u_cpu.reg_read(SparePoolSizeReg, value);
@@ -103,6 +106,7 @@ endtask
 
 // The same with a fresh directed state
 task automatic pool_bring_up(int size);
+  /*verilator no_inline_task*/
   arl_tb_route_set empty = new();
   int in_effect = size > 64 ? 64 : size;
   bring_up_software_pages(size);
@@ -120,6 +124,7 @@ endtask
 
 // Every block named by a report of these commands lies in a pool page
 task automatic check_report_pages(int unsigned first, int unsigned last, int size, string what);
+  /*verilator no_inline_task*/
   int named = 0;
   for (int unsigned s = first; s < last; s++) begin
     if (!u_cpu.records.exists(s)) continue;
@@ -139,6 +144,7 @@ endtask
 // see the tables before or after it
 task automatic windowed_expect(logic [511:0] command, arl_tb_model after, logic [7:0] expected,
                                string what);
+  /*verilator no_inline_task*/
   int unsigned seq;
   logic [7:0] status;
   model_next  = after;
@@ -153,6 +159,7 @@ task automatic windowed_expect(logic [511:0] command, arl_tb_model after, logic 
 endtask
 
 task automatic alloc_traffic(arl_tb_route_set extra);
+  /*verilator no_inline_task*/
   traffic_sets = {routes_cpu};
   if (extra != null) traffic_sets.push_back(extra);
   start_traffic(1, 100);
@@ -160,6 +167,7 @@ endtask
 
 // Design review row 12 with decision A: software pages above the pool
 task automatic test_software_spare_page();
+  /*verilator no_inline_task*/
   int Size = 2;
   list_entry_t list[$];
   list_entry_t targets[$];
@@ -352,6 +360,7 @@ endtask
 
 // Decision A, page owner ordering: a software page moves from level 1 to level 2
 task automatic test_owner_order();
+  /*verilator no_inline_task*/
   int Size = 2;
   list_entry_t list[$];
   list_entry_t targets[$];
@@ -498,6 +507,7 @@ function automatic int report_page(int unsigned first, int unsigned last);
 endfunction
 
 task automatic test_measure_retries();
+  /*verilator no_inline_task*/
   int Leaves = PageBlocks / 4;
   int Pairs = 24;
   int Period = 2 * 533;
@@ -614,6 +624,7 @@ endtask
 // Design review row 14 with decision D: a replace repoints children of two slots
 task automatic replace_steps(int slot, logic [ActionWidth-1:0] base, arl_tb_route_set keys,
                              string where);
+  /*verilator no_inline_task*/
   int unsigned seq;
   route_t wide = make_route(0, 128'h0A00_0000, 22, base);
   route_t half = make_route(0, 128'h0A00_0200, 23, 20'(base + 1));
@@ -641,6 +652,7 @@ task automatic replace_steps(int slot, logic [ActionWidth-1:0] base, arl_tb_rout
 endtask
 
 task automatic test_replace_two_slots();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   logic [7:0] bytes[$];
   int unsigned seq;
@@ -689,6 +701,7 @@ endtask
 
 // Design review row 16 with decision E: uncorrectable action words read by a token
 task automatic spare_action_flip(int address);
+  /*verilator no_inline_task*/
   int page = address / PageActions;
   int row = address % PageActions;
   case (page)
@@ -714,6 +727,7 @@ endtask
 
 // The add aborts, writes nothing, and the commands behind it are skipped
 task automatic abort_and_skip(int slot, route_t route, route_t other, int table_id, string what);
+  /*verilator no_inline_task*/
   int unsigned seq;
   int unsigned delete_seq;
   logic [31:0] count;
@@ -732,6 +746,7 @@ task automatic abort_and_skip(int slot, route_t route, route_t other, int table_
 endtask
 
 task automatic test_ecc_abort_action();
+  /*verilator no_inline_task*/
   list_entry_t list[$];
   int unsigned seq;
   int four = directed_slot(0, 0);

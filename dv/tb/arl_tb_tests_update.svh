@@ -838,6 +838,7 @@ endfunction
 
 // Spare registers against the block ledger at a quiet point
 task automatic check_spare_registers(int free_pages, string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   for (int level = 1; level <= SpareLevels; level++) begin
     u_cpu.reg_read(arl_stats_pkg::RegSpareLevel1 + 16'(4 * (level - 1)), value);
