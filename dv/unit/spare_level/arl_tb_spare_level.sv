@@ -295,6 +295,7 @@ module arl_tb_spare_level;
   int unsigned checked_actions;
 
   function automatic string slot_text(slot_t slot);
+    /* verilator no_inline_task */
     return $sformatf(
         "kind %0d tag %h level %0d addr %h len %0d action %h matched %0b default %0b error %0b",
         slot.kind,
@@ -309,10 +310,33 @@ module arl_tb_spare_level;
     );
   endfunction
 
+  // Slot engine. Verilator inlines a task at every call, so the callers only hand their slot to
+  // this one process, which keeps a single copy of the checks and of the lookup model. A caller
+  // resumes one time unit after the falling edge, when the engine is sure to be done with it.
+  slot_t step_slot;
+  action_result_t step_action;
+  int unsigned step_asked = 0;
+  int unsigned step_done = 0;
+
   task automatic step(input slot_t slot, input action_result_t action);
+    step_slot = slot;
+    step_action = action;
+    step_asked++;
+    @(negedge clk);
+    #1;
+    if (step_done != step_asked) $fatal(1, "TEST FAILED spare_level: slot engine out of step");
+  endtask
+
+  always @(negedge clk) begin
+    if (step_done != step_asked) begin
+      step_engine(step_slot, step_action);
+      step_done = step_asked;
+    end
+  end
+
+  task automatic step_engine(input slot_t slot, input action_result_t action);
     slot_t model_slot;
     action_result_t model_action_out;
-    @(negedge clk);
     cycle++;
 
     // Compare what left level 3 in this cycle
@@ -439,6 +463,7 @@ module arl_tb_spare_level;
 
   function automatic table_write_t make_write(input logic [3:0] mem, input int unsigned addr,
                                               input logic [TableWriteDataWidth-1:0] data);
+    /* verilator no_inline_task */
     table_write_t write;
     write = '0;
     write.table_id = {UnitSpare, mem};
@@ -467,12 +492,14 @@ module arl_tb_spare_level;
 
   // Random helpers
   function automatic logic [127:0] random128();
+    /* verilator no_inline_task */
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   // Bounds strictly inside (low, high), sorted and distinct
   function automatic void sorted_bounds(input logic [128:0] low, input logic [128:0] high,
                                         input int unsigned count, output logic [127:0] bounds[$]);
+    /* verilator no_inline_task */
     logic [128:0] span;
     bounds.delete();
     span = high - low;
@@ -494,6 +521,7 @@ module arl_tb_spare_level;
   function automatic spare_node_t random_node(
       input logic family, input logic [128:0] low, input logic [128:0] high,
       input int unsigned count, input int unsigned child_page, output logic [128:0] edges[$]);
+    /* verilator no_inline_task */
     spare_node_t word;
     logic [127:0] bounds[$];
     word = '0;
@@ -632,6 +660,7 @@ module arl_tb_spare_level;
   // Lookups
   function automatic slot_t lookup_slot(input logic family, input logic [127:0] key,
                                         input int unsigned node, input int unsigned level);
+    /* verilator no_inline_task */
     slot_t slot;
     slot = '0;
     slot.kind = SlotLookup;
@@ -873,6 +902,7 @@ module arl_tb_spare_level;
   endtask
 
   function automatic slot_t scrub_slot(input logic [7:0] table_id, input int unsigned addr);
+    /* verilator no_inline_task */
     slot_t slot;
     slot = '0;
     slot.kind = SlotScrub;

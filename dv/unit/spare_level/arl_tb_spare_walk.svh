@@ -106,10 +106,12 @@
   int unsigned walk_actions_checked;
 
   function automatic logic [127:0] key_of(input logic family, input logic [127:0] key);
+    /* verilator no_inline_task */
     return family ? key : {key[127:96], 96'h0};
   endfunction
 
   function automatic image_t image_of(input spare_node_t word, input logic family);
+    /* verilator no_inline_task */
     image_t image;
     image.count = int'(word.count);
     for (int unsigned index = 0; index < 8; index++) begin
@@ -129,6 +131,7 @@
   endfunction
 
   function automatic spare_node_t word_of(input image_t image, input logic family);
+    /* verilator no_inline_task */
     spare_node_t word;
     word = '0;
     word.count = 3'(image.count);
@@ -147,6 +150,7 @@
   endfunction
 
   function automatic image_t empty_image();
+    /* verilator no_inline_task */
     image_t image;
     image.count = 0;
     for (int unsigned index = 0; index < 9; index++) begin
@@ -165,6 +169,7 @@
   // Fields that a lookup or a later update can see; slots of length-0 children never are
   function automatic string image_diff(input spare_node_t got_word, input image_t want,
                                        input logic family);
+    /* verilator no_inline_task */
     image_t got;
     got = image_of(got_word, family);
     if (got.count != want.count) return $sformatf("count %0d, want %0d", got.count, want.count);
@@ -193,6 +198,7 @@
 
   function automatic void image_insert(ref image_t image, input int unsigned position,
                                        input logic [127:0] key);
+    /* verilator no_inline_task */
     for (int index = 7; index > int'(position); index--) begin
       image.bound[index] = image.bound[index-1];
       image.counter[index] = image.counter[index-1];
@@ -207,6 +213,7 @@
   endfunction
 
   function automatic void image_remove(ref image_t image, input int unsigned position);
+    /* verilator no_inline_task */
     for (int unsigned index = position; index < 7; index++) begin
       image.bound[index] = image.bound[index+1];
       image.counter[index] = image.counter[index+1];
@@ -526,6 +533,7 @@
   endfunction
 
   function automatic walk_bound_t bound_of(input mbound_t bound);
+    /* verilator no_inline_task */
     walk_bound_t result;
     result.present = bound.present;
     result.path = walk_path_e'(bound.path);
@@ -636,7 +644,8 @@
   endfunction
 
   task automatic walk_pass(input string name, input walk_token_t token, input mbound_t entry[2],
-                           input int unsigned root, input logic commit);
+                           input int unsigned root, input logic commit,
+                           input int unsigned behind_root);
     slot_t slot;
     logic done;
     walk_passes++;
@@ -666,6 +675,7 @@
     slot.next_level = entry[1].path == PathReadCode ? LevelIdWidth'(6) : LevelNone;
     slot.next_addr = NodeAddrWidth'(entry[1].node);
     phase_slot.push_back(slot);
+    if (behind_root != 0) push_lookups(token, behind_root);
     push_idle(WalkSettle);
     walk_control.start = 1'b1;
     send_phase(token, 1'b0);
@@ -839,6 +849,7 @@
     int expect_requests;
     int expect_frees;
     logic expect_rebuild_last;
+    int unsigned behind_root;
   } pass_t;
 
   setup_write_t setup_queue[$];
@@ -849,6 +860,7 @@
                                             input int unsigned lengths[$],
                                             input int unsigned slots[$], input int unsigned block,
                                             input logic [7:0] occupancy);
+    /* verilator no_inline_task */
     image_t image;
     image = empty_image();
     image.count = keys.size();
@@ -892,6 +904,7 @@
   function automatic walk_token_t make_token(input walk_op_e op, input logic family,
                                              input logic [127:0] low, input logic [127:0] high,
                                              input logic top, input int unsigned length);
+    /* verilator no_inline_task */
     walk_token_t token;
     token = '0;
     token.valid = 1'b1;
@@ -908,12 +921,14 @@
   endfunction
 
   function automatic mbound_t read_at(input int unsigned node);
+    /* verilator no_inline_task */
     return '{present: 1'b1, path: PathReadCode, node: node, remembered: 0, found: 1'b0,
              placed: 1'b0};
   endfunction
 
   function automatic pass_t plain_pass(input string name, input walk_token_t token,
                                        input int unsigned node);
+    /* verilator no_inline_task */
     pass_t pass;
     pass.name = name;
     pass.token = token;
@@ -927,10 +942,12 @@
     pass.expect_requests = -1;
     pass.expect_frees = -1;
     pass.expect_rebuild_last = 1'b0;
+    pass.behind_root = 0;
     return pass;
   endfunction
 
   function automatic logic [127:0] v4(input logic [31:0] value);
+    /* verilator no_inline_task */
     return {value, 96'h0};
   endfunction
 
@@ -1130,6 +1147,38 @@
     pass.name = "allocator granted";
     pass.mode = AllocGranted;
     pass_queue.push_back(pass);
+
+    // Bounds in two level 1 nodes, each over a level 2 node that the delete empties. Both
+    // amendments reach level 1 in one cycle, and entry B's free goes out a cycle after entry A's.
+    node = WalkPage1 * 1024 + 20;
+    level2_block = WalkPage2 * 128 + 13;
+    setup_node(node, make_node(FamilyIpv4, '{}, '{}, '{0}, '{0}, level2_block, 8'h01));
+    setup_node(level2_block * 8, make_node(FamilyIpv4, '{v4(32'ha0000000)}, '{1}, '{0, 4},
+                                           '{0, 0}, 0, 8'h00));
+    level2_block = WalkPage2 * 128 + 14;
+    setup_node(node + 1, make_node(FamilyIpv4, '{}, '{}, '{0}, '{0}, level2_block, 8'h01));
+    setup_node(level2_block * 8, make_node(FamilyIpv4, '{v4(32'hb0000000)}, '{1}, '{4, 0},
+                                           '{0, 0}, 0, 8'h00));
+    pass = plain_pass("frees of both entries at once", make_token(WalkDelete, FamilyIpv4,
+        v4(32'ha0000000), v4(32'hb0000000), 1'b0, 4), node);
+    pass.entry[1] = read_at(node + 1);
+    pass.expect_frees = 2;
+    pass_queue.push_back(pass);
+
+    // Bounds in two level 1 nodes, with lookups of the low bound's node right behind the token
+    // slots. Their reads follow the high bound's read, so its word must be kept from that read.
+    node = WalkPage1 * 1024 + 22;
+    setup_node(node, make_node(FamilyIpv4, '{v4(32'h50000000)}, '{1}, '{0, 0}, '{0, 0}, 0,
+                               8'h00));
+    setup_actions(node);
+    setup_node(node + 1, make_node(FamilyIpv4, '{v4(32'h6c000000)}, '{1}, '{2, 6}, '{0, 1}, 0,
+                                   8'h00));
+    setup_actions(node + 1);
+    pass = plain_pass("lookups behind the token slots", make_token(WalkAdd, FamilyIpv4,
+        v4(32'h60000000), v4(32'h70000000), 1'b0, 4), node);
+    pass.entry[1] = read_at(node + 1);
+    pass.behind_root = node;
+    pass_queue.push_back(pass);
   endfunction
 
   // Random adds and deletes on one IPv4 node, with the model tables checked against a
@@ -1292,7 +1341,7 @@
       if (pass.push_block != 0) alloc_blocks[pass.push_level-1].push_front(pass.push_block);
       alloc_mode[0] = pass.mode;
       if (pass.flip) flip_node_bits_walk(pass.root, 5, 9);
-      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit);
+      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit, pass.behind_root);
       if (pass.expect_requests >= 0 && m_requests.size() != pass.expect_requests) begin
         fail($sformatf("%s: the model expects %0d requests", pass.name, m_requests.size()));
       end

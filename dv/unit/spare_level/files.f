@@ -1,3 +1,7 @@
+// The unit builds its C++ unoptimized: the build takes a third of the time, the run a few seconds
+-MAKEFLAGS OPT_FAST=-O0
+-MAKEFLAGS OPT_SLOW=-O0
+-MAKEFLAGS OPT_GLOBAL=-O0
 rtl/arl_pkg.sv
 rtl/arl_spare_pkg.sv
 rtl/arl_walk_pkg.sv
