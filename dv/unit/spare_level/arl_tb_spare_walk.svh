@@ -558,8 +558,7 @@
     end
   end
 
-  // Slots of one phase of a pass. Every phase goes out through one call of step, because each
-  // call of step carries its own copy of the lookup model into the simulator.
+  // Slots of one phase of a pass, sent back to back
   slot_t phase_slot[$];
 
   task automatic send_phase(input walk_token_t token, input logic commit);
@@ -1240,6 +1239,7 @@
     end
     pending_route = route;
     pass = plain_pass("random", token, RandomRoot);
+    if ($urandom_range(0, 1) == 0) pass.behind_root = RandomRoot;
     return pass;
   endfunction
 

@@ -148,10 +148,12 @@ weakness found by a probe, a review or by reasoning.
   scrubbed; an uncorrectable action read of a token at level 5 or a spare level does not abort
   the update; the statistics snapshot wait is stated too tightly; a parked page can fail an add.
 - Of the 20 mutant rows of the latest draw, m31 to m34, m36, m39 to m43 and m48 were seen killed
-  (m34 proved equivalent) in runs of their unit tests. The spare-level rows (m35, m37, m38, m44,
-  m45, m47, m49, m50) and the fixed-level row m46 have no result yet. Under load the spare-level
-  runs outlasted the former 900 s limit, which is now 2400 s; with it the older spare-level rows
-  m13, m15 and m20 were killed again.
+  (m34 proved equivalent) in runs of their unit tests. `dv/mutants/run.sh spare_level` kills
+  m13, m15, m20, m37, m38, m44, m47, m49 and m50 and proves m35 and m45 equivalent, and
+  `dv/mutants/run.sh fixed_level` kills all eight of its rows (m17, m18, m26, m32, m36, m40, m42,
+  m46). The other units' rows were not rerun since. The spare-level unit test used to take more
+  than the 2400 s limit to build on a loaded machine, so its rows could end as time-outs. It now
+  builds in 2 to 6 minutes.
 - The random update streams (`update_random_skewed`, `update_random_uniform`) and the churn test
   with commits (`update_churn`) have no complete passing run yet; earlier runs timed out or
   failed on a testbench fault since fixed.
