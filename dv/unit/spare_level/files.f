@@ -1,4 +1,4 @@
-// The unit builds its C++ unoptimized: the build takes a third of the time, the run a few seconds
+// Unoptimized C++ builds in less than half the CPU time, and the run still takes under a minute
 -MAKEFLAGS OPT_FAST=-O0
 -MAKEFLAGS OPT_SLOW=-O0
 -MAKEFLAGS OPT_GLOBAL=-O0

@@ -152,8 +152,9 @@ weakness found by a probe, a review or by reasoning.
   m13, m15, m20, m37, m38, m44, m47, m49 and m50 and proves m35 and m45 equivalent, and
   `dv/mutants/run.sh fixed_level` kills all eight of its rows (m17, m18, m26, m32, m36, m40, m42,
   m46). The other units' rows were not rerun since. The spare-level unit test used to take more
-  than the 2400 s limit to build on a loaded machine, so its rows could end as time-outs. It now
-  builds in 2 to 6 minutes.
+  than the 2400 s limit to build on a loaded machine, so its rows could end as time-outs. Built
+  side by side under the same load, the former testbench took 25 minutes (14.4 CPU minutes) and
+  the present one takes 8 minutes (2.0 CPU minutes), its run included.
 - The random update streams (`update_random_skewed`, `update_random_uniform`) and the churn test
   with commits (`update_churn`) have no complete passing run yet; earlier runs timed out or
   failed on a testbench fault since fixed.
