@@ -1,3 +1,7 @@
+// Unoptimized C++ builds in less than half the CPU time, and the run still takes under a minute
+-MAKEFLAGS OPT_FAST=-O0
+-MAKEFLAGS OPT_SLOW=-O0
+-MAKEFLAGS OPT_GLOBAL=-O0
 rtl/arl_pkg.sv
 rtl/arl_spare_pkg.sv
 rtl/arl_walk_pkg.sv
