@@ -109,10 +109,12 @@
   int unsigned walk_replaces;
 
   function automatic logic [127:0] key_of(input logic family, input logic [127:0] key);
+    /* verilator no_inline_task */
     return family ? key : {key[127:96], 96'h0};
   endfunction
 
   function automatic image_t image_of(input spare_node_t word, input logic family);
+    /* verilator no_inline_task */
     image_t image;
     image.count = int'(word.count);
     for (int unsigned index = 0; index < 8; index++) begin
@@ -132,6 +134,7 @@
   endfunction
 
   function automatic spare_node_t word_of(input image_t image, input logic family);
+    /* verilator no_inline_task */
     spare_node_t word;
     word = '0;
     word.count = 3'(image.count);
@@ -150,6 +153,7 @@
   endfunction
 
   function automatic image_t empty_image();
+    /* verilator no_inline_task */
     image_t image;
     image.count = 0;
     for (int unsigned index = 0; index < 9; index++) begin
@@ -168,6 +172,7 @@
   // Fields that a lookup or a later update can see; slots of length-0 children never are
   function automatic string image_diff(input spare_node_t got_word, input image_t want,
                                        input logic family);
+    /* verilator no_inline_task */
     image_t got;
     got = image_of(got_word, family);
     if (got.count != want.count) return $sformatf("count %0d, want %0d", got.count, want.count);
@@ -196,6 +201,7 @@
 
   function automatic void image_insert(ref image_t image, input int unsigned position,
                                        input logic [127:0] key);
+    /* verilator no_inline_task */
     for (int index = 7; index > int'(position); index--) begin
       image.bound[index] = image.bound[index-1];
       image.counter[index] = image.counter[index-1];
@@ -210,6 +216,7 @@
   endfunction
 
   function automatic void image_remove(ref image_t image, input int unsigned position);
+    /* verilator no_inline_task */
     for (int unsigned index = position; index < 7; index++) begin
       image.bound[index] = image.bound[index+1];
       image.counter[index] = image.counter[index+1];
@@ -585,6 +592,7 @@
   endfunction
 
   function automatic walk_bound_t bound_of(input mbound_t bound);
+    /* verilator no_inline_task */
     walk_bound_t result;
     result.present = bound.present;
     result.path = walk_path_e'(bound.path);
@@ -609,8 +617,7 @@
     end
   end
 
-  // Slots of one phase of a pass. Every phase goes out through one call of step, because each
-  // call of step carries its own copy of the lookup model into the simulator.
+  // Slots of one phase of a pass, sent back to back
   slot_t phase_slot[$];
   action_result_t phase_action[int unsigned];
 
@@ -700,6 +707,7 @@
   // that failed (action_error), bit 0 for the low slot and bit 1 for the high slot
   task automatic walk_pass(input string name, input walk_token_t token, input mbound_t entry[2],
                            input int unsigned root, input logic commit,
+                           input int unsigned behind_root,
                            input logic [1:0] slot_error = '0, input logic [1:0] action_error = '0);
     slot_t slot;
     slot_t token_slot[2];
@@ -748,6 +756,7 @@
     phase_action[1] = token_action[0];
     phase_slot.push_back(token_slot[1]);
     phase_action[2] = token_action[1];
+    if (behind_root != 0) push_lookups(token, behind_root);
     push_idle(WalkSettle);
     walk_control.start = 1'b1;
     send_phase(token, 1'b0);
@@ -926,6 +935,7 @@
     int flip_action;
     logic expect_token_abort;
     int expect_replace_slot;
+    int unsigned behind_root;
   } pass_t;
 
   setup_write_t setup_queue[$];
@@ -936,6 +946,7 @@
                                             input int unsigned lengths[$],
                                             input int unsigned slots[$], input int unsigned block,
                                             input logic [7:0] occupancy);
+    /* verilator no_inline_task */
     image_t image;
     image = empty_image();
     image.count = keys.size();
@@ -979,6 +990,7 @@
   function automatic walk_token_t make_token(input walk_op_e op, input logic family,
                                              input logic [127:0] low, input logic [127:0] high,
                                              input logic top, input int unsigned length);
+    /* verilator no_inline_task */
     walk_token_t token;
     token = '0;
     token.valid = 1'b1;
@@ -995,12 +1007,14 @@
   endfunction
 
   function automatic mbound_t read_at(input int unsigned node);
+    /* verilator no_inline_task */
     return '{present: 1'b1, path: PathReadCode, node: node, remembered: 0, found: 1'b0,
              placed: 1'b0};
   endfunction
 
   function automatic pass_t plain_pass(input string name, input walk_token_t token,
                                        input int unsigned node);
+    /* verilator no_inline_task */
     pass_t pass;
     pass.name = name;
     pass.token = token;
@@ -1019,10 +1033,12 @@
     pass.flip_action = -1;
     pass.expect_token_abort = 1'b0;
     pass.expect_replace_slot = -1;
+    pass.behind_root = 0;
     return pass;
   endfunction
 
   function automatic logic [127:0] v4(input logic [31:0] value);
+    /* verilator no_inline_task */
     return {value, 96'h0};
   endfunction
 
@@ -1275,6 +1291,38 @@
     pass = plain_pass("after the action errors", make_token(WalkAdd, FamilyIpv4,
         v4(32'h48000000), v4(32'h49000000), 1'b0, 16), node);
     pass_queue.push_back(pass);
+
+    // Bounds in two level 1 nodes, each over a level 2 node that the delete empties. Both
+    // amendments reach level 1 in one cycle, and entry B's free goes out a cycle after entry A's.
+    node = WalkPage1 * 1024 + 20;
+    level2_block = WalkPage2 * 128 + 13;
+    setup_node(node, make_node(FamilyIpv4, '{}, '{}, '{0}, '{0}, level2_block, 8'h01));
+    setup_node(level2_block * 8, make_node(FamilyIpv4, '{v4(32'ha0000000)}, '{1}, '{0, 4},
+                                           '{0, 0}, 0, 8'h00));
+    level2_block = WalkPage2 * 128 + 14;
+    setup_node(node + 1, make_node(FamilyIpv4, '{}, '{}, '{0}, '{0}, level2_block, 8'h01));
+    setup_node(level2_block * 8, make_node(FamilyIpv4, '{v4(32'hb0000000)}, '{1}, '{4, 0},
+                                           '{0, 0}, 0, 8'h00));
+    pass = plain_pass("frees of both entries at once", make_token(WalkDelete, FamilyIpv4,
+        v4(32'ha0000000), v4(32'hb0000000), 1'b0, 4), node);
+    pass.entry[1] = read_at(node + 1);
+    pass.expect_frees = 2;
+    pass_queue.push_back(pass);
+
+    // Bounds in two level 1 nodes, with lookups of the low bound's node right behind the token
+    // slots. Their reads follow the high bound's read, so its word must be kept from that read.
+    node = WalkPage1 * 1024 + 22;
+    setup_node(node, make_node(FamilyIpv4, '{v4(32'h50000000)}, '{1}, '{0, 0}, '{0, 0}, 0,
+                               8'h00));
+    setup_actions(node);
+    setup_node(node + 1, make_node(FamilyIpv4, '{v4(32'h6c000000)}, '{1}, '{2, 6}, '{0, 1}, 0,
+                                   8'h00));
+    setup_actions(node + 1);
+    pass = plain_pass("lookups behind the token slots", make_token(WalkAdd, FamilyIpv4,
+        v4(32'h60000000), v4(32'h70000000), 1'b0, 4), node);
+    pass.entry[1] = read_at(node + 1);
+    pass.behind_root = node;
+    pass_queue.push_back(pass);
   endfunction
 
   // Random adds and deletes on one IPv4 node, with the model tables checked against a
@@ -1336,6 +1384,7 @@
     end
     pending_route = route;
     pass = plain_pass("random", token, RandomRoot);
+    if ($urandom_range(0, 1) == 0) pass.behind_root = RandomRoot;
     return pass;
   endfunction
 
@@ -1440,8 +1489,8 @@
       alloc_mode[0] = pass.mode;
       if (pass.flip) flip_node_bits_walk(pass.root, 5, 9);
       if (pass.flip_action >= 0) flip_action_bits_walk(pass.flip_action, 3, 11);
-      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit, pass.slot_error,
-                pass.action_error);
+      walk_pass(pass.name, pass.token, pass.entry, pass.root, pass.commit, pass.behind_root,
+                pass.slot_error, pass.action_error);
       if (pass.expect_replace_slot >= 0) begin
         image_t replaced;
         replaced = image_of(node_of(pass.root), FamilyIpv4);
