@@ -316,6 +316,17 @@ task automatic test_reset();
   start_traffic(0, 100);
   repeat ($urandom_range(3000, 1000)) @(posedge clk);
 
+  // A bulk load of the same resolver tables is still running when the reset comes
+  begin
+    list_entry_t list[$];
+    longint unsigned list_addr;
+    int unsigned seq;
+    for (int n = 0; n < 256; n++) list.push_back(next_hop_entry(n, tables_now.read_next_hop(n)));
+    u_cpu.write_list(list, 0, list.size(), list_addr);
+    u_cpu.submit(command_bulk_load(list_addr, list.size()), 0, seq);
+    repeat ($urandom_range(60, 20)) @(posedge clk);
+  end
+
   #(HalfPeriod / 3);
   rst_n = 1'b0;
   model_now = new(no_routes, no_tables);
@@ -327,6 +338,9 @@ task automatic test_reset();
   release_cycle = cycle;
   u_cpu.reg_read_at_reset_release(RegId, id);
   check(id == IdValue, $sformatf("ID reads %h right after reset", id));
+  check(arl_tb_top.ctrl_lite_ar_edge == 3, $sformatf(
+        "register read offered from the first cycle after release taken at edge %0d, expected 3",
+        arl_tb_top.ctrl_lite_ar_edge));
   expect_register(RegParams, '1, 32'h0000_3D36, "PARAMS");
   expect_register(RegCmdCons, '1, 32'h0, "CMD_CONS after reset");
 
@@ -341,6 +355,9 @@ task automatic test_reset();
         ));
   drain();
   expect_register(RegStatus, 32'h6, 32'h0, "status after reset");
+  check(arl_tb_top.ctrl_manager_transfers == 0, $sformatf(
+        "%0d AXI4 manager transfers after the reset, before the rings were set up",
+        arl_tb_top.ctrl_manager_transfers));
 
   u_cpu.setup_rings();
   load_resolver();
@@ -815,3 +832,4 @@ end
 
 `include "arl_tb_tests_update.svh"
 `include "arl_tb_tests_ecc.svh"
+`include "arl_tb_tests_ctrl.svh"

@@ -14,7 +14,8 @@ tests=${TESTS:-"lookup_skewed lookup_uniform corner_routes commit_root commit_su
   update_block_reuse update_free_grace update_failed_skip update_churn update_ecc_abort
   update_scrub_pending update_measure update_directed_image vrf_stats
   ecc_correctable ecc_uncorrectable scrub_correct scrub_updates stats_one_vrf stats_random_vrfs
-  ecmp_replace axi_error_commit_list"}
+  ecmp_replace axi_error_commit_list add_fail_fetch_error reset_mid_bulk_load reset_first_cycle
+  scrub_alloc_stats"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
