@@ -1208,7 +1208,9 @@ STATUS.init_done rises about 2,050 cycles after ``rst_n`` is released (2,048 row
 synchronizer and a few cycles of handshake), and in any build it must rise within 4,096 cycles.
 The command processor fetches nothing before STATUS.init_done, and ``req_ready`` first rises two
 cycles after it. The AXI4-Lite port accepts transfers from the third cycle after ``rst_n`` is
-released, so software can program the rings during init and poll STATUS.init_done.
+released, so software can program the rings during init and poll STATUS.init_done. Cycles are
+counted from the first rising edge of ``clk`` at which ``rst_n`` is high, which starts cycle 1, so
+a register access offered as ``rst_n`` rises transfers at the fourth rising edge.
 
 Because every table is zero after init, every lookup then returns miss with ``res_len``,
 ``res_action`` and ``res_next_hop`` zero, until software loads tables. The contents of the RAMs

@@ -338,8 +338,8 @@ task automatic test_reset();
   release_cycle = cycle;
   u_cpu.reg_read_at_reset_release(RegId, id);
   check(id == IdValue, $sformatf("ID reads %h right after reset", id));
-  check(arl_tb_top.ctrl_lite_ar_edge == 3, $sformatf(
-        "register read offered from the first cycle after release taken at edge %0d, expected 3",
+  check(arl_tb_top.ctrl_lite_ar_edge == 4, $sformatf(
+        "register read offered from the first cycle after release taken at edge %0d, expected 4",
         arl_tb_top.ctrl_lite_ar_edge));
   expect_register(RegParams, '1, 32'h0000_3D36, "PARAMS");
   expect_register(RegCmdCons, '1, 32'h0, "CMD_CONS after reset");

@@ -1,7 +1,8 @@
 // Top-level tests of resets, AXI halts and scrubbing of the allocator and statistics RAMs
 
 // Handshakes after the last release of rst_n, as edge numbers. Edge 1 is the first rising
-// edge after rst_n rises, so a transfer at edge n happens in the n-th cycle after release.
+// edge at which rst_n is high and starts cycle 1, so a port that accepts from the third
+// cycle takes a transfer offered at release at edge 4.
 int ctrl_lite_aw_edge = 0;
 int ctrl_lite_w_edge = 0;
 int ctrl_lite_ar_edge = 0;
@@ -444,8 +445,8 @@ task automatic test_reset_first_cycle();
   $display("[%0d] after release: AW at edge %0d, W at edge %0d, AR at edge %0d", cycle,
            ctrl_lite_aw_edge, ctrl_lite_w_edge, ctrl_lite_ar_edge);
   $fflush();
-  check(ctrl_lite_aw_edge == 3 && ctrl_lite_w_edge == 3 && ctrl_lite_ar_edge == 3, $sformatf(
-        "register accesses offered from the first cycle taken at edges %0d (AW), %0d (W) and %0d (AR), expected the third cycle",
+  check(ctrl_lite_aw_edge == 4 && ctrl_lite_w_edge == 4 && ctrl_lite_ar_edge == 4, $sformatf(
+        "register accesses offered from the first cycle taken at edges %0d (AW), %0d (W) and %0d (AR), expected edge 4",
         ctrl_lite_aw_edge, ctrl_lite_w_edge, ctrl_lite_ar_edge));
   check(status[3:0] == 4'b1000, $sformatf(
         "STATUS read in the first cycle returns %h, expected idle alone", status));
@@ -467,6 +468,7 @@ task automatic test_reset_first_cycle();
         "rings set up %0d cycles after release, init already done (STATUS %h)",
         cycle - release_cycle, value));
   poll_init_done(zero_accept, one_return);
+  for (int n = 0; n < 100 && ctrl_lookup_edge == 0; n++) @(posedge clk);
   $display("[%0d] init_done between cycles %0d and %0d after release, first lookup at edge %0d",
            cycle, zero_accept - release_cycle, one_return - release_cycle, ctrl_lookup_edge);
   $fflush();
