@@ -114,7 +114,7 @@ yet.
      - Add A of 10.1.0.0/16 fails with rebuild needed, and the ring still holds delete D of the same route, whose bounds are shared with other stored routes. The ring fetch of D gets SLVERR, so the processor halts with CMD_CONS at D and STATUS.idle clear. Only CTRL.resume clears the halt, and it clears the skipping state too, so D is fetched again and executed. It decrements the counters of the shared bounds and removes another route's bound. A completion write error behind a failed add ends the same way, and in both cases the rule of row g (resume only when idle) cannot be kept.
      - high
      - Open. A resume written while STATUS.idle is clear should clear only the halt, so the commands behind the failed one still complete skipped, and a second resume at idle clears skipping.
-     - Planned: top-level test add_fail_fetch_error, a failed add followed by SLVERR on the next ring fetch and on a later completion write, checking that the queued delete completes skipped and that the other route still resolves. The models leave out AXI errors, so no model run covers it.
+     - Top-level test add_fail_fetch_error: an add of a /16 whose bounds both belong to two stored /17 routes ends with ECC abort, the ring fetch of the delete of the /16 queued behind it gets SLVERR, and later a completion write gets SLVERR with a delete of one /17 queued behind it. Each resume is written while STATUS.idle is clear, both deletes must complete skipped, the /17 routes must still resolve, and a resume at idle must clear skipping. The models leave out AXI errors, so no model run covers it.
    * - 12
      - After init, software bulk-loads a level 1 spare node at node 0, sets page 0's owner entry (table 0x72) to level 1 and commits a leaf whose spare_block[0] is 0 with occupancy bit 0 set. The allocator never sees table writes and still holds page 0 in its pool. The first add that needs a level 1 block takes the lowest pool page, which is page 0, and writes block 0 whole, so lookups under the committed leaf read the add's node. A later delete frees block 0 while the leaf still points to it.
      - high
@@ -124,7 +124,7 @@ yet.
      - A bulk load's list read has 16 beats outstanding when rst_n is asserted for the block alone, and the host memory, which is not reset, keeps the remaining beats queued. After init the block fetches the ring and then a new bulk load's list with the same read ID, takes the stale beats as list entries and writes them into the tables. A register write accepted by the AXI4-Lite port just before the reset never gets its response either. The interface does not say what a reset does to transfers still outstanding on either port.
      - high
      - Open. The interface must state that rst_n is asserted only together with the reset of both AXI4 interconnects, or only while STATUS.idle is set with CTRL.enable at 0 and no register access pending.
-     - Planned: top-level test reset_mid_bulk_load with the host memory model not reset. The testbench's host memory takes the block's rst_n, so reset_mid_traffic cannot show it.
+     - Top-level test reset_mid_bulk_load: rst_n asserted with list bursts still queued in the host memory, which is reset with the block as the interconnect would be, and lookups running. After init every lookup misses, no completion or manager transfer appears before the rings are set up again, and a new bulk load gives exactly its own tables while the old list's next hops and root entries never show. Top-level test reset_first_cycle: a register write, a register read and a lookup offered as rst_n rises, and the rings set up during init, checked against the acceptance cycles of the interface.
    * - 14
      - Adding 10.0.0.0/22 gives children c0 to c3 of one node slot 0. Adding 10.0.2.0/23 moves c2 and c3 to slot 1, and deleting it with replacement 10.0.0.0/22 gives c2 and c3 a new slot holding the /22's action, so two slots hold it. An add of the /22 with the replace flag then rewrites, as the update semantics state it, the action entry of each matching child's slot, but an entry holds one action write per node, so c2 and c3 keep the old action. A builder-loaded node whose routes share a slot by action value is changed for every route on that slot.
      - medium
@@ -134,7 +134,7 @@ yet.
      - A block is owned under a stable route for days, and its allocator state word is never read because no scrub slot names the allocator's RAMs. After two upsets the delete that frees it reads the word uncorrectable and ignores the free, so the block stays live and its page never returns to the pool. A waiting recycle FIFO entry that reads back uncorrectable is dropped, but its page number is in the lost word, so that page's count of waiting entries never reaches zero and it is parked for good after 255 further returns. The two statistics copies are missing from the scrub order as well, although the interface says every SECDED word is scrubbed.
      - low
      - Open. The allocator state RAM and both statistics copies should join the scrub order, and the waiting-entry counts should be kept without relying on the data of a dropped entry.
-     - Planned: top-level test update_ecc_allocator, a double error planted in an owned block's state word and in a waiting FIFO entry, and the allocator's formal proof with a 2-bit generation.
+     - Top-level test scrub_alloc_stats: single-bit errors in an owned block's state word, in each recycle FIFO ring and in both statistics copies are corrected by the scrubber under full traffic (log entry, ECC_CORRECTED, word written back), double errors are logged with table and address and left, and every VRF's counters stay exact against the model. Planned: top-level test update_ecc_allocator, a double error planted in an owned block's state word and in a waiting FIFO entry, and the allocator's formal proof with a 2-bit generation.
    * - 16
      - An add's token low slot wins at fixed level 5, and its action read is uncorrectable. The error is merged into the slot at spare level 1, whose walk stage checks only its own node read, and a spare level's action error is merged at the next spare level or in the resolver, which no stage checks. The add completes done, although an uncorrectable read anywhere in the read pass must give ECC abort. The walker uses no action value that it reads, so no table word is wrong.
      - low
