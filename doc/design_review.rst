@@ -114,7 +114,7 @@ yet.
      - Add A of 10.1.0.0/16 fails with rebuild needed, and the ring still holds delete D of the same route, whose bounds are shared with other stored routes. The ring fetch of D gets SLVERR, so the processor halts with CMD_CONS at D and STATUS.idle clear. Only CTRL.resume clears the halt, and it clears the skipping state too, so D is fetched again and executed. It decrements the counters of the shared bounds and removes another route's bound. A completion write error behind a failed add ends the same way, and in both cases the rule of row g (resume only when idle) cannot be kept.
      - high
      - CTRL.resume always clears the halt, and it clears skipping only when STATUS.idle is set as the write takes effect. The command processor qualifies the resume strobe with STATUS.idle before the executor's skipping flag sees it. A resume written while halted therefore leaves skipping set, the queued delete completes skipped, and a second resume at idle ends skipping. The interface's CTRL register, AXI error and skipping rule sections state it.
-     - The cmd_proc unit test: a failed add followed by SLVERR on the ring fetch of the delete behind it, the same with SLVERR on the failed add's own completion write, and a resume written while disabled with commands queued. In each case the queued commands complete skipped without reaching the walker, STATUS reads skipping after the first resume and neither skipping nor halted after the resume at idle. Top-level test add_fail_fetch_error. The models leave out AXI errors, so no model run covers it.
+     - The cmd_proc unit test: a failed add followed by SLVERR on the ring fetch of the delete behind it, the same with SLVERR on the failed add's own completion write, and a resume written while disabled with commands queued. In each case the queued commands complete skipped without reaching the walker, STATUS reads skipping after the first resume and neither skipping nor halted after the resume at idle. Top-level test add_fail_fetch_error: an add of a /16 whose bounds both belong to two stored /17 routes ends with ECC abort, the ring fetch of the delete of the /16 queued behind it gets SLVERR, and later a completion write gets SLVERR with a delete of one /17 queued behind it. Each resume is written while STATUS.idle is clear, both deletes must complete skipped, the /17 routes must still resolve, and a resume at idle must clear skipping. The models leave out AXI errors, so no model run covers it.
    * - 12
      - After init, software bulk-loads a level 1 spare node at node 0, sets page 0's owner entry (table 0x72) to level 1 and commits a leaf whose spare_block[0] is 0 with occupancy bit 0 set. The allocator never sees table writes and still holds page 0 in its pool. The first add that needs a level 1 block takes the lowest pool page, which is page 0, and writes block 0 whole, so lookups under the committed leaf read the add's node. A later delete frees block 0 while the leaf still points to it.
      - high
@@ -124,7 +124,7 @@ yet.
      - A bulk load's list read has 16 beats outstanding when rst_n is asserted for the block alone, and the host memory, which is not reset, keeps the remaining beats queued. After init the block fetches the ring and then a new bulk load's list with the same read ID, takes the stale beats as list entries and writes them into the tables. A register write accepted by the AXI4-Lite port just before the reset never gets its response either. The interface does not say what a reset does to transfers still outstanding on either port.
      - high
      - The interface's reset section now states that rst_n is also the ARESETn of both AXI ports and must be asserted together with the interconnect's reset on both, so an outstanding transfer is dropped on both sides, and that a reset of the block alone with a transfer outstanding is not supported. The RTL was checked against that section and needed no change: the AXI4-Lite readies and valids are low while rst_n is low, the first register transfer completes at the fourth rising edge with rst_n high (the third cycle after release), the AXI4 manager's valids are flops cleared by the reset, and no fetch starts before STATUS.init_done.
-     - Top-level tests reset_mid_bulk_load and reset_mid_traffic, with the host memory and register master following rst_n, and the reset checks of the top-level port checker.
+     - Top-level test reset_mid_bulk_load: rst_n asserted with list bursts still queued in the host memory, which is reset with the block as the interconnect would be, and lookups running. After init every lookup misses, no completion or manager transfer appears before the rings are set up again, and a new bulk load gives exactly its own tables while the old list's next hops and root entries never show. Top-level test reset_first_cycle: a register write, a register read and a lookup offered as rst_n rises, and the rings set up during init, checked against the acceptance cycles of the interface. The reset checks of the top-level port checker, with the host memory and register master following rst_n, run in every top-level test, and reset_mid_traffic now also resets a bulk load in flight.
    * - 14
      - Adding 10.0.0.0/22 gives children c0 to c3 of one node slot 0. Adding 10.0.2.0/23 moves c2 and c3 to slot 1, and deleting it with replacement 10.0.0.0/22 gives c2 and c3 a new slot holding the /22's action, so two slots hold it. An add of the /22 with the replace flag then rewrites, as the update semantics state it, the action entry of each matching child's slot, but an entry holds one action write per node, so c2 and c3 keep the old action. A builder-loaded node whose routes share a slot by action value is changed for every route on that slot.
      - medium
@@ -134,7 +134,7 @@ yet.
      - A block is owned under a stable route for days, and its allocator state word is never read because no scrub slot names the allocator's RAMs. After two upsets the delete that frees it reads the word uncorrectable and ignores the free, so the block stays live and its page never returns to the pool. A waiting recycle FIFO entry that reads back uncorrectable is dropped, but its page number is in the lost word, so that page's count of waiting entries never reaches zero and it is parked for good after 255 further returns. The two statistics copies are missing from the scrub order as well, although the interface says every SECDED word is scrubbed.
      - low
      - The block state RAM (0x90), the three recycle FIFO rings (0x91 to 0x93) and both statistics copies (0xA0, 0xA1) follow the resolver in the scrub order, with the write-back dropped after any owner write of the word. The statistics copies are scrubbed only in cycles that counting leaves free. Each page keeps, per FIFO, the push number of its newest entry and stops waiting at the pop with that number, so a dropped entry clears its page without its data. An uncorrectable FIFO entry loses its block until the page next returns to the pool.
-     - The spare_alloc unit test scrubs a planted single and double error in a state word and in a FIFO entry, drops the write-back after a release and after a push that follow the scrub read, drops an uncorrectable entry and checks every page's waiting flag against its model, and scrubs at random during its traffic. The vrf_stats unit test walks both copies at full lookup rate with planted errors and checks every count, and drops the write-back after a lookup writes the word. Planned: top-level test update_ecc_allocator, and the allocator's formal proof with a 2-bit generation.
+     - The spare_alloc unit test scrubs a planted single and double error in a state word and in a FIFO entry, drops the write-back after a release and after a push that follow the scrub read, drops an uncorrectable entry and checks every page's waiting flag against its model, and scrubs at random during its traffic. The vrf_stats unit test walks both copies at full lookup rate with planted errors and checks every count, and drops the write-back after a lookup writes the word. Top-level test scrub_alloc_stats: single-bit errors in an owned block's state word, in each recycle FIFO ring and in both statistics copies are corrected by the scrubber under full traffic (log entry, ECC_CORRECTED, word written back), double errors are logged with table and address and left, and every VRF's counters stay exact against the model. Planned: top-level test update_ecc_allocator, a double error planted in an owned block's state word and in a waiting FIFO entry, and the allocator's formal proof with a 2-bit generation.
    * - 16
      - An add's token low slot wins at fixed level 5, and its action read is uncorrectable. The error is merged into the slot at spare level 1, whose walk stage checks only its own node read, and a spare level's action error is merged at the next spare level or in the resolver, which no stage checks. The add completes done, although an uncorrectable read anywhere in the read pass must give ECC abort. The walker uses no action value that it reads, so no table word is wrong.
      - low

@@ -1354,7 +1354,9 @@ synchronizer and a few cycles of handshake), and in any build it must rise withi
 The command processor fetches nothing before STATUS.init_done, and ``req_ready`` first rises two
 cycles after it. Because the AXI4-Lite port accepts transfers from the third cycle after ``rst_n``
 is released (see `AXI ports at reset`_), software can program the rings during init and poll
-STATUS.init_done.
+STATUS.init_done. Cycles are counted from the first rising edge of ``clk`` at which ``rst_n`` is
+high, which starts cycle 1, so a register access offered as ``rst_n`` rises transfers at the
+fourth rising edge.
 
 Because every table is zero after init, every lookup then returns miss with ``res_len``,
 ``res_action`` and ``res_next_hop`` zero, until software loads tables. The contents of the RAMs
