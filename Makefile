@@ -25,7 +25,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: lint elab test mutants unit model sizing cases synth-unit synth
+.PHONY: lint elab test mutants unit model sizing cases synth-unit synth formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -59,6 +59,11 @@ unit:
 		status=$$?; cat $(BUILD)/unit_$(U).log; \
 		test $$status -eq 0 || { echo "unit $(U): simulation exited with status $$status"; exit 1; }
 	@grep -q "^TEST PASSED" $(BUILD)/unit_$(U).log
+
+# Every SymbiYosys proof under dv/formal at the formal size, one line per proof, outside CI
+formal:
+	@mkdir -p $(BUILD)
+	BUILD=$(BUILD) dv/formal/run.sh
 
 # Murphi protocol models, outside CI
 model:

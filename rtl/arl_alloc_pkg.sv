@@ -17,7 +17,11 @@ package arl_alloc_pkg;
   localparam int unsigned PageQueuedWidth = 9;
 
   // Page generation and the number of pool returns an entry may wait through
+`ifdef ARL_FORMAL_SIZE
+  localparam int unsigned GenerationWidth = 2;
+`else
   localparam int unsigned GenerationWidth = 8;
+`endif
   localparam logic [GenerationWidth-1:0] ReturnsLimit = '1;
 
   // Tentative grants and frees of one pass

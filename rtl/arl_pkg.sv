@@ -55,12 +55,22 @@ package arl_pkg;
   // Table address widths
   localparam int unsigned NodeAddrWidth = 20;
   localparam int unsigned ActionAddrWidth = 23;
+`ifdef ARL_FORMAL_SIZE
+  // Proof size: four pages of two blocks
+  localparam int unsigned SpareNodes = 64;
+  localparam int unsigned SpareNodeWidth = 6;
+  localparam int unsigned SparePages = 4;
+  localparam int unsigned SparePageWidth = 2;
+  localparam int unsigned SparePageNodes = 16;
+  localparam int unsigned SpareBlockWidth = 3;
+`else
   localparam int unsigned SpareNodes = 65536;
   localparam int unsigned SpareNodeWidth = 16;
   localparam int unsigned SparePages = 64;
   localparam int unsigned SparePageWidth = 6;
   localparam int unsigned SparePageNodes = 1024;
   localparam int unsigned SpareBlockWidth = 13;
+`endif
   localparam int unsigned SpareBlockNodes = 8;
   localparam int unsigned SpareActionAddrWidth = SpareNodeWidth + 3;
   localparam int unsigned LeafSparePointers = 4;

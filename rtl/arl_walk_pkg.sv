@@ -7,7 +7,11 @@ package arl_walk_pkg;
   // Every unit imports the whole package and no single unit uses every constant
   /* verilator lint_off UNUSEDPARAM */
 
+`ifdef ARL_FORMAL_SIZE
+  localparam int unsigned CommandSeqWidth = 4;
+`else
   localparam int unsigned CommandSeqWidth = 32;
+`endif
   localparam int unsigned SpareLevelWidth = 2;
   localparam int unsigned LeafPointerWidth = 2;
   localparam int unsigned WalkStages = FixedLevels + SpareLevels;

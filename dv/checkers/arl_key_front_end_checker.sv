@@ -7,6 +7,13 @@ module arl_key_front_end_checker
     input logic           all_init_done,
     input logic           init_done,
     input slot_kind_e     scheduler_fe_kind,
+    input logic           req_valid,
+    input logic           req_ready,
+    input logic [TagWidth-1:0] req_tag,
+    input logic           fe_walker_token_grant,
+    input logic           fe_walker_write_grant,
+    input logic           fe_cp_tw_grant,
+    input logic [TableWriteSeqWidth-1:0] cp_fe_tw_seq,
     input slot_t          next_slot,
     input action_result_t next_action,
     input ecc_event_t     ecc_event
@@ -42,6 +49,28 @@ module arl_key_front_end_checker
   launch_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       live_history_q[Stages-1] |-> next_slot.kind == kind_history_q[Stages-1]);
+
+  // Port grants: an accepted lookup, a token, a write pair and a table write each leave
+  // FrontEndLatency cycles after the grant
+  lookup_launch_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_history_q[Stages-1] |-> (next_slot.kind == SlotLookup) == $past(
+      req_valid && req_ready, FrontEndLatency
+  ) && (next_slot.kind != SlotLookup || next_slot.tag == $past(
+      req_tag, FrontEndLatency
+  )));
+
+  grant_launch_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_history_q[Stages-1] |-> (next_slot.kind == SlotTokenLow) == $past(
+      fe_walker_token_grant, FrontEndLatency
+  ) && (next_slot.kind == SlotWriteA) == $past(
+      fe_walker_write_grant, FrontEndLatency
+  ) && (next_slot.kind == SlotTableWrite) == $past(
+      fe_cp_tw_grant, FrontEndLatency
+  ) && (next_slot.kind != SlotTableWrite || next_slot.seq == $past(
+      cp_fe_tw_seq, FrontEndLatency
+  )));
 
   // Outputs known, no action from the front end
   outputs_known_a :

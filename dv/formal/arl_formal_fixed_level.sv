@@ -1,0 +1,87 @@
+// Slot order and latency of one fixed level. Only the slot fields that name a slot (kind, table
+// write sequence and lookup tag) are checked, so the node and action data drop out of the model.
+module arl_formal_fixed_level
+  import arl_pkg::*;
+  import arl_walk_pkg::*;
+#(
+    parameter int unsigned Level = 0,
+    parameter int unsigned Latency = FixedLevelLatency
+) (
+    input logic                          clk,
+    input slot_t                         prev_slot,
+    input action_result_t                prev_action,
+    input table_write_t                  cp_table_write,
+    input walk_token_t                   walker_walk_token,
+    input walk_control_t                 walker_walk_control,
+    input walk_bound_t             [1:0] prev_walk_bound,
+    input alloc_response_t               alloc_walk_response,
+    input walk_amend_t                   next_walk_amend
+);
+
+  typedef struct packed {
+    slot_kind_e kind;
+    logic [TableWriteSeqWidth-1:0] seq;
+    logic [TagWidth-1:0] tag;
+  } slot_name_t;
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  slot_t next_slot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_fixed_level #(
+      .Level  (Level),
+      .Latency(Latency)
+  ) u_level (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .prev_slot          (prev_slot),
+      .prev_action        (prev_action),
+      .next_slot          (next_slot),
+      .next_action        (),
+      .cp_table_write     (cp_table_write),
+      .init_done          (),
+      .ecc_event          (),
+      .scrub_event        (),
+      .pe_walk_info       (),
+      .walker_walk_token  (walker_walk_token),
+      .walker_walk_control(walker_walk_control),
+      .prev_walk_bound    (prev_walk_bound),
+      .next_walk_bound    (),
+      .walk_status        (),
+      .walk_alloc_request (),
+      .alloc_walk_response(alloc_walk_response),
+      .walk_alloc_free    (),
+      .next_walk_amend    (next_walk_amend),
+      .prev_walk_amend    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Names of the slots that entered, Latency cycles deep
+  slot_name_t [Latency-1:0] entered_q;
+  logic [Latency-1:0] entered_valid_q;
+  slot_name_t entering;
+
+  assign entering = '{kind: prev_slot.kind, seq: prev_slot.seq, tag: prev_slot.tag};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entered_valid_q <= '0;
+    end else begin
+      entered_valid_q <= {entered_valid_q[Latency-2:0], 1'b1};
+    end
+    entered_q <= {entered_q[Latency-2:0], entering};
+  end
+
+  // Every slot leaves exactly Latency cycles after it entered, so none passes another
+  always_comb begin
+    slot_latency_a :
+    assert (!rst_n || !entered_valid_q[Latency-1]
+        || (next_slot.kind == entered_q[Latency-1].kind
+        && next_slot.seq == entered_q[Latency-1].seq
+        && next_slot.tag == entered_q[Latency-1].tag));
+  end
+
+endmodule
