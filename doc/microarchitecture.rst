@@ -587,9 +587,12 @@ read of a word that is written in the same cycle takes the written word, so two 
 block in consecutive cycles accept only the first.
 
 A settle may follow the last free at once. The accepted frees then move into their grace bank
-when the last state read has returned, and until then they count as blocks in grace. The four
-RAMs are 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO
-rings clear in 128 cycles after reset.
+when the last state read has returned, and until then they count as blocks in grace. A free that
+arrives before that copy joins the settled pass's grace bank, so the walker must not send the next
+pass's first free until the copy is done. The next pass starts after the completion, more than
+60 cycles after the settle, and the copy waits for at most six state reads. The four RAMs are
+8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO rings clear in
+128 cycles after reset.
 
 The state RAM and each FIFO ring have an ``arl_scrub_port`` of their own. The allocator registers
 ``tap_alloc_target`` and keeps the target until one of the four ports has read it or the next
