@@ -588,9 +588,10 @@ block in consecutive cycles accept only the first.
 
 A settle may follow the last free at once. The accepted frees then move into their grace bank
 when the last state read has returned, and until then they count as blocks in grace. A free that
-arrives before that copy joins the settled pass's grace bank, so the walker must not send the next
-pass's first free until the copy is done. The next pass starts after the completion, more than
-60 cycles after the settle, and the copy waits for at most six state reads. The four RAMs are
+arrives before that copy joins the settled pass's grace bank, and a cancel before the last grant's
+state write returns that grant although it is owned. The walker therefore must not free, settle
+or cancel in the next pass until both are done. The next pass starts after the completion, more
+than 60 cycles after the settle, and the copy and the writes take at most 12 list cycles. The four RAMs are
 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO rings clear in
 128 cycles after reset.
 

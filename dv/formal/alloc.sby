@@ -9,7 +9,7 @@ cover
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 20
+cover: depth 24
 vcd_sim on
 
 [engines]

@@ -6,10 +6,7 @@ module arl_formal_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
   import arl_alloc_pkg::*;
-#(
-    parameter int unsigned PassGap = 12,
-    parameter int unsigned GraceGap = 20
-) (
+(
     input logic                                     clk,
     input alloc_request_t        [ SpareLevels-1:0] walk_alloc_request,
     input alloc_free_t           [ SpareLevels-1:0] walk_alloc_free,
@@ -28,8 +25,6 @@ module arl_formal_alloc
     PhaseGrace,
     PhaseLeaving
   } phase_e;
-
-  localparam int unsigned GapWidth = 5;
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -106,8 +101,6 @@ module arl_formal_alloc
   logic [ListIndexWidth:0] pass_requests_q;
   logic [ListIndexWidth:0] pass_frees_q;
   logic [1:0] grace_groups_q;
-  logic [GapWidth-1:0] pass_gap_q;
-  logic [GapWidth-1:0] grace_gap_q;
   alloc_release_t release_d1_q;
   alloc_release_t release_d2_q;
   logic [SpareLevels-1:0] free_valid;
@@ -141,8 +134,6 @@ module arl_formal_alloc
       pass_requests_q <= '0;
       pass_frees_q <= '0;
       grace_groups_q <= '0;
-      pass_gap_q <= '0;
-      grace_gap_q <= '0;
       release_d1_q <= '0;
       release_d2_q <= '0;
     end else begin
@@ -157,16 +148,6 @@ module arl_formal_alloc
         pass_frees_q <= pass_frees_q + free_count;
       end
       grace_groups_q <= grace_groups_q + 2'(walker_alloc_settle) - 2'(walker_alloc_grace_end);
-      if (pass_end || cp_alloc_release.valid) begin
-        pass_gap_q <= GapWidth'(PassGap);
-      end else if (pass_gap_q != '0) begin
-        pass_gap_q <= pass_gap_q - GapWidth'(1);
-      end
-      if (walker_alloc_grace_end || cp_alloc_release.valid) begin
-        grace_gap_q <= GapWidth'(GraceGap);
-      end else if (grace_gap_q != '0) begin
-        grace_gap_q <= grace_gap_q - GapWidth'(1);
-      end
       release_d1_q <= cp_alloc_release;
       release_d2_q <= release_d1_q;
     end
@@ -176,7 +157,6 @@ module arl_formal_alloc
   logic [SpareLevels-1:0] request_level_ok;
   logic [SpareLevels-1:0] free_once;
   logic [SpareLevels-1:0] free_owned;
-  logic release_not_grace;
 
   // Owner tags name one of four parents, which is enough to tell owners apart
   localparam int unsigned ParentWidth = 2;
@@ -211,32 +191,59 @@ module arl_formal_alloc
   end
   always_comb assume (!rst_n || pass_frees_q + free_count <= (ListIndexWidth + 1)'(ListEntries));
 
-  // A pass ends with settle or cancel once its answers are back. The next pass starts after the
-  // grace end and the releases of the command before it, and it reads for a whole read pass
-  // before it frees or settles anything, so the list operations of those have drained by then.
-  // The two gaps are far below the real distance of about 60 cycles.
+  // A pass ends with settle or cancel once its answers are back. The walker's next pass frees and
+  // ends only more than 60 cycles later, which covers the state writes of the settled grants, the
+  // state reads of the settled frees and the drain of an ended grace bank. The harness states those two conditions directly instead of
+  // the distance, so passes may follow each other closely.
+  logic copy_pending;
+  logic fill_bank_busy;
+
+  assign copy_pending = u_alloc.u_blocks.free_settle_q || |u_alloc.u_blocks.grant_settle_q;
+  assign fill_bank_busy = |(u_alloc.u_blocks.grace_valid_q
+      >> (int'(u_alloc.u_blocks.settle_bank_q) * ListEntries)
+      & {{(GraceBanks - 1) * ListEntries{1'b0}}, {ListEntries{1'b1}}});
+
   always_comb assume (!(walker_alloc_settle && walker_alloc_cancel));
   always_comb begin
     assume (!rst_n || !pass_end
         || (!request_any && !free_any && request_flight_q == '0));
   end
-  always_comb assume (!rst_n || !walker_active || pass_gap_q == '0);
-  always_comb assume (!rst_n || !pass_end || grace_gap_q == '0);
+  always_comb assume (!rst_n || !free_any || !copy_pending);
+  always_comb assume (!rst_n || !pass_end || !copy_pending);
+
+  // After a cancel the walker runs the command again once the allocator is ready for a retry
+  logic retry_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_wait_q <= 1'b0;
+    end else if (walker_alloc_cancel) begin
+      retry_wait_q <= 1'b1;
+    end else if (alloc_walker_retry_ready) begin
+      retry_wait_q <= 1'b0;
+    end
+  end
+
+  always_comb assume (!rst_n || !walker_active || !retry_wait_q);
+  always_comb assume (!rst_n || !walker_alloc_settle || !fill_bank_busy);
 
   // Every settle gets one grace end, in order, and at most two passes are in grace
   always_comb assume (!rst_n || !walker_alloc_grace_end || grace_groups_q != '0);
   always_comb assume (!rst_n || !walker_alloc_settle || grace_groups_q < 2'd2);
 
-  // Releases come from a commit, which never runs beside a walker pass
+  // Releases come from a commit, which never runs beside a walker pass and starts after the
+  // completion of the command before it, when the state writes of its settle are long done
   always_comb assume (!rst_n || !cp_alloc_release.valid || (!pass_open_q && !walker_active));
+  always_comb begin
+    assume (!rst_n || !cp_alloc_release.valid
+        || (!copy_pending && !(|u_alloc.u_blocks.grace_unsettled_q)));
+  end
   always_comb assume (!rst_n || !(release_d1_q.valid || release_d2_q.valid) || !walker_active);
 
   // A pass frees a block at most once, and only a block that a committed pointer names, which
-  // is an owned block or one in a software page. A release list names only detached blocks, so
-  // it never names a block in grace.
+  // is an owned block or one in a software page
   always_comb assume (!rst_n || &free_once);
   always_comb assume (!rst_n || &free_owned);
-  always_comb assume (!rst_n || release_not_grace);
 
   // Block phases
   phase_e [SpareBlocks-1:0] phase_q;
@@ -245,6 +252,7 @@ module arl_formal_alloc
   logic [SpareBlocks-1:0] pass_granted_q;
   logic [SpareBlocks-1:0] pass_freed_q;
   logic [SpareBlocks-1:0] pass_match_q;
+  logic [SpareBlocks-1:0] group_left_q;
   logic settle_group_q;
   logic end_group_q;
   logic release_accepted;
@@ -266,7 +274,6 @@ module arl_formal_alloc
           || phase_q[walk_alloc_free[port].block] == PhaseOwned
           || (SparePageWidth + 1)'(block_page(walk_alloc_free[port].block)) >= pool_size_q;
     end
-    release_not_grace = !cp_alloc_release.valid || phase_q[cp_alloc_release.block] != PhaseGrace;
   end
 
   always_ff @(posedge clk) begin
@@ -274,6 +281,7 @@ module arl_formal_alloc
       phase_q <= {SpareBlocks{PhaseFree}};
       tag_q <= '0;
       group_q <= '0;
+      group_left_q <= '0;
       pass_granted_q <= '0;
       pass_freed_q <= '0;
       pass_match_q <= '0;
@@ -317,6 +325,10 @@ module arl_formal_alloc
         if (walker_alloc_grace_end && phase_q[block] == PhaseGrace
             && group_q[block] == end_group_q) begin
           phase_q[block] <= PhaseLeaving;
+          group_left_q[block] <= 1'b1;
+        end
+        if (blocks_fifo_push.valid && blocks_fifo_push.block == SpareBlockWidth'(block)) begin
+          group_left_q[block] <= 1'b0;
         end
       end
       if (pass_end) begin
@@ -350,8 +362,19 @@ module arl_formal_alloc
   always_comb freed_while_owned_a : assert (!rst_n || !freed_while_owned);
 
   // Reach
+  logic grace_push;
+
+  always_comb begin
+    grace_push = 1'b0;
+    for (int block = 0; block < SpareBlocks; block++) begin
+      grace_push = grace_push || (blocks_fifo_push.valid
+          && blocks_fifo_push.block == SpareBlockWidth'(block) && group_left_q[block]);
+    end
+  end
+
   always_comb grant_c : cover (rst_n && grant_valid);
   always_comb release_c : cover (rst_n && release_accepted);
+  always_comb grace_push_c : cover (rst_n && grace_push);
 
   // None lost. A page that a level owns holds each of its blocks exactly once: live (tentative,
   // owned, in grace or on its way to a FIFO), as a current FIFO entry, or unused in its level's
