@@ -487,6 +487,19 @@ module arl_spare_alloc_checker
           unused
       );
 
+    logic [SpareLevels-1:0] current;
+
+    for (genvar level = 0; level < SpareLevels; level++) begin : gen_current
+      assign current[level] = current_valid_q[level]
+          && current_page_q[level] == SparePageWidth'(page);
+    end
+
+    // A page is the current page of one level at most, and of none while in the pool
+    current_once_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(current)
+        && (page_owned_q[page] || current == '0))
+    else $error("page %0d current in levels %b", page, current);
+
     live_count_a :
     assert property (@(posedge clk) disable iff (!rst_n) page_live_q[page] == live_count_q[page])
     else
