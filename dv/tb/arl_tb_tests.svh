@@ -3,8 +3,10 @@
 // A new test is a task test_<name>() run from an initial block of its own, like those at the
 // end of this file. Every task opens with /*verilator no_inline_task*/ so that the optimized
 // build compiles it as a function of its own. The exceptions are the CPU model's
-// reg_read_at_reset_release, which drives arvalid with "=" where the model also uses "<=", and
-// every task that calls it (test_reset), because Verilator accepts that mix only inlined.
+// reg_read_at_reset_release, which drives arvalid with "=" where the model also uses "<=", the
+// first-cycle drivers of the reset tests (first_cycle_register_access, first_cycle_lookup), and
+// every task that calls them (test_reset, test_reset_first_cycle), because Verilator accepts that
+// mix only inlined.
 
 string case_root = "dv/tests/cases";
 longint unsigned watchdog_cycles = 1_500_000;

@@ -122,7 +122,6 @@ endtask
 // after release; returns the read data once both have finished
 task automatic first_cycle_register_access(logic [15:0] write_addr, logic [31:0] write_data,
                                            logic [15:0] read_addr, output logic [31:0] read_data);
-  /*verilator no_inline_task*/
   bit address_done = 0;
   bit data_done = 0;
   bit read_done = 0;
@@ -173,7 +172,6 @@ endtask
 // A lookup put on the request port in the first cycle after release. The traffic
 // source holds it until it is taken and then goes on drawing its own.
 task automatic first_cycle_lookup(output logic [TagWidth-1:0] tag);
-  /*verilator no_inline_task*/
   logic [VrfWidth-1:0] vrf;
   logic family;
   logic [KeyWidth-1:0] key;
@@ -433,7 +431,6 @@ endtask
 
 // Register, lookup and ring accesses in the first cycle after a reset in mid-traffic
 task automatic test_reset_first_cycle();
-  /*verilator no_inline_task*/
   list_entry_t list[$];
   longint unsigned list_addr;
   longint unsigned zero_accept;
