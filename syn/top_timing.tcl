@@ -30,25 +30,28 @@ if {[info exists ::env(ARL_LEFS)]} {
 }
 
 # Unit instance of a flattened name: the path up to its first u_ scope, or up to its second for
-# the finer grouping. Names outside any u_ scope belong to the top module.
+# the finer grouping, or to its last u_ scope when it has fewer. Names outside any u_ scope belong
+# to the top module.
 proc scope_of {name depth} {
   regsub {^\\} $name {} name
   set parts [split $name .]
   set scope {}
   set found 0
+  set last {}
   foreach part [lrange $parts 0 end-1] {
     lappend scope $part
     if {[string match u_* $part]} {
+      set last [join $scope .]
       incr found
       if {$found == $depth} {
-        return [join $scope .]
+        break
       }
     }
   }
   if {$found == 0} {
     return $::env(ARL_TOP)
   }
-  return [join $scope .]
+  return $last
 }
 
 proc path_cells {path_end} {
