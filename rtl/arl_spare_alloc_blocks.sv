@@ -196,10 +196,10 @@ module arl_spare_alloc_blocks
     report_d = '0;
     push_d = '0;
     if (release_q.valid) begin
+      ram_write_word = '{owned: 1'b0, tag: release_q.tag};  // the read tag once accepted
       if (release_accept) begin
         ram_write = 1'b1;
         ram_write_block = release_q.block;
-        ram_write_word = '{owned: 1'b0, tag: read_word.tag};
         push_d = '{valid: 1'b1, block: release_q.block, level: release_q.tag.level};
       end else begin
         report_d = '{
