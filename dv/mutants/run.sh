@@ -15,6 +15,8 @@ build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
 limit=${TIMEOUT:-1200}
+# An unmutated build that make test did not provide starts with a cold cache
+base_limit=${BASE_TIMEOUT:-2400}
 proof_limit=${PROOF_TIMEOUT:-1200}
 out=$build/mutants
 table=dv/mutants/mutants.tsv
@@ -72,7 +74,7 @@ run_baseline() {
   rm -rf "$tree"
   mkdir -p "$tree"
   cp -r rtl dv Makefile "$tree"/
-  run_test "$tree" "$test" "$out/base_$test.log" >"$out/base_$test.status"
+  limit=$base_limit run_test "$tree" "$test" "$out/base_$test.log" >"$out/base_$test.status"
 }
 
 # Equivalence proof of one survivor; prints proved, or why the row is not settled
@@ -119,7 +121,7 @@ run_mutant() {
 }
 
 export -f run_test run_baseline run_proof run_mutant
-export out limit proof_limit seed build
+export out limit base_limit proof_limit seed build
 
 # Unmutated runs first: each unit test must pass before its mutants mean anything. Rows of the
 # units with the largest builds start first.

@@ -122,7 +122,7 @@ run times:
 |---|---|
 | one top-level test | 1800 s |
 | one unit testbench, build and run | 3600 s |
-| one mutant row, build and run | 1200 s |
+| one mutant row, build and run | 1200 s (2400 s for an unmutated run that `make test` did not provide) |
 | one equivalence proof | 1200 s |
 
 ## Measured results
