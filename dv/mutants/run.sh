@@ -14,9 +14,11 @@ cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
-limit=${TIMEOUT:-1200}
+# A mutant that folds a condition away shifts the split of the generated files and can rebuild
+# nearly all of them, so the limit stays at a cold build's length
+limit=${TIMEOUT:-2400}
 # An unmutated build that make test did not provide starts with a cold cache
-base_limit=${BASE_TIMEOUT:-2400}
+base_limit=${BASE_TIMEOUT:-3600}
 proof_limit=${PROOF_TIMEOUT:-1200}
 out=$build/mutants
 table=dv/mutants/mutants.tsv
