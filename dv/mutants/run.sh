@@ -14,8 +14,8 @@ cd "$(dirname "$0")/../.."
 build=${BUILD:-build}
 jobs=${JOBS:-4}
 seed=${SEED:-1}
-# A mutant that folds a condition away shifts the split of the generated files and can rebuild
-# nearly all of them, so the limit stays at a cold build's length
+# A mutant that folds a condition away can shift the split of the generated files and rebuild
+# many of them, so the limit stays at a cold build's length
 limit=${TIMEOUT:-2400}
 # An unmutated build that make test did not provide starts with a cold cache
 base_limit=${BASE_TIMEOUT:-3600}

@@ -110,11 +110,11 @@ CPU minutes, the longest (`update_pool_empty`, 639,000 cycles) in about 2.
 
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so most mutants compile again
-only the generated files that hold their module (3 of 44 for spare-level row m13, rebuilt in a
-tenth of the cold time). A mutant that folds a condition away shifts the split of the generated
-files and rebuilds nearly all of them (m20, m37 and m38). The unmutated run of each unit is taken
-from `make test` when the unit passed there after the last change to any source it reads, and rows
-of the largest builds start first.
+only the generated files that hold their module (3 of 44 for spare-level row m13, rebuilt in about
+a ninth of the cold time). A mutant that folds a condition away can shift the split of the
+generated files and rebuild many of them, so m20, m37 and m38 took over 1200 s on a shared machine.
+The unmutated run of each unit is taken from `make test` when the unit passed there after the last
+change to any source it reads, and rows of the largest builds start first.
 
 A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
 build error or a missing result is a failure. The time-outs are guards, well above the measured
