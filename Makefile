@@ -62,7 +62,7 @@ unit:
 		test $$status -eq 0 || { echo "unit $(U): simulation exited with status $$status"; exit 1; }
 	@grep -q "^TEST PASSED" $(BUILD)/unit_$(U).log
 
-# Every SymbiYosys proof under dv/formal at the formal size, one line per proof, outside CI
+# Every SymbiYosys proof under dv/formal at the formal size, one line per proof
 formal:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) dv/formal/run.sh

@@ -83,7 +83,7 @@ resolver tables come on top (see the known issues).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 | target | what it does |
