@@ -13,7 +13,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_stats_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_release.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_regs.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_stats_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_release.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_error_log.sv arl_regs.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -27,6 +27,7 @@ rtl/arl_cmd_release.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
+rtl/arl_error_log.sv
 rtl/arl_regs.sv
 mutant.sv
 
@@ -72,19 +73,22 @@ module arl_miter
   ctrl_config_t regs_cp_config;
   ctrl_status_t cp_regs_status;
   logic         regs_cp_resume;
+  logic [SparePageWidth:0] regs_pool_size;
 
   arl_regs u_regs (
       .clk, .rst_n, .s_axil_awaddr, .s_axil_awvalid, .s_axil_awready(), .s_axil_wdata,
       .s_axil_wstrb, .s_axil_wvalid, .s_axil_wready(), .s_axil_bresp(), .s_axil_bvalid(),
       .s_axil_bready, .s_axil_araddr, .s_axil_arvalid, .s_axil_arready(), .s_axil_rdata(),
       .s_axil_rresp(), .s_axil_rvalid(), .s_axil_rready, .regs_cp_config, .regs_cp_resume,
-      .cp_regs_status, .all_init_done, .regs_fe_scrub_interval(), .regs_stats_request(),
-      .stats_regs_snapshot('0), .alloc_regs_stats('0), .ecc_event, .irq()
+      .cp_regs_status, .all_init_done, .regs_fe_scrub_interval(), .regs_fe_scrub_idle(),
+      .scrubber_regs_status('0), .regs_scrubber_seek(), .regs_scrubber_seek_target(),
+      .regs_stats_request(), .stats_regs_snapshot('0), .alloc_regs_stats('0), .regs_pool_size,
+      .ecc_event, .irq()
   );
 
   arl_cmd_proc u_cmd_proc (
       .clk, .rst_n, .regs_cp_config, .regs_cp_resume, .cp_regs_status, .all_init_done,
-      .cp_table_write(), .cp_fe_tw_valid(), .cp_fe_tw_seq(), .fe_cp_tw_grant,
+      .regs_pool_size, .cp_table_write(), .cp_fe_tw_valid(), .cp_fe_tw_seq(), .fe_cp_tw_grant,
       .resolver_cp_tw_done_valid, .resolver_cp_tw_done_seq,
       .cp_walker_valid(), .cp_walker_command(), .walker_cp_done, .walker_cp_status,
       .cp_alloc_release(), .alloc_cp_release_result, .alloc_cp_report,
