@@ -6,7 +6,7 @@ part in it. They worked concrete cases through it and reported only faults
 that they could show. The update protocol was then checked with the Murphi
 models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
-and the statistics, done the same way on their design, and rows 19 to 23
+and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
@@ -154,24 +154,34 @@ yet.
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium
-     - Open. size_in_effect follows size until CTRL.enable is first set after init, because no block request and no bulk-load check can happen before a command runs. A bulk load that stops with bad command starts skipping like a failed add, so the commit queued behind it completes skipped.
+     - Open. size_in_effect follows size until CTRL.enable is first set after init, because no block request and no bulk-load check can happen before a command runs. A bulk load that stops with bad command starts skipping like a failed add, so the commit queued behind it completes skipped (row 20 asks the same of a commit).
      - Planned: the regs unit test writes SPARE_POOL_SIZE after init_done and before the first enable and checks that size_in_effect takes the value, and that a write after the enable changes size only. Planned: top-level test bulk_load_stop_skip, a bulk load with an entry in a pool page followed by the commit of a leaf that points into it, which must complete skipped and leave the leaf unchanged.
    * - 20
+     - Commit C1 replaces a level 3 subtree whose leaves hold 1,500 spare blocks. It releases 1,024 of them, the most one commit may, and one of its release entries names a parent beyond the fixed level 5 depth. Release-only commit C2, queued behind it, releases the other 476, which the release rule allows because C1 is still ahead in the ring. C1 completes with bad command and writes nothing, and a commit does not start skipping. C2 then runs, the owner tags still match, and its blocks go back to their recycle FIFOs while the old leaves still point to them. The next add in another VRF is granted one of them and writes it whole, and lookups under the old leaf return that VRF's routes. Software cannot keep the release rule here, because it learns of the failure only after C2 is in the ring.
+     - medium
+     - Open. A commit that completes with bad command starts skipping like a failed add or delete, so C2 and every other command queued behind it complete skipped.
+     - Planned: top-level test commit_fail_release, this sequence on a smaller subtree with lookups under every old leaf. C2 must complete skipped, every block must stay owned, and the lookups must keep their routes.
+   * - 21
      - The engine of slice 2 is reset while the engine of slice 1, on the same AXI4 interconnect to host memory, has a ring fetch outstanding, and while the control CPU has a STATUS read outstanding at the AXI4-Lite port of slice 2. The interface requires both interconnects to be reset with rst_n. The read of slice 1 is then dropped, and slice 1, which is not in reset, waits for its beats forever, as the CPU waits for its STATUS data. Resetting slice 2 without the interconnect instead leaves a read in flight that slice 2 takes after init as a beat of its new fetch with the same ID (row 13). One engine therefore cannot be reset in service, and no test shows it because the testbench's host memory and register master follow rst_n.
      - medium
      - Open. A new STATUS bit (quiet) is set while CTRL.enable is 0 and no AXI4 transfer is outstanding or partly sent. A reset of the block alone is supported once quiet is set and software has no register access to the block outstanding, and the interconnects then stay out of reset. The present rule, with both interconnects reset, remains for a block that never reaches quiet.
      - Planned: top-level test reset_alone_quiet, with the host memory and register master not reset and a second manager on the host memory. CTRL.enable is cleared while a bulk load and completion writes run, rst_n is asserted once STATUS.quiet is set, and every read of the second manager and every register access must complete.
-   * - 21
+   * - 22
      - VRF 7 counts a lookup whose read finds an uncorrectable word in copy 0, which gives the one event that the interface allows. The word is written back as decoded into copy 1, and VRF 7 then sees no traffic. The bad word stays in copy 0, which no count reads, and the scrubber reads it in every pass, so ECC_UNCORRECTABLE, IRQ_STATUS.ecc and an error-log entry for table 0xA0 come back every pass until reset. A snapshot with clear cannot be relied on to rewrite copy 0, because its write goes to whichever copy is not read in that cycle, and tables 0x90 to 0xA1 cannot be named in a table write. The same holds for the state word of a block in a software page, which the allocator never writes, and for a ring position behind the read pointer, which is written again only when the write pointer comes round to it.
      - low
      - Open. After an uncorrectable scrub read of a word that holds no live data, the port writes back the cleared word (zero data with its check bits), and the event is logged once. Such words are a counter word in the copy that copy_current_q does not name, a ring position outside read_ptr_q to write_ptr_q - 1, and the state word of a block in a software page or in a page that no level holds. A touch between the read and the write-back drops it as for any other write-back.
      - Planned: the vrf_stats unit test leaves an uncorrectable word in the old copy of an idle VRF and runs three scrub passes, and the spare_alloc unit test does the same with a ring position behind the read pointer and a state word in a software page. Each case must give exactly one uncorrectable event, and the later passes must read the word clean.
-   * - 22
+   * - 23
      - The lookup port is idle with SCRUB_INTERVAL[8] set, so every cycle is a scrub slot, and the walk is at the start of table 0x90. A commit then releases 1,024 blocks, one per cycle, and each release reads the state RAM. The target of a state word is held only until the scrub slot of the next word two cycles later, so about 512 state words go unread, and SCRUB_PASSES still counts the pass. With SCRUB_INTERVAL = 16 the same commit skips 32 words, and a stale drain, which reads its FIFO ring in every cycle, skips ring positions in the same way. A word skipped in one pass collects upsets over two passes, so the rule that a state word needs two upsets within one pass to be lost does not hold.
      - low
      - Open. The allocator and the statistics report when they take a held scrub read, and the scrubber moves past a word of tables 0x90 to 0xA1 only then, so the next scrub slot names the same word again. Bursts of releases or pops then lengthen the pass, and every word is still read once in it.
      - Planned: the spare_alloc unit test sends a release in every cycle and runs a drain of 4,000 stale entries while the scrub target walks the state RAM and a ring, and checks that every word is read once per pass.
-   * - 23
+   * - 24
+     - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
+     - low
+     - Open. A release list may also name a pool block whose parent is a software node that a bulk load has rewritten, once software has read that bulk load's completion with done. A bulk load still ahead in the ring is not enough, because it can stop part way with bad command.
+     - Planned: top-level test update_software_parent_release, a pool block granted under a full software node, the node rewritten by a bulk load, then a release-only commit of the block, which must be accepted, after which the block is granted again.
+   * - 25
      - The interface specifies rst_n as an asynchronous reset that the block releases through its own synchronizer, so rst_n may rise anywhere in a clock cycle. As the ARESETn of both AXI ports it must be deasserted synchronously with clk, as the AXI protocol requires. When rst_n rises 20 ps before an edge, the flops of the interconnect and of the host memory can leave reset one edge apart from each other and from the block, and the interconnect's own state after reset is then undefined.
      - low
      - Open. The interface requires rst_n to be deasserted synchronously with clk, with recovery and removal met at the block and at the interconnects, and keeps the block's synchronizer for its internal release.
