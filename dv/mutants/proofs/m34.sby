@@ -2,7 +2,8 @@
 # Miter of the original and the mutant block lists with shared inputs. Both state RAMs are
 # replaced by one free read port and clear flag, so the proof covers every RAM content and init
 # time. Storage without reset starts equal in both copies. Every output and every other register
-# is compared, and a done flag may differ only while its free-list entry is empty.
+# is compared, and a done flag may differ only while its free-list entry is empty. The scrub slot
+# is a shared free input.
 [options]
 mode prove
 depth 3
@@ -11,7 +12,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -20,6 +21,7 @@ rtl/arl_walk_pkg.sv
 rtl/arl_alloc_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
+rtl/arl_scrub_port.sv
 rtl/arl_spare_alloc_blocks.sv
 mutant.sv
 
@@ -62,6 +64,7 @@ module arl_miter
     input logic                                        walker_alloc_cancel,
     input logic                                        walker_alloc_grace_end,
     input alloc_release_t                              cp_alloc_release,
+    input access_slot_t                                scrub_access,
     input logic                  [              127:0] ram_rdata,
     input logic                                        ram_clear_done
 );
@@ -73,6 +76,8 @@ module arl_miter
     logic                  blocks_waiting;
     logic                  init_done;
     ecc_event_t            ecc_event;
+    ecc_event_t            scrub_event;
+    logic                  scrub_taken;
   } outputs_t;
 
   outputs_t gold;
@@ -85,8 +90,11 @@ module arl_miter
       .alloc_cp_report        (gold.alloc_cp_report),
       .blocks_fifo_push       (gold.blocks_fifo_push),
       .blocks_waiting         (gold.blocks_waiting),
+      .scrub_access,
       .init_done              (gold.init_done),
-      .ecc_event              (gold.ecc_event)
+      .ecc_event              (gold.ecc_event),
+      .scrub_event            (gold.scrub_event),
+      .scrub_taken            (gold.scrub_taken)
   );
 
   arl_spare_alloc_blocks_mutant u_gate (
@@ -96,8 +104,11 @@ module arl_miter
       .alloc_cp_report        (gate.alloc_cp_report),
       .blocks_fifo_push       (gate.blocks_fifo_push),
       .blocks_waiting         (gate.blocks_waiting),
+      .scrub_access,
       .init_done              (gate.init_done),
-      .ecc_event              (gate.ecc_event)
+      .ecc_event              (gate.ecc_event),
+      .scrub_event            (gate.scrub_event),
+      .scrub_taken            (gate.scrub_taken)
   );
 
   localparam int unsigned GraceEntries = GraceBanks * ListEntries;
