@@ -51,7 +51,8 @@ one committed word.
 - Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
   snapshots, and spare occupancy with high-water marks.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
-  brute-force reference model, and Murphi models of the update protocol.
+  brute-force reference model, SymbiYosys proofs of slot order, latency and block conservation at
+  small sizes, and Murphi models of the update protocol.
 
 The interface is specified in `doc/interface.rst` (with `doc/update_rules.rst`), the pipeline in
 `doc/microarchitecture.rst`, and the design review in `doc/design_review.rst`. Software sees the
@@ -91,12 +92,14 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
 | `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line; tests in `dv/known_failures.txt` are reported but do not fail the run |
+| `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see Formal below) |
 | `make mutants` | the 50 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
 | `make unit U=<unit>` | one unit testbench |
 | `make model` | the Murphi models of the update protocol (needs the `rumur` package), outside CI |
 | `make sizing` | the SRAM sizing run, outside CI |
 | `make cases` | regenerates the committed case sets in `dv/tests/cases/` |
 | `make synth-unit UNIT=<module> [PARAMS=Name=Value]` | one module through the flow's synthesis with per-stage timing at the slow corner, outside CI |
+| `make synth` | the whole block at full size with the ASAP7 macros, timed per unit instance at the slow corner, outside CI (see Timing below) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
 (standard library only), and ccache, which `.ci/run` installs when it is missing.
@@ -106,8 +109,9 @@ the unit testbenches build at a lower priority. Every task of the top-level test
 `/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of copying it
 into each caller, and new tests keep that form (see the head of `dv/tb/arl_tb_tests.svh`). That cut
 the generated C++ from 146 MB to 66 MB, and the -O2 build now costs about the CPU time the old -O0
-build did while it simulates about 20 times faster. The 40 tests simulate 5.1 M cycles in about 17
-CPU minutes, the longest (`update_pool_empty`, 639,000 cycles) in about 2.
+build did while it simulates about 20 times faster. In a fresh-clone run of `.ci/run` on an
+8-core machine the 49 tests took 1,135 s of run time together, the longest (`reset_mid_traffic`)
+67 s.
 
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so most mutants compile again
@@ -131,16 +135,19 @@ run times:
 ## Measured results
 
 Figures from `make test`, seed 1, unless another target is named. The top-level tests that
-measure are `measure` (lookups only) and `update_measure` (lookups with adds and deletes).
+measure are `measure` (lookups only), `update_measure` (lookups with adds and deletes) and
+`update_measure_retries` (the same with adds that retry on a stale recycle entry).
 
 | target | requirement | measured | measured by |
 |---|---|---|---|
-| latency | constant, at most 64 cycles | 61 cycles for every result, lookups between token and write slots included (minimum = maximum = 61) | `make test` (`measure`, `update_measure`) |
+| latency | constant, at most 64 cycles | 61 cycles for every result, lookups between token and write slots included (minimum = maximum = 61) | `make test` (`measure`, `update_measure`, `update_measure_retries`) |
 | throughput, no updates | 533 M lookups/s at 533 MHz | 1.0000 results per cycle over the measured window, so 533 M/s at 533 MHz | `make test` (`measure`) |
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
+| the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | compare engines alone meet 1876 ps with 384 ps worst slack (fixed engine) and 343 ps (spare engine); the level 5 walk stage alone with 341 ps; synthesis only | `make synth-unit UNIT=arl_fixed_pe`, `UNIT=arl_spare_pe`, `UNIT=arl_walk_stage PARAMS=Level=5` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | the 30 earlier rows: 26 killed and 4 proved before this build; the 20 new rows: see the known issues | `make mutants` |
+| clock | 533 MHz at the ASAP7 slow corner | every path timed by unit meets 1876 ps after buffering, least slack 93.7 ps (whole of level 3), except the allocator's ECC event output, which misses its unit-port budget by 178.8 ps; synthesis only; the whole block and the spare page mux are not timed (see Timing) | `make synth-unit`, see Timing |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived: the fresh-clone CI run killed 43 and proved 5, and its two proof errors (m24, m34, whose miters had missed ports added to their modules) pass since the miters were updated (`dv/mutants/run.sh cmd_proc spare_alloc`) | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -148,61 +155,133 @@ with the window rule for lookups accepted while a command is in flight: skewed a
 over 64 VRFs in both families, corner routes, random add, replace and delete streams, /0 and host
 routes, equal bounds at fixed and spare levels, counters reaching zero under spare children, the
 review's pair and free-slot cases, commits against updates of the same range in both orders,
-stale and re-granted releases, block reports checked against a ledger of every block, ECC abort
-in mid-walk, correctable and uncorrectable errors in every kind of SRAM, the scrubber under
-traffic and during updates, per-VRF counters at full rate, ECMP changes under traffic, result
-backpressure, reset in mid-traffic, AXI error responses on fetch and on commit lists, malformed
-commands and the skipping rule.
+stale and re-granted releases, block reports checked against a ledger of every block, the spare
+pool running out between the two bounds, software spare pages and their owner changes, replaces
+over two action slots, ECC abort in mid-walk and on token action reads, correctable and
+uncorrectable errors in every kind of SRAM (allocator RAMs and statistics copies included), the
+scrubber under traffic and during updates, per-VRF counters at full rate, ECMP changes under
+traffic, result backpressure, resets in mid-traffic and in mid bulk load with accesses in the
+first cycle after them, AXI error responses on fetch, completion writes and commit lists with the
+resume rule, malformed commands and the skipping rule.
+
+### Timing
+
+Timing comes from synthesis only: ASAP7 at the slow corner, a 1876 ps clock (533 MHz), and the
+RAM wrappers built from fakeram7 and fakeregfile macros (`ARL_ASAP7_MACROS`), which synthesis
+keeps as black boxes. OpenSTA times data pins only, because the resets are not buffered before
+placement. Each figure is given twice. "As synthesized" is the netlist as it leaves Yosys, where
+the nets into the macros are unbuffered because ABC cannot see a macro pin's load, so a tile
+address net shows a single stage of up to tens of ns. "Buffered" is the same netlist after
+OpenROAD's `repair_design -pre_placement`, with no wire load. Unit ports carry 40 % of the
+period as input or output delay, which is pessimistic for ports inside `arl_top`.
+
+| path | unit run | slack as synthesized | slack buffered |
+|---|---|---|---|
+| node read of levels 0 to 3 (macro, 5-tile mux, SECDED, window shift), level 3 | `arl_fixed_level`, `Level=3` | 470.8 ps | 273.7 ps |
+| whole level 3 | same | -1349.1 ps (address net to 60 macros) | 93.7 ps |
+| unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 564.3 ps | 415.4 ps |
+| action address into the 1,854 level 5 action macros | same | -58615.9 ps (unbuffered) | 99.3 ps |
+| spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 899.4 ps | 179.7 ps |
+| allocator decision cycle | `arl_spare_alloc` | 384.8 ps | 267.6 ps |
+| allocator release check and state write-back | `arl_spare_alloc` | ends on macro pins | 162.2 ps |
+| resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 499.5 ps | 399.9 ps |
+| compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 384 ps and 343 ps | not run |
+| level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 341 ps | not run |
+
+Measured by `make synth-unit UNIT=<module> [PARAMS=...]`. The allocator used to write the state
+word of an accepted release with the tag it had just decoded, which put the decoder and the
+encoder in one cycle (-137.5 ps buffered). An accepted release has read back exactly its own tag,
+so the write now takes the tag from the release register. `make synth` synthesizes the whole
+block at full size (11,103 macros, 788 Mbit) and times every unit instance the same two ways,
+but it has not finished on the build machine (see the known issues).
+
+### Formal
+
+`make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
+mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
+run. In the fresh-clone CI run above it took 205 s. The proofs read the RTL with
+`ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
+generation to 2 bits and the command sequence number to 4 bits, and changes nothing else.
+
+| script | what it shows | mode |
+|---|---|---|
+| `front_end.sby` | an accepted lookup, a token, a write pair and a table write each leave on `next_slot` a fixed number of cycles after their grant | k-induction, depth 6 |
+| `fixed_level.sby` | every slot leaves a fixed level (levels 0, 4 and 5) exactly its latency after it entered, with its kind, sequence number and tag | k-induction, depth 8 |
+| `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
+| `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | bounded, depth 24 |
+
+The harnesses drive every input freely within the interface rules and check only the fields that
+name a slot, so the data paths drop out of the models. Together the stage proofs give the fixed
+lookup latency and show that no slot passes another on its way to the result FIFO (the result
+FIFO itself has its own checker and no proof). The allocator check is bounded because its
+recycle FIFOs keep their entries in RAM, and induction cannot relate those contents to the page
+counts. Its cover task shows a block leaving grace for its FIFO at step 21. The same properties
+run in simulation as concurrent assertions in the checkers of the spare allocator, the key front
+end, the fixed and spare levels and the resolver.
 
 ## Known issues
 
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
 weakness found by a probe, a review or by reasoning.
 
-- Coverage (90 % of lines and branches) and the formal proofs of the block's properties
-  (allocator conservation, ordering of tokens and lookups, fixed latency) are not set up. The
-  allocator checker carries the three conservation properties in a single-expression form for a
-  later SymbiYosys run; all concurrent assertions in `dv/checkers/` run in simulation only.
-- Open rows of the design review (`doc/design_review.rst`, rows 11 to 18): a resume after an AXI
-  halt behind a failed add also clears the skipping state; a reset of the block alone with AXI transfers
-  outstanding is not specified; the replace rule in the update semantics describes in-place
-  rewrites that the walk stages do not do; the allocator RAMs and the statistics copies are not
-  scrubbed; an uncorrectable action read of a token at level 5 or a spare level does not abort
-  the update; the statistics snapshot wait is stated too tightly; a parked page can fail an add.
-- Of the 20 mutant rows of the latest draw, m31 to m34, m36, m39 to m43 and m48 were seen killed
-  (m34 proved equivalent) in runs of their unit tests. `dv/mutants/run.sh spare_level` kills
-  m13, m15, m20, m37, m38, m44, m47, m49 and m50 and proves m35 and m45 equivalent, and
-  `dv/mutants/run.sh fixed_level` kills all eight of its rows (m17, m18, m26, m32, m36, m40, m42,
-  m46). The other units' rows were not rerun since. The spare-level unit test used to take more
-  than the 2400 s limit to build on a loaded machine, so its rows could end as time-outs. Built
-  side by side under the same load, the former testbench took 25 minutes (14.4 CPU minutes) and
-  the present one takes 8 minutes (2.0 CPU minutes), its run included.
-- The random update streams (`update_random_skewed`, `update_random_uniform`) and the churn test
-  with commits (`update_churn`) have no complete passing run yet; earlier runs timed out or
-  failed on a testbench fault since fixed.
-- Timing of the update path is known only for the level 5 walk stage alone. The spare walk's
-  storing rule with its first-zero encoder (one cycle), the allocator's decision cycle, the read
-  path of levels 0 to 3 and the deep levels' unregistered action read are not timed, and
-  `make synth` and `make pnr` do not exist yet.
+- Coverage (90 % of the RTL's lines and branches, with the test plan's cover points) is not set
+  up: there is no `make coverage` target and no figure.
+- The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
+  proved), and the harness assumes four timing rules of the walker that the allocator itself does
+  not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
+  finds owned blocks pushed to a FIFO or accepted for release. The result FIFO has no proof.
+- CI time is above the aims. In a fresh-clone run of `.ci/run` on an 8-core machine, lint took
+  31 s, elab 51 s, test 716 s, formal 205 s and mutants about 12 minutes, 29 minutes in all. lint, elab and test together took 13.3 minutes,
+  above the ten-minute aim. The tail of the test
+  phase is the unit testbench builds, the spare allocator's above all (Verilator alone spends
+  about 5 minutes converting it). On a 2-core machine the test phase is estimated at about
+  25 minutes.
+- Open rows of the design review (`doc/design_review.rst`): a parked page can fail an add
+  (row 18); SPARE_POOL_SIZE can be written only during init, and a bulk load or commit that fails
+  its checks does not start skipping, so the commands behind it run (rows 19 and 20); a reset of
+  one engine alone needs the interconnects reset with it (row 21); an uncorrectable word that
+  nothing rewrites is logged again on every scrub pass (row 22); a dropped allocator scrub read
+  is counted as read (row 23); a pool block under a rewritten software node cannot be released
+  (row 24); the release of rst_n on a clock edge is not stated (row 25).
+- `make synth` has not finished at full size on the build machine: the spare memory unit did not
+  finish its ABC mapping in over two hours, so the whole-block cell count, area and per-unit
+  timing, and the spare page mux, are not known. The allocator's ECC event leaves
+  combinationally from the state RAM's decoder and the recycle FIFOs and misses its unit-port
+  budget by 178.8 ps (buffered); whether it fails inside `arl_top` is not known. The result FIFO
+  keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which `syn/config.mk`
+  raises. `make pnr` does not exist.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
+- In `update_measure_retries` only one stale-entry retry falls in the measured window, because
+  a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
+  ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
+  have left grace. If every add retried once, a delete and add pair would cost 10 slots per
+  1,066 cycles, which is exactly 528 M/s with no margin.
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
-  lost until reset, and a state word that reads back uncorrectable refuses the release or ignores
-  the free that read it.
+  lost until its page next goes back to the pool. A state word that reads back uncorrectable
+  refuses the release or ignores the free that read it, which keeps the block and its page out of
+  use until reset. The scrubber reads these RAMs, so a word is lost only after two upsets within
+  one pass.
 - The scrubber holds one corrected word per memory, so a correction found while another waits for
-  a free slot is written back only on a later pass. A pass of the shipped build takes about 13 M
-  scrub slots. No top-level test plants a correctable error in a word that an update then
-  rewrites, so the dropped write-back of design review row f is tested in the unit tests only.
-- With SCRUB_INTERVAL at 0 and a lookup in every slot, a statistics snapshot that follows another
-  one waits for the first slot that is not a lookup.
+  a free slot is written back only on a later pass. A pass takes 14.5 M scrub slots (27 ms at
+  533 MHz). With SCRUB_INTERVAL at 0 and a lookup in every slot, nothing of the statistics is
+  scrubbed, and a statistics snapshot that finds a parked lookup waits for the first slot that is
+  not a lookup. The page-waiting logic of the allocator (2,880 flops and 192 14-bit comparators on
+  the pop path) has not been timed.
 - A page-owner change written by a table write is seen early by lookups up to 14 slots ahead of
-  its slot at spare levels 2 and 3. The interface's owner rule (change the owner of a software
-  page only after reading the completion of the command that removed its last pointer) makes this
-  harmless, but the top-level test that shows it, `update_software_spare_page`, is not written
-  yet. The allocator changes owners only of pages that no lookup can reach.
+  its slot at spare levels 2 and 3. Software must follow the interface's owner rule (change the
+  owner of a software page only after reading the completion of the command that removed its last
+  pointer). `update_owner_order` shows that the rule keeps every result exact; a probe that broke
+  the rule on purpose saw 11 lookups return error.
 - The top-level ECC tests plant errors in the behavioural arrays of the RAM wrappers, so they run
-  on the simulation build only, and only page 63 of the spare pool, a software page, is reached.
+  on the simulation build only.
+- The optimized top-level build compiles every testbench task as a function of its own with
+  `-Wno-IMPURE`, a combination that Verilator calls unsupported. It was compared against the
+  former inlined -O0 build on two tests (equal cycle and lookup counts), not on the whole suite.
+- With random initial values, flops behind the block's internal reset keep them until the first
+  clock edge when the synchronized reset starts low without an edge. The reset checks of the
+  checkers therefore start at the second edge, and with some seeds `res_valid` is random before
+  the first edge.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset; it was not reproduced or investigated.
-- lint, elab, test and mutants take well over the ten- and thirty-minute aims: the top-level tests
-  simulate about 590 cycles per CPU second in the -O0 build.
