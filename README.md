@@ -232,8 +232,8 @@ weakness found by a probe, a review or by reasoning.
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
   finds owned blocks pushed to a FIFO or accepted for release. The result FIFO has no proof.
 - CI time is above the aims. In a fresh-clone run of `.ci/run` on an 8-core machine, lint took
-  31 s, elab 51 s, test 716 s, formal 205 s and mutants about 12 minutes, 29 minutes in all. lint, elab and test together took 13.3 minutes,
-  above the ten-minute aim. The tail of the test
+  31 s, elab 51 s, test 716 s, formal 205 s and mutants about 12 minutes, 29 minutes in all, so
+  lint, elab and test together took 13.3 minutes against the ten-minute aim. The tail of the test
   phase is the unit testbench builds, the spare allocator's above all (Verilator alone spends
   about 5 minutes converting it). On a 2-core machine the test phase is estimated at about
   25 minutes.
