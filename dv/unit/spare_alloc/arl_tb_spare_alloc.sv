@@ -364,6 +364,7 @@ module arl_tb_spare_alloc;
 
   // Output checks, once per cycle
   task automatic check_outputs();
+    /*verilator no_inline_task*/
     bit [SpareLevels-1:0] expected_port;
     expected_response_t expected[SpareLevels];
     expected_port = '0;
@@ -466,6 +467,7 @@ module arl_tb_spare_alloc;
 
   // Quiet-point checks: occupancy, pending outputs and the retry handshake
   task automatic check_quiet(string where);
+    /*verilator no_inline_task*/
     $display("cycle %0d: %s, %0d blocks live, %0d errors", cycle, where, total_live, errors);
     for (int level = 0; level < Levels; level++) begin
       if (int'(alloc_regs_stats.level_blocks[level]) != level_live[level]) begin
@@ -548,6 +550,7 @@ module arl_tb_spare_alloc;
 
   // One clock: check this cycle's outputs, then drive idle inputs
   task automatic tick();
+    /*verilator no_inline_task*/
     @(negedge clk);
     cycle++;
     check_outputs();
@@ -567,11 +570,13 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic idle(int cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) tick();
   endtask
 
   // Wait until the list work of the last event is over
   task automatic quiet();
+    /*verilator no_inline_task*/
     while (cycle - last_busy_cycle < QuietCycles) tick();
   endtask
 
@@ -587,10 +592,12 @@ module arl_tb_spare_alloc;
 
   // Request from the walk stage of a level; returns the answer
   task automatic request(int level, output alloc_answer_e answer);
+    /*verilator no_inline_task*/
     request_tagged(level, random_tag(level), answer);
   endtask
 
   task automatic request_tagged(int level, owner_tag_t tag, output alloc_answer_e answer);
+    /*verilator no_inline_task*/
     int block;
     tick();
     walk_alloc_request[level] = '{valid: 1'b1, tag: tag};
@@ -600,6 +607,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic settle();
+    /*verilator no_inline_task*/
     tick();
     walker_alloc_settle = 1'b1;
     model_settle();
@@ -608,6 +616,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic cancel();
+    /*verilator no_inline_task*/
     tick();
     walker_alloc_cancel = 1'b1;
     model_cancel();
@@ -616,6 +625,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic grace_end();
+    /*verilator no_inline_task*/
     tick();
     walker_alloc_grace_end = 1'b1;
     model_grace_end();
@@ -623,6 +633,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic release_block(int block, owner_tag_t tag);
+    /*verilator no_inline_task*/
     bit accepted;
     tick();
     cp_alloc_release = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: tag};
@@ -635,6 +646,7 @@ module arl_tb_spare_alloc;
 
   // Wait for the retry handshake after a wait or stale answer
   task automatic wait_retry_ready();
+    /*verilator no_inline_task*/
     int waited = 0;
     while (grace_group_sizes.size() != 0) begin
       quiet();
@@ -665,6 +677,7 @@ module arl_tb_spare_alloc;
   // A pass: requests or frees from the walk stages, then settle or cancel. A pass that sees any
   // answer other than granted is cancelled, as the walker head does.
   task automatic pass(int requests, int frees, bit want_settle, output bit failed);
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     int pending_frees;
     failed = 1'b0;
@@ -707,6 +720,7 @@ module arl_tb_spare_alloc;
 
   // Directed: release with matching and stale tags, then re-grant of the released block
   task automatic directed_release();
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     bit failed;
     int block;
@@ -733,6 +747,7 @@ module arl_tb_spare_alloc;
   // Directed: a block is freed and granted again to the same pointer by a later command, and a
   // release that still names the first grant is refused
   task automatic directed_regrant();
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     owner_tag_t first_tag;
     owner_tag_t second_tag;
@@ -784,6 +799,7 @@ module arl_tb_spare_alloc;
 
   // Fill one level until its pool runs out, then check wait and empty
   task automatic fill(int max_passes, bit mixed_levels, int fill_level);
+    /*verilator no_inline_task*/
     bit failed;
     alloc_answer_e answer;
     for (int count = 0; count < max_passes; count++) begin
@@ -810,6 +826,7 @@ module arl_tb_spare_alloc;
   // Take every block a level can get: six requests per pass, then single requests once the
   // pool runs out, until a pass with no grant is answered empty
   task automatic fill_level(int level);
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     int per_pass = ListEntries;
     for (int count = 0; count < 4 * Blocks; count++) begin
@@ -839,6 +856,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic fill_all();
+    /*verilator no_inline_task*/
     for (int level = 0; level < Levels; level++) fill_level(level);
     quiet();
     if (total_live + lost_count != pool_size * PageBlocks) begin
@@ -849,6 +867,7 @@ module arl_tb_spare_alloc;
 
   // Release every owned block of the model, in random order
   task automatic release_all(int fraction);
+    /*verilator no_inline_task*/
     int order[$];
     for (int block = 0; block < Blocks; block++) begin
       if (state[block] == Owned && $urandom_range(99) < fraction) order.push_back(block);
@@ -865,6 +884,7 @@ module arl_tb_spare_alloc;
   // Random traffic: passes of requests and frees, settles and cancels, grace ends that overlap
   // the next pass, and release bursts
   task automatic random_traffic(int passes);
+    /*verilator no_inline_task*/
     bit failed;
     bit deferred_grace;
     deferred_grace = 1'b0;
@@ -917,6 +937,7 @@ module arl_tb_spare_alloc;
 
   // Directed: a page changes hands and leaves stale entries in the old level's FIFO
   task automatic directed_stale();
+    /*verilator no_inline_task*/
     bit failed;
     alloc_answer_e answer;
     int first_page;
@@ -980,6 +1001,7 @@ module arl_tb_spare_alloc;
 
   // Directed: the pool runs out, a delete frees blocks, and requests wait for the grace end
   task automatic directed_wait();
+    /*verilator no_inline_task*/
     bit failed;
     alloc_answer_e answer;
     int block;
@@ -1065,6 +1087,7 @@ module arl_tb_spare_alloc;
   endfunction
 
   task automatic set_state_word(int block, logic [StateCodeWidth-1:0] word);
+    /*verilator no_inline_task*/
     u_alloc.u_blocks.u_state.gen_behavioral.mem[block] = word;
   endtask
 
@@ -1077,6 +1100,7 @@ module arl_tb_spare_alloc;
   endfunction
 
   task automatic set_ring_word(int level, int addr, logic [EntryCodeWidth-1:0] word);
+    /*verilator no_inline_task*/
     case (level)
       0: u_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
       1: u_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
@@ -1086,6 +1110,7 @@ module arl_tb_spare_alloc;
 
   // Scrub slot naming one word, at the tap for one cycle
   task automatic scrub_once(logic [7:0] table_id, int addr);
+    /*verilator no_inline_task*/
     tick();
     tap_alloc_target = '{table_id: table_id_t'(table_id), addr: TableWriteAddrWidth'(addr)};
   endtask
@@ -1098,6 +1123,7 @@ module arl_tb_spare_alloc;
 
   // The scrub events of the last scrub_once: exactly one, of this word and kind
   task automatic expect_scrub_event(string what, logic [7:0] table_id, int addr, bit twice);
+    /*verilator no_inline_task*/
     idle(8);
     if (scrub_events.size() != 1 || !event_is(scrub_events[0], EccSourceScrub, table_id, addr,
                                                twice)) begin
@@ -1116,6 +1142,7 @@ module arl_tb_spare_alloc;
 
   // Grants of one level in settled passes until the level owns at least count blocks
   task automatic own_blocks(int level, int count);
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     for (int attempt = 0; attempt < 40; attempt++) begin
       int owned = 0;
@@ -1146,6 +1173,7 @@ module arl_tb_spare_alloc;
 
   // Planted errors in the state RAM and in level 1's recycle FIFO, each scrubbed once
   task automatic directed_scrub();
+    /*verilator no_inline_task*/
     int block;
     int addr;
     int index;
@@ -1303,6 +1331,7 @@ module arl_tb_spare_alloc;
   // Reset with a new pool size. The size moves to its value during init, as a register write
   // during init would move it.
   task automatic start_pool(int size);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     walk_alloc_request = '0;
@@ -1334,6 +1363,7 @@ module arl_tb_spare_alloc;
   // Directed: frees and releases of blocks in software pages change nothing. A free is ignored
   // without a report, and a release is refused and reported.
   task automatic directed_software_blocks();
+    /*verilator no_inline_task*/
     bit failed;
     pass(2, 0, 1'b1, failed);
     if (failed) begin
@@ -1364,6 +1394,7 @@ module arl_tb_spare_alloc;
 
   // Full pool, then a pool below 64 pages, then none
   task automatic run_full_pool();
+    /*verilator no_inline_task*/
     directed_stale();
     check_quiet("stale");
     directed_regrant();
@@ -1396,6 +1427,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic run_small_pool();
+    /*verilator no_inline_task*/
     directed_stale();
     check_quiet("small pool, stale");
     directed_software_blocks();
@@ -1413,6 +1445,7 @@ module arl_tb_spare_alloc;
   endtask
 
   task automatic run_empty_pool();
+    /*verilator no_inline_task*/
     alloc_answer_e answer;
     for (int level = 0; level < Levels; level++) begin
       command_seq++;
