@@ -234,9 +234,11 @@ weakness found by a probe, a review or by reasoning.
 - CI time is above the aims. In a fresh-clone run of `.ci/run` on an 8-core machine, lint took
   31 s, elab 51 s, test 716 s, formal 205 s and mutants about 12 minutes, 29 minutes in all, so
   lint, elab and test together took 13.3 minutes against the ten-minute aim. The tail of the test
-  phase is the unit testbench builds, the spare allocator's above all (Verilator alone spends
-  about 5 minutes converting it). On a 2-core machine the test phase is estimated at about
-  25 minutes.
+  phase was the spare allocator's unit testbench, which took about 12 minutes to build. Its tasks
+  are now compiled as functions of their own, and it builds and runs in 46 s alone
+  (`make unit U=spare_alloc`, same output line for line), so the test phase should be shorter,
+  but that has not been measured in a full run. On a 2-core machine the test phase is estimated
+  at about 25 minutes.
 - Open rows of the design review (`doc/design_review.rst`): a parked page can fail an add
   (row 18); SPARE_POOL_SIZE can be written only during init, and a bulk load or commit that fails
   its checks does not start skipping, so the commands behind it run (rows 19 and 20); a reset of
