@@ -147,7 +147,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every path timed by unit meets 1876 ps after buffering, least slack 93.7 ps (whole of level 3), except the allocator's ECC event output, which misses its unit-port budget by 178.8 ps; synthesis only; the whole block and the spare page mux are not timed (see Timing) | `make synth-unit`, see Timing |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived: the fresh-clone CI run killed 43 and proved 5, and its two proof errors (m24, m34, whose miters had missed ports added to their modules) pass since the miters were updated (`dv/mutants/run.sh cmd_proc spare_alloc`) | `make mutants` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -199,7 +199,7 @@ but it has not finished on the build machine (see the known issues).
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
 mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In the fresh-clone CI run above it took 205 s. The proofs read the RTL with
+run. In a fresh-clone run of `.ci/run` it took 176 s. The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
 generation to 2 bits and the command sequence number to 4 bits, and changes nothing else.
 
@@ -231,14 +231,12 @@ weakness found by a probe, a review or by reasoning.
   proved), and the harness assumes four timing rules of the walker that the allocator itself does
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
   finds owned blocks pushed to a FIFO or accepted for release. The result FIFO has no proof.
-- CI time is above the aims. In a fresh-clone run of `.ci/run` on an 8-core machine, lint took
-  31 s, elab 51 s, test 716 s, formal 205 s and mutants about 12 minutes, 29 minutes in all, so
-  lint, elab and test together took 13.3 minutes against the ten-minute aim. The tail of the test
-  phase was the spare allocator's unit testbench, which took about 12 minutes to build. Its tasks
-  are now compiled as functions of their own, and it builds and runs in 46 s alone
-  (`make unit U=spare_alloc`, same output line for line), so the test phase should be shorter,
-  but that has not been measured in a full run. On a 2-core machine the test phase is estimated
-  at about 25 minutes.
+- CI time is above the ten-minute aim for lint, elab and test. In a fresh-clone run of `.ci/run`
+  on an 8-core machine that was also running a mutant run of two units, lint took 39 s, elab
+  53 s, test 623 s, formal 176 s and mutants 663 s, 26 minutes in all, so lint, elab and test
+  together took 11.9 minutes. The test phase ends with the unit testbench builds (command
+  processor, fixed and spare levels), which start beside the top-level build. On a 2-core machine
+  the test phase is estimated at about 25 minutes.
 - Open rows of the design review (`doc/design_review.rst`): a parked page can fail an add
   (row 18); SPARE_POOL_SIZE can be written only during init, and a bulk load or commit that fails
   its checks does not start skipping, so the commands behind it run (rows 19 and 20); a reset of
