@@ -37,8 +37,9 @@ Clock and reset
 Port       Dir Width Meaning
 ========== === ===== ================================================================
 clk        in  1     533 MHz clock
-rst_n      in  1     Asynchronous reset, active low, released synchronously inside.
-                     Also the ARESETn of both AXI ports (see `AXI ports at reset`_)
+rst_n      in  1     Reset, active low. Asserted asynchronously and deasserted
+                     synchronously with clk. Also the ARESETn of both AXI ports (see
+                     `AXI ports at reset`_)
 ========== === ===== ================================================================
 
 Lookup request
@@ -379,8 +380,11 @@ Bits  Field     Meaning
 ===== ========= ===================================================================================
 [0]   init_done Every RAM has been cleared, lookups and commands are accepted. 0 at reset.
 [1]   halted    The command processor stopped on an AXI error response. 0 at reset.
-[2]   skipping  A failed add or delete makes later commands complete as skipped. 0 at reset.
+[2]   skipping  A failed add, delete, bulk load or commit makes later commands complete as
+                skipped. 0 at reset.
 [3]   idle      CMD_PROD equals CMD_CONS and no command or completion is in flight. 1 at reset.
+[4]   quiet     CTRL.enable is 0, no command is executing or waiting for its completion write,
+                and no AXI4 read or write is outstanding or partly sent. 1 at reset.
 ===== ========= ===================================================================================
 
 IRQ_STATUS and IRQ_ENABLE
@@ -452,7 +456,13 @@ Scrubber
 The scrubber reads every SECDED word of the block in the order of the table below, each table
 from address 0 to its last word, and then starts again. A word with a correctable error is
 written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
-it ends with status error as before. The page owner table has no SECDED and is not scrubbed.
+it ends with status error as before. A word that holds no live data is the exception: the
+statistics counter words of the copy that counts do not read at that time, a recycle FIFO ring
+position outside the entries that the ring holds, and the state word of a block in a software
+page or in a page that no level holds. After an uncorrectable scrub read of such a word the
+scrubber writes back the cleared word (zero data with its check bits), so the event is logged
+once. A write that touches the word between the read and the write-back cancels the write-back,
+as for any other write-back. The page owner table has no SECDED and is not scrubbed.
 
 ======= ================================ ========================================
 Order   Tables                           Words
@@ -481,8 +491,10 @@ for a write-back, so a pass of the shipped build takes 14,544,896 scrub slots (2
 with every slot given to the scrubber).
 
 The allocator RAMs and the statistics copies are not on the lookup path. They are read when the
-scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free, and
-a scrub slot of another word of the same unit cancels a read that is still waiting. The
+scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free. The
+scrubber moves on from a word of tables 0x90 to 0xA1 only once its unit has taken the read, so a
+scrub slot that comes while the read still waits names the same word again. Bursts of releases,
+FIFO pops or counts therefore lengthen the pass, and every word is still read once in it. The
 statistics copies are read and written back only in cycles that no lookup count and no snapshot
 needs, so scrubbing never delays or loses a count. The statistics section below gives the pass
 time of the copies under full traffic.
@@ -648,21 +660,22 @@ Bits    Field          Meaning
 [22:16] size_in_effect Pool pages now, read-only. Reset 64.
 ======= ============== =========================================================================
 
-The pool is fixed when init ends. Until STATUS.init_done rises, ``size_in_effect`` follows
-``size``, and from then on it holds, so the pool is pages 0 to ``size_in_effect`` - 1 until the
-next reset. A write after init changes ``size`` only. Because a reset sets ``size`` back to 64,
-software writes the register during every init: the AXI4-Lite port accepts transfers from the third
-cycle after ``rst_n`` is released, and init takes about 2,050 cycles. A write is in effect when a
-STATUS read issued after its response still returns init_done at 0.
+The pool is fixed in the first cycle after reset in which STATUS.init_done and CTRL.enable are
+both 1. Until then ``size_in_effect`` follows ``size``, and from then on it holds, so the pool is
+pages 0 to ``size_in_effect`` - 1 until the next reset. A later write changes ``size`` only. No
+command runs before the pool is fixed, so no block is granted and no bulk load is checked against
+a pool that could still change. Because a reset sets ``size`` back to 64, software writes the
+register after every reset and before it sets CTRL.enable, and can read ``size_in_effect`` back
+to see the value taken.
 
 The allocator never grants a block in a software page and never writes its owner entry. Bulk loads
 may write the spare tables in software pages only (see `Command checks`_), and software sets their
 owner entries as `Ordering`_ describes. With ``size`` at 0, every add that needs a spare block
 completes with rebuild needed.
 
-For example, software that writes 62 during init owns pages 62 and 63, which are nodes 63,488 to
-65,535 and spare action addresses 507,904 to 524,287. SPARE_FREE_PAGES then reads 62 after init,
-and a bulk load that writes spare node 63,487 stops with bad command.
+For example, software that writes 62 before it enables the block owns pages 62 and 63, which are
+nodes 63,488 to 65,535 and spare action addresses 507,904 to 524,287. SPARE_FREE_PAGES then reads
+62 once the pool is fixed, and a bulk load that writes spare node 63,487 stops with bad command.
 
 
 Command and completion rings
@@ -879,10 +892,10 @@ nothing, so a lost report costs no block.
 Skipping rule
 -------------
 
-When an add or delete completes with any status other than done, STATUS.skipping is set, and
-every later command (fence and commit included) completes with skipped and is not executed. A bad
-command of another opcode does not start skipping. The reason for the rule is given in `Skipping
-after a failed update`_.
+When an add, delete, bulk load or commit completes with any status other than done,
+STATUS.skipping is set, and every later command (fence included) completes with skipped and is
+not executed. A fence or an unknown opcode that completes with bad command does not start
+skipping. The reason for the rule is given in `Skipping after a failed update`_.
 
 Skipping ends when CTRL.resume is written while STATUS.idle is set, that is when every command
 that software wrote has completed. The block samples STATUS.idle in the cycle after the CTRL
@@ -1365,18 +1378,30 @@ are not reset otherwise, and a simulation starts RAMs and flops from random valu
 AXI ports at reset
 ------------------
 
-``rst_n`` is also the reset (ARESETn) of the AXI4 manager port and of the AXI4-Lite port. It must
-be asserted together with the reset of the interconnect on both ports, so a transfer that is
-outstanding when the reset comes is dropped on both sides. The block forgets the reads and writes
-it has issued and the register access it has taken, and the interconnect returns no beat or
-response for them after the reset.
+``rst_n`` is also the reset (ARESETn) of the AXI4 manager port and of the AXI4-Lite port. As the
+AXI protocol requires, it is deasserted synchronously with ``clk``, with recovery and removal met
+at the block and at both interconnects, so every flop on either side leaves reset at the same
+edge. The block's own synchronizer then delays the release of its internal logic as described
+below.
 
-Resetting the block alone while a transfer is outstanding on either port is not supported. The
-host side would still hold the outstanding beats, and the block would take a read beat that
-arrives after init for a beat of a new fetch with the same read ID, for example a stale list
-entry of the bulk load that the reset cut short. A register access taken just before the reset
-would never get its response either. The testbench's host memory and register master follow
-``rst_n``, as the interconnect would.
+There are two ways to reset the block. The first resets it together with the interconnect on both
+ports, so a transfer that is outstanding when the reset comes is dropped on both sides. The block
+forgets the reads and writes it has issued and the register access it has taken, and the
+interconnect returns no beat or response for them after the reset.
+
+The second resets the block alone, for example one engine of several on a shared interconnect, and
+is allowed only while STATUS.quiet is set and software has no register access to the block
+outstanding. Software clears CTRL.enable, waits until a STATUS read returns quiet at 1, and then
+asserts ``rst_n`` with the interconnects left running. Because nothing is outstanding on either
+port, no beat or response for the block is lost or arrives after the reset, and the other
+managers and subordinates of the interconnects never see it. Note that quiet does not wait for
+lookups. Lookups in flight are dropped by the reset as above.
+
+Resetting the block alone while STATUS.quiet is clear is not supported. The host side would still
+hold the outstanding beats, and the block would take a read beat that arrives after init for a
+beat of a new fetch with the same read ID, for example a stale list entry of the bulk load that
+the reset cut short. A register access taken just before the reset would never get its response
+either.
 
 After ``rst_n`` rises, the ports open in this order. Take edge 1 as the first rising edge of
 ``clk`` at which ``rst_n`` is high. The reset synchronizer releases the logic after edge 2, and

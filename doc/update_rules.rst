@@ -225,9 +225,12 @@ because the scrubber also reads the ring positions that hold no entry.
 Skipping after a failed update
 ------------------------------
 
-After an add or a delete completes with any status other than done, every
-later command completes with status skipped (0x05) and executes nothing,
-until software writes ``CTRL.resume``. This holds for commits and fences too.
+After an add, a delete, a bulk load or a commit completes with any status
+other than done, every later command completes with status skipped (0x05) and
+executes nothing, until software writes ``CTRL.resume``. This holds for fences
+too. A bulk load that stops part way or a commit that fails its checks leaves
+the tables in a state that the commands behind it were not written for, for
+example a release-only commit whose blocks the failed commit still points to.
 The reason is a delete that software queued behind an add of the same route:
 if the add failed and the delete ran, the delete would decrement a counter
 that belongs to another route with the same bound, and remove that route's
@@ -247,7 +250,7 @@ Spare block allocation
 
 The spare pool is 64 pages of 1K nodes, which is 128 blocks of 8 nodes per
 page. The allocator manages pages 0 to ``size_in_effect`` - 1 of
-SPARE_POOL_SIZE, all 64 unless software wrote a smaller size during init, and
+SPARE_POOL_SIZE, all 64 unless software wrote a smaller size before enabling the block, and
 each of them belongs to the shared pool or to one spare level. A block request
 names the level and the parent pointer, and the allocator answers within two
 cycles, trying in this order:
@@ -362,7 +365,18 @@ free a block that L points to.
 A release list may name only blocks below leaf words that a commit has
 detached, where that commit completed done or is still ahead in the ring. A
 skipped commit detached nothing. Its blocks are still in use and their tags
-still match, so no check in the allocator can catch such a release.
+still match, so no check in the allocator can catch such a release. A commit
+ahead in the ring that fails starts skipping, so a release-only commit queued
+behind it completes skipped and releases nothing.
+
+A release list may also name a pool block whose parent is a software node that
+a bulk load has rewritten without the block's pointer, once software has read
+that bulk load's completion with status done. A bulk load still ahead in the
+ring is not enough, because it can stop part way with bad command. For example,
+an add is granted pool block 40 at spare level 2 under software node 63,500,
+and software later bulk-loads node 63,500 with a child block of its own. After
+that bulk load completes done, a release-only commit naming block 40 with
+parent 63,500 frees it.
 
 Level sizing
 ------------
