@@ -154,18 +154,18 @@ yet.
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium
-     - Open. size_in_effect follows size until CTRL.enable is first set after init, because no block request and no bulk-load check can happen before a command runs. A bulk load that stops with bad command starts skipping like a failed add, so the commit queued behind it completes skipped (row 20 asks the same of a commit).
-     - Planned: the regs unit test writes SPARE_POOL_SIZE after init_done and before the first enable and checks that size_in_effect takes the value, and that a write after the enable changes size only. Planned: top-level test bulk_load_stop_skip, a bulk load with an entry in a pool page followed by the commit of a leaf that points into it, which must complete skipped and leave the leaf unchanged.
+     - arl_regs loads size_in_effect together with size on every write until the first cycle after reset in which STATUS.init_done and CTRL.enable are both 1, and holds it from then on until the next reset. No command runs before that cycle, so neither the allocator's pool mask nor the bulk-load check sees the pool move once a block can be granted. A bulk load that stops with bad command starts skipping like a failed add, so the commit queued behind it completes skipped (row 20 does the same for a commit).
+     - The regs unit test writes SPARE_POOL_SIZE enabled during init and after init_done before the first enable and checks that size_in_effect takes each value, then checks that writes after the enable change size only, also once the block is disabled again, and that a reset frees the value until the next first enable. The bound arl_regs_checker asserts that size_in_effect never changes once the pool is fixed. The cmd_proc unit test stops bulk loads at an entry in a pool page of each of tables 0x70 to 0x72 and checks that the fence, commits, bulk load and add or delete queued behind complete skipped with nothing posted or released. Top-level test bulk_load_stop_skip, a bulk load with an entry in a pool page followed by the commit of a leaf that points into it, which must complete skipped and leave the leaf unchanged.
    * - 20
      - Commit C1 replaces a level 3 subtree whose leaves hold 1,500 spare blocks. It releases 1,024 of them, the most one commit may, and one of its release entries names a parent beyond the fixed level 5 depth. Release-only commit C2, queued behind it, releases the other 476, which the release rule allows because C1 is still ahead in the ring. C1 completes with bad command and writes nothing, and a commit does not start skipping. C2 then runs, the owner tags still match, and its blocks go back to their recycle FIFOs while the old leaves still point to them. The next add in another VRF is granted one of them and writes it whole, and lookups under the old leaf return that VRF's routes. Software cannot keep the release rule here, because it learns of the failure only after C2 is in the ring.
      - medium
-     - Open. A commit that completes with bad command starts skipping like a failed add or delete, so C2 and every other command queued behind it complete skipped.
-     - Planned: top-level test commit_fail_release, this sequence on a smaller subtree with lookups under every old leaf. C2 must complete skipped, every block must stay owned, and the lookups must keep their routes.
+     - The command executor (arl_cmd_exec) starts skipping when a bulk load or a commit completes with bad command, whichever check failed: its ring entry, a list entry, its targets or a release entry. C2 and every other command queued behind C1 then complete skipped. A fence has no check to fail, and an unknown opcode that completes with bad command still does not start skipping.
+     - The cmd_proc unit test fails every ring entry check of a bulk load and a commit, the seven target checks of a fixed-level commit and of an ECMP group commit, and malformed release entries of commits with and without targets, and stops bulk loads at a refused entry. Each is followed by a fence, a commit with targets and releases, a release-only commit, a bulk load and an add or delete, which must all complete skipped without a table write, a release or a walker command, and a resume at idle then ends skipping. Unknown opcodes are followed by a fence, a bulk load, a commit, a fence with random reserved bits and an add that complete done. Top-level test commit_fail_release, this sequence on a smaller subtree with lookups under every old leaf. C2 must complete skipped, every block must stay owned, and the lookups must keep their routes.
    * - 21
      - The engine of slice 2 is reset while the engine of slice 1, on the same AXI4 interconnect to host memory, has a ring fetch outstanding, and while the control CPU has a STATUS read outstanding at the AXI4-Lite port of slice 2. The interface requires both interconnects to be reset with rst_n. The read of slice 1 is then dropped, and slice 1, which is not in reset, waits for its beats forever, as the CPU waits for its STATUS data. Resetting slice 2 without the interconnect instead leaves a read in flight that slice 2 takes after init as a beat of its new fetch with the same ID (row 13). One engine therefore cannot be reset in service, and no test shows it because the testbench's host memory and register master follow rst_n.
      - medium
-     - Open. A new STATUS bit (quiet) is set while CTRL.enable is 0 and no AXI4 transfer is outstanding or partly sent. A reset of the block alone is supported once quiet is set and software has no register access to the block outstanding, and the interconnects then stay out of reset. The present rule, with both interconnects reset, remains for a block that never reaches quiet.
-     - Planned: top-level test reset_alone_quiet, with the host memory and register master not reset and a second manager on the host memory. CTRL.enable is cleared while a bulk load and completion writes run, rst_n is asserted once STATUS.quiet is set, and every read of the second manager and every register access must complete.
+     - STATUS[4] quiet (reset value 1) is set while CTRL.enable is 0, the executor is idle with every table-write slot done, the completion queue is empty with its writer idle, and the AXI manager has no client request offered, no request being cut into bursts and no burst outstanding or partly sent (an AR or AW still valid, a read without its last R beat, a write without its last W beat or its B). A reset of the block alone is supported once quiet is set and software has no register access to the block outstanding, and the interconnects then stay out of reset. The present rule, with both interconnects reset, remains for a block that never reaches quiet.
+     - The axi_manager unit test compares the manager's quiet output in every cycle with a model of accepted and returned read beats, accepted and sent write beats and answered write bursts, with requests paused now and then so that it rises in mid-run. The cmd_proc unit test disables the block at ten random points of a busy ring with 30 to 90 cycles of host latency and checks in every cycle that quiet is clear while a burst is outstanding or partly sent, that it rises within four cycles of the last response or the disabling write, that nothing is fetched or written while it is set, and that completions waiting for room in the completion ring keep it clear. The bound arl_cmd_proc_checker and arl_axi_manager_checker assert that no AXI4 transfer is outstanding while quiet is set and that none starts in the next cycle. Top-level test reset_alone_quiet, with the host memory and register master not reset and a second manager on the host memory. CTRL.enable is cleared while a bulk load and completion writes run, rst_n is asserted once STATUS.quiet is set, and every read of the second manager and every register access must complete.
    * - 22
      - VRF 7 counts a lookup whose read finds an uncorrectable word in copy 0, which gives the one event that the interface allows. The word is written back as decoded into copy 1, and VRF 7 then sees no traffic. The bad word stays in copy 0, which no count reads, and the scrubber reads it in every pass, so ECC_UNCORRECTABLE, IRQ_STATUS.ecc and an error-log entry for table 0xA0 come back every pass until reset. A snapshot with clear cannot be relied on to rewrite copy 0, because its write goes to whichever copy is not read in that cycle, and tables 0x90 to 0xA1 cannot be named in a table write. The same holds for the state word of a block in a software page, which the allocator never writes, and for a ring position behind the read pointer, which is written again only when the write pointer comes round to it.
      - low
@@ -184,5 +184,5 @@ yet.
    * - 25
      - The interface specifies rst_n as an asynchronous reset that the block releases through its own synchronizer, so rst_n may rise anywhere in a clock cycle. As the ARESETn of both AXI ports it must be deasserted synchronously with clk, as the AXI protocol requires. When rst_n rises 20 ps before an edge, the flops of the interconnect and of the host memory can leave reset one edge apart from each other and from the block, and the interconnect's own state after reset is then undefined.
      - low
-     - Open. The interface requires rst_n to be deasserted synchronously with clk, with recovery and removal met at the block and at the interconnects, and keeps the block's synchronizer for its internal release.
+     - The interface requires rst_n to be deasserted synchronously with clk, with recovery and removal met at the block and at the interconnects, and keeps the block's synchronizer for its internal release. Its overview and its reset section say the same.
      - Planned: make pnr times rst_n as a synchronous input with recovery and removal checks at both corners. No simulation shows the fault, because the testbench releases rst_n on a clock edge.

@@ -10,8 +10,8 @@ Incremental Updates for Range Tries*. Software builds them and loads them throug
 in host memory, and it swaps in a replacement subtree with a single committed word while lookups
 keep running at full rate.
 
-The block has one clock (``clk``) and one active-low asynchronous reset (``rst_n``). Both AXI
-ports run on ``clk``.
+The block has one clock (``clk``) and one active-low reset (``rst_n``), asserted asynchronously
+and deasserted synchronously with ``clk``. Both AXI ports run on ``clk``.
 
 =========================== ==========================================
 Figure                      Value
@@ -1346,7 +1346,8 @@ Reset and init
 ==============
 
 The block has a single clock domain and a single reset. ``rst_n`` resets asynchronously and is
-released synchronously inside the block, so the logic leaves reset a few cycles after ``rst_n``
+deasserted synchronously with ``clk`` (see `AXI ports at reset`_). The block's reset synchronizer
+then holds the logic for two more edges, so the logic leaves reset a few cycles after ``rst_n``
 rises. A reset clears every piece of control state:
 
 * lookups and table writes in flight are dropped, and their results never appear;

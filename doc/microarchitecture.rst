@@ -515,7 +515,7 @@ Port                         Dir  Type                       Use
 ``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
 ``alloc_mem_owner_write``    out  ``owner_write_t``          Page taken by a level, or returned
 ``regs_pool_size``           in   7 bits                     SPARE_POOL_SIZE.size_in_effect, held from
-                                                             the end of init
+                                                             the first enable after init
 ``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
                                                              high-water marks, pages in the pool
 ``tap_alloc_target``         in   ``scrub_target_t``         Target of the scrub slot entering the
@@ -537,8 +537,9 @@ owner-write port in the same cycle.
 
 Only pages below ``regs_pool_size`` can be picked from the pool. The comparison of each page
 number with the size is registered into a 64-bit mask, which keeps it off the decision path,
-and is valid because the size moves only during init, when no request arrives. Pages above the
-size are never owned, so they are never returned or given an owner write either. The free page
+and is valid because the size moves only before the first enable after init, when no request
+arrives. Pages above the size are never owned, so they are never returned or given an owner
+write either. The free page
 count is a registered population count of the mask with the owned pages removed. The registers
 (``arl_regs``) hold the size in effect, and the command executor checks bulk-load entries of the
 spare tables against the same value.
@@ -611,7 +612,9 @@ Command side
 
 The executor hands an add or delete to the walker only when the previous command has issued its
 last slot, and it holds the command until the walker's status comes back, so no table-write slot
-can fall between a token and its write pair. A status other than done starts skipping.
+can fall between a token and its write pair. A status other than done starts skipping, and so
+does a bulk load or commit that finishes with bad command, whichever check failed. An unknown
+opcode finishes with bad command without skipping, and a fence has no check to fail.
 
 A commit with a release list reads the list twice through its own prefetch queue (16-byte
 entries, third AXI read ID). The first read checks every entry while the targets are checked,
@@ -623,6 +626,17 @@ The completion queue holds ring entries rather than completions. Reports of the 
 are written behind a place kept for its completion, and the completion is filled in with the
 report count when the command finishes. The writer then treats the group like any other run of
 entries, and a report becomes ready as soon as the completion before it is.
+
+STATUS.quiet is the AND of four terms: CTRL.enable at 0, the executor in its idle state with every
+granted slot done, the completion queue empty with its writer idle, and ``axi_client_quiet`` of
+the AXI manager. The manager's term is clear while a client offers a request, a request is still
+being cut into bursts, an AR or AW is valid, a read burst waits for its last R beat, or a write
+burst waits for its last W beat or its B. A request that a prefetch queue has already offered
+counts, because it becomes a burst without any further command. With the enable at 0 the ring
+prefetch issues no request, and the list and release windows are closed whenever the executor is
+idle, so no new request can appear while quiet is set. An AR or AW needs at least two cycles
+after the enable rises, so quiet is always clear in the cycle before one is valid.
+A completion write that failed keeps quiet clear until a resume lets the writer retry it.
 
 Scrubber
 --------

@@ -32,6 +32,9 @@ module arl_axi_manager
     output logic                                 axi_client_wr_done_valid,
     output host_write_done_t                     axi_client_wr_done,
 
+    // No request waiting and no burst outstanding or partly sent
+    output logic axi_client_quiet,
+
     // AXI4 write address
     output logic [              3:0] m_axi_awid,
     output logic [HostAddrWidth-1:0] m_axi_awaddr,
@@ -469,6 +472,21 @@ module arl_axi_manager
 
   assign axi_client_wr_done_valid = done_valid_q;
   assign axi_client_wr_done       = done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Quiet: a client request already offered counts, because it becomes a burst without any
+  // further command. A burst whose address is still valid, or whose last W beat has not left the
+  // register, counts until its response. b_count_q covers a write from its AW load to its B.
+  logic [ReadClients-1:0] rd_client_quiet;
+
+  always_comb begin
+    for (int c = 0; c < ReadClients; c++) begin
+      rd_client_quiet[c] = !client_axi_rd_req_valid[c] && !rd_active_q[c] && (rd_count_q[c] == '0);
+    end
+  end
+
+  assign axi_client_quiet = (&rd_client_quiet) && !ar_valid_q && !client_axi_wr_req_valid
+      && !wr_active_q && !aw_valid_q && (b_count_q == '0) && (w_count_q == '0) && !w_valid_q;
 
   logic unused_ok;
   assign unused_ok = ^{m_axi_bid, m_axi_rid};

@@ -171,6 +171,7 @@ module arl_cmd_exec
 
   // Command checks
   logic cmd_update;
+  logic cmd_skips_on_failure;
   logic cmd_update_bad;
   logic cmd_bulk_bad;
   logic cmd_commit_bad;
@@ -178,6 +179,9 @@ module arl_cmd_exec
   logic cmd_release_only;
 
   assign cmd_update = (cmd_opcode == OpAdd) || (cmd_opcode == OpDelete);
+
+  // A failed fence or unknown opcode changed nothing that later commands could rely on
+  assign cmd_skips_on_failure = cmd_update || (cmd_opcode == OpBulkLoad) || (cmd_opcode == OpCommit);
   assign cmd_update_bad = cmd_prefix_len > (cmd_family ? 8'd128 : 8'd32);
   assign cmd_bulk_bad = (cmd_count == '0) || (cmd_count > MaxBulkEntries)
       || (cmd_list_addr[HostBeatShift-1:0] != '0);
@@ -390,7 +394,7 @@ module arl_cmd_exec
           end else if (cmd_bad) begin
             finish = 1'b1;
             finish_status = CplBadCommand;
-            set_skipping = cmd_update;
+            set_skipping = cmd_skips_on_failure;
           end else if (cmd_update) begin
             cp_walker_valid = 1'b1;
             state_d = StateUpdate;
@@ -421,6 +425,7 @@ module arl_cmd_exec
             list_stop = 1'b1;
             finish = 1'b1;
             finish_status = CplBadCommand;
+            set_skipping = 1'b1;
             state_d = StateIdle;
           end else if (budget_free) begin
             post = 1'b1;
@@ -444,6 +449,7 @@ module arl_cmd_exec
             release_stop = 1'b1;
             finish = 1'b1;
             finish_status = CplBadCommand;
+            set_skipping = 1'b1;
             state_d = StateIdle;
           end
         end
@@ -462,6 +468,7 @@ module arl_cmd_exec
             release_stop = 1'b1;
             finish = 1'b1;
             finish_status = CplBadCommand;
+            set_skipping = 1'b1;
             state_d = StateIdle;
           end else begin
             release_entry_pop = 1'b1;

@@ -169,6 +169,7 @@ module arl_cmd_proc
   logic                                                             complete_idle;
   ctrl_error_t                                                      complete_error;
   logic                                                             resume_idle;
+  logic                                                             axi_quiet;
 
   arl_axi_manager #(
       .ReadClients   (ReadClients),
@@ -190,6 +191,7 @@ module arl_cmd_proc
       .client_axi_wr_data      (complete_axi_wr_data),
       .axi_client_wr_done_valid(axi_complete_wr_done_valid),
       .axi_client_wr_done      (axi_complete_wr_done),
+      .axi_client_quiet        (axi_quiet),
       .m_axi_awid              (m_axi_awid),
       .m_axi_awaddr            (m_axi_awaddr),
       .m_axi_awlen             (m_axi_awlen),
@@ -419,6 +421,7 @@ module arl_cmd_proc
     cp_regs_status.halted = exec_halted;
     cp_regs_status.skipping = exec_skipping;
     cp_regs_status.idle = exec_idle && complete_idle && (regs_cp_config.cmd_prod == exec_cmd_cons);
+    cp_regs_status.quiet = !regs_cp_config.enable && exec_idle && complete_idle && axi_quiet;
     cp_regs_status.completion_written = complete_written;
     cp_regs_status.error = exec_error.valid ? exec_error : complete_error;
     cp_regs_status.error.source = exec_error.source | complete_error.source;

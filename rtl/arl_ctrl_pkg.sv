@@ -140,6 +140,7 @@ package arl_ctrl_pkg;
     logic halted;
     logic skipping;
     logic idle;
+    logic quiet;
     logic completion_written;
     ctrl_error_t error;
   } ctrl_status_t;

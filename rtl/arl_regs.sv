@@ -329,24 +329,33 @@ module arl_regs
     end
   end
 
-  // Spare pool size. The allocator and the command checks use the value in effect, which follows
-  // the written size until init ends and then holds until the next reset.
+  // Spare pool size. The allocator and the command checks use the value in effect, which takes
+  // every write until the first cycle with init done and the block enabled, and then holds until
+  // the next reset. Both copies load from the write itself, so the value in effect never lags the
+  // size, and a write in the cycle before the pool is fixed still counts.
   localparam logic [SparePageWidth:0] PoolPagesAll = (SparePageWidth + 1)'(SparePages);
 
+  logic                    pool_fixed_q;
+  logic                    pool_fixed;
+  logic                    pool_size_write;
   logic [SparePageWidth:0] pool_size_q;
   logic [SparePageWidth:0] pool_size_in_effect_q;
   logic [SparePageWidth:0] pool_size_written;
 
+  assign pool_fixed = pool_fixed_q || (all_init_done && enable_q);
+  assign pool_size_write = write_hits(RegSparePoolSize) && s_axil_wstrb[0];
   assign pool_size_written = (s_axil_wdata[SparePageWidth:0] > PoolPagesAll) ? PoolPagesAll
       : s_axil_wdata[SparePageWidth:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pool_fixed_q <= 1'b0;
       pool_size_q <= PoolPagesAll;
       pool_size_in_effect_q <= PoolPagesAll;
     end else begin
-      if (write_hits(RegSparePoolSize) && s_axil_wstrb[0]) pool_size_q <= pool_size_written;
-      if (!all_init_done) pool_size_in_effect_q <= pool_size_q;
+      pool_fixed_q <= pool_fixed;
+      if (pool_size_write) pool_size_q <= pool_size_written;
+      if (pool_size_write && !pool_fixed) pool_size_in_effect_q <= pool_size_written;
     end
   end
 
@@ -448,7 +457,12 @@ module arl_regs
       RegCtrl: read_value = {31'd0, enable_q};
       RegStatus: begin
         read_value = {
-          28'd0, cp_regs_status.idle, cp_regs_status.skipping, cp_regs_status.halted, all_init_done
+          27'd0,
+          cp_regs_status.quiet,
+          cp_regs_status.idle,
+          cp_regs_status.skipping,
+          cp_regs_status.halted,
+          all_init_done
         };
       end
       RegIrqStatus: read_value = 32'(irq_status_q);

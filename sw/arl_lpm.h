@@ -58,6 +58,7 @@
 #define ARL_STATUS_HALTED    (1u << 1)
 #define ARL_STATUS_SKIPPING  (1u << 2)
 #define ARL_STATUS_IDLE      (1u << 3)
+#define ARL_STATUS_QUIET     (1u << 4) /* disabled, nothing executing, no AXI4 transfer open */
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ARL_IRQ_COMPLETION (1u << 0)
@@ -366,7 +367,9 @@
 #define ARL_SPARE_FREE_PAGES_MASK  0x0000007Fu
 
 /* SPARE_POOL_SIZE: pages 0 to size_in_effect - 1 are the allocator's pool and the others are
-   software's. Write size during init; it takes effect when STATUS.init_done rises. */
+   software's. size_in_effect follows size until the first cycle after reset with
+   STATUS.init_done and CTRL.enable both set, and then holds until the next reset, so write size
+   after every reset and before setting CTRL.enable. */
 #define ARL_REG_SPARE_POOL_SIZE          0x254u
 #define ARL_SPARE_POOL_SIZE_RESET        0x00400040u
 #define ARL_SPARE_POOL_SIZE_MASK         0x0000007Fu

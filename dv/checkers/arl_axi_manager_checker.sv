@@ -19,6 +19,7 @@ module arl_axi_manager_checker
     input logic                              client_axi_wr_data_valid,
     input logic                              axi_client_wr_data_ready,
     input logic          [HostDataWidth-1:0] client_axi_wr_data,
+    input logic                              axi_client_quiet,
 
     input logic [              3:0] m_axi_awid,
     input logic [HostAddrWidth-1:0] m_axi_awaddr,
@@ -139,6 +140,26 @@ module arl_axi_manager_checker
   assert property (m_axi_rvalid |-> ar_len_queue[m_axi_rid].size() != 0);
   r_last :
   assert property (m_axi_rvalid |-> m_axi_rlast == r_expect_last);
+
+  // Quiet: no client request offered, every burst answered and every W beat sent
+  int unsigned reads_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+    end else begin
+      reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready)
+          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+    end
+  end
+
+  quiet_nothing_open :
+  assert property (axi_client_quiet |-> reads_open == 0 && writes_open == 0 && !w_have_burst
+                   && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  quiet_no_request :
+  assert property (axi_client_quiet |-> !(|client_axi_rd_req_valid) && !client_axi_wr_req_valid);
+  quiet_stays_silent :
+  assert property (axi_client_quiet |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
   // Client handshakes hold their payload
   for (genvar c = 0; c < ReadClients; c++) begin : g_client

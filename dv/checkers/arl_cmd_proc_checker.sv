@@ -40,7 +40,21 @@ module arl_cmd_proc_checker
     input logic                                               release_entry_pop,
     input logic                  [$clog2(ReleaseDepth+1)-1:0] release_entry_count,
     input alloc_release_t                                     cp_alloc_release,
-    input alloc_release_result_t                              alloc_cp_release_result
+    input alloc_release_result_t                              alloc_cp_release_result,
+
+    // AXI4 handshakes, for STATUS.quiet
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_wlast,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic m_axi_rlast
 );
 
   default clocking @(posedge clk);
@@ -156,6 +170,39 @@ module arl_cmd_proc_checker
   // Error reports name exactly one source
   error_source :
   assert property (cp_regs_status.error.valid |-> $onehot(cp_regs_status.error.source));
+
+  // Quiet: bursts whose address was accepted and whose last R beat or B response has not come
+  // back, and write bursts whose last W beat has not been sent
+  int unsigned reads_open_q;
+  int unsigned writes_open_q;
+  int unsigned write_data_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q      <= 0;
+      writes_open_q     <= 0;
+      write_data_open_q <= 0;
+    end else begin
+      reads_open_q <= reads_open_q + int'(m_axi_arvalid && m_axi_arready)
+          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      writes_open_q <= writes_open_q + int'(m_axi_awvalid && m_axi_awready)
+          - int'(m_axi_bvalid && m_axi_bready);
+      write_data_open_q <= write_data_open_q + int'(m_axi_awvalid && m_axi_awready)
+          - int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  quiet_no_transfer :
+  assert property (cp_regs_status.quiet |-> reads_open_q == 0 && writes_open_q == 0
+                   && write_data_open_q == 0 && !m_axi_arvalid && !m_axi_awvalid
+                   && !m_axi_wvalid);
+  quiet_stays_silent :
+  assert property (cp_regs_status.quiet |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  quiet_disabled :
+  assert property (cp_regs_status.quiet |-> !regs_cp_config.enable);
+  quiet_no_command :
+  assert property (cp_regs_status.quiet |-> outstanding_q == 0 && !walker_open_q
+                   && releases_open_q == 0 && !cp_fe_tw_valid && !cp_alloc_release.valid);
 
   // Skipping ends only at a resume that takes effect while the block is idle
   skipping_ends_at_idle :

@@ -1,7 +1,8 @@
 // AXI4-Lite protocol assertions on the register block's subordinate port
 module arl_regs_checker #(
     parameter int unsigned AddrWidth = 16,
-    parameter int unsigned ResponseLimit = 16
+    parameter int unsigned ResponseLimit = 16,
+    parameter int unsigned PoolSizeWidth = 7
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -21,7 +22,12 @@ module arl_regs_checker #(
     input logic [         31:0] s_axil_rdata,
     input logic [          1:0] s_axil_rresp,
     input logic                 s_axil_rvalid,
-    input logic                 s_axil_rready
+    input logic                 s_axil_rready,
+
+    // Spare pool size in effect and the conditions that fix it
+    input logic [PoolSizeWidth-1:0] regs_pool_size,
+    input logic                     all_init_done,
+    input logic                     enable
 );
 
   default clocking @(posedge clk);
@@ -136,6 +142,22 @@ module arl_regs_checker #(
   ))
   else $error("AXI4-Lite handshake output unknown");
 
+  // The pool is fixed from the first cycle with init done and the block enabled until reset
+  logic pool_fixed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_fixed_q <= 1'b0;
+    else if (all_init_done && enable) pool_fixed_q <= 1'b1;
+  end
+
+  pool_held_a :
+  assert property (disable iff (!rst_n) pool_fixed_q |-> $stable(regs_pool_size))
+  else $error("SPARE_POOL_SIZE.size_in_effect changed after the pool was fixed");
+
+  pool_fixed_c :
+  cover property (disable iff (!rst_n) $rose(pool_fixed_q)
+                  && regs_pool_size != PoolSizeWidth'(1 << (PoolSizeWidth - 1)));
+
   // Stalled responses and back-to-back requests must occur
   b_stall_c :
   cover property (disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
@@ -147,7 +169,8 @@ module arl_regs_checker #(
 endmodule
 
 bind arl_regs arl_regs_checker #(
-    .AddrWidth(arl_ctrl_pkg::RegAddrWidth)
+    .AddrWidth    (arl_ctrl_pkg::RegAddrWidth),
+    .PoolSizeWidth(arl_pkg::SparePageWidth + 1)
 ) u_regs_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -167,5 +190,8 @@ bind arl_regs arl_regs_checker #(
     .s_axil_rdata  (s_axil_rdata),
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready)
+    .s_axil_rready (s_axil_rready),
+    .regs_pool_size(regs_pool_size),
+    .all_init_done (all_init_done),
+    .enable        (regs_cp_config.enable)
 );

@@ -39,6 +39,7 @@ module arl_tb_axi_manager;
   logic             [HostDataWidth-1:0] client_axi_wr_data;
   logic                                 axi_client_wr_done_valid;
   host_write_done_t                     axi_client_wr_done;
+  logic                                 axi_client_quiet;
 
   logic             [              3:0] m_axi_awid;
   logic             [             63:0] m_axi_awaddr;
@@ -90,6 +91,7 @@ module arl_tb_axi_manager;
       .client_axi_wr_data      (client_axi_wr_data),
       .axi_client_wr_done_valid(axi_client_wr_done_valid),
       .axi_client_wr_done      (axi_client_wr_done),
+      .axi_client_quiet        (axi_client_quiet),
       .m_axi_awid              (m_axi_awid),
       .m_axi_awaddr            (m_axi_awaddr),
       .m_axi_awlen             (m_axi_awlen),
@@ -183,6 +185,78 @@ module arl_tb_axi_manager;
     if (failures <= 10) $display("error: %s", why);
   endtask
 
+  // Quiet model: no request offered, every accepted read beat returned at the port, every accepted
+  // write beat sent and every write burst answered. Requests pause now and then, so that the
+  // manager goes quiet in the middle of the traffic and not only at the start and the end.
+  logic hold_traffic = 1'b0;
+  longint unsigned read_beats_accepted = 0;
+  longint unsigned read_beats_returned = 0;
+  longint unsigned write_beats_accepted = 0;
+  longint unsigned write_beats_sent = 0;
+  longint unsigned write_bursts_accepted = 0;
+  longint unsigned write_bursts_answered = 0;
+  int unsigned quiet_checks = 0;
+  int unsigned quiet_rises = 0;
+  int unsigned quiet_falls_read = 0;
+  int unsigned quiet_falls_write = 0;
+  logic quiet_before = 1'b1;
+
+  initial begin
+    wait (rst_n);
+    forever begin
+      repeat (1500 + $urandom % 2000) @(negedge clk);
+      hold_traffic = 1'b1;
+      repeat (500 + $urandom % 300) @(negedge clk);
+      hold_traffic = 1'b0;
+    end
+  end
+
+  initial begin
+    // Quiet from reset on, before any request
+    repeat (2) @(negedge clk);
+    if (axi_client_quiet !== 1'b1) fail("manager not quiet in reset");
+    wait (rst_n);
+    @(negedge clk);
+    if (axi_client_quiet !== 1'b1) fail("manager not quiet after reset");
+    forever begin
+      logic expected;
+      logic read_request;
+      logic write_request;
+      @(negedge clk);
+      #4;
+      read_request = |client_axi_rd_req_valid;
+      write_request = client_axi_wr_req_valid;
+      expected = !read_request && !write_request && (read_beats_accepted == read_beats_returned)
+          && (write_beats_accepted == write_beats_sent)
+          && (write_bursts_accepted == write_bursts_answered);
+      if (axi_client_quiet !== expected) begin
+        fail($sformatf(
+             "quiet %0b, expected %0b (read beats %0d of %0d, write beats %0d of %0d, bursts %0d of %0d)",
+             axi_client_quiet, expected, read_beats_returned, read_beats_accepted, write_beats_sent,
+             write_beats_accepted, write_bursts_answered, write_bursts_accepted));
+      end
+      quiet_checks++;
+      if (expected && !quiet_before) quiet_rises++;
+      if (!expected && (read_beats_accepted != read_beats_returned)) quiet_falls_read++;
+      if (!expected && (write_bursts_accepted != write_bursts_answered)) quiet_falls_write++;
+      quiet_before = expected;
+
+      // This cycle's handshakes, taken at the next rising edge
+      for (int c = 0; c < ReadClients; c++) begin
+        if (client_axi_rd_req_valid[c] && axi_client_rd_req_ready[c]) begin
+          read_beats_accepted += client_axi_rd_req[c].beats;
+        end
+      end
+      if (m_axi_rvalid && m_axi_rready) read_beats_returned++;
+      if (client_axi_wr_req_valid && axi_client_wr_req_ready) begin
+        write_beats_accepted += client_axi_wr_req.beats;
+      end
+      if (m_axi_wvalid && m_axi_wready) write_beats_sent++;
+      if (m_axi_awvalid && m_axi_awready) write_bursts_accepted++;
+      if (m_axi_bvalid && m_axi_bready) write_bursts_answered++;
+    end
+  end
+
   // Read area per client: a random page, often starting near its end
   function automatic longint unsigned pick_read_addr(int unsigned client);
     longint unsigned page;
@@ -221,6 +295,7 @@ module arl_tb_axi_manager;
           expected_beats[c].push_back(beat);
         end
         repeat (1 + $urandom % 6) @(negedge clk);
+        while (hold_traffic) @(negedge clk);
         client_axi_rd_req_valid[c] = 1'b1;
         client_axi_rd_req[c].addr  = addr;
         client_axi_rd_req[c].beats = RequestBeatsWidth'(beats);
@@ -308,6 +383,7 @@ module arl_tb_axi_manager;
       end
       expected_outcomes.push_back(outcome);
       repeat (1 + $urandom % 8) @(negedge clk);
+      while (hold_traffic) @(negedge clk);
       client_axi_wr_req_valid = 1'b1;
       client_axi_wr_req.addr  = addr;
       client_axi_wr_req.beats = RequestBeatsWidth'(beats);
@@ -420,6 +496,12 @@ module arl_tb_axi_manager;
     if (u_host.read_bursts <= 2 * ReadRequests) fail("requests were not split into bursts");
     if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
     if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
+    if (!axi_client_quiet) fail("manager not quiet after the traffic");
+    if (quiet_rises < 3 || quiet_falls_read == 0 || quiet_falls_write == 0) begin
+      fail($sformatf("quiet rose %0d times, low with reads open %0d, with writes open %0d cycles",
+                     quiet_rises, quiet_falls_read, quiet_falls_write));
+    end
+    $display("quiet checked in %0d cycles, rose %0d times", quiet_checks, quiet_rises);
     $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
              u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
     if (failures == 0) begin

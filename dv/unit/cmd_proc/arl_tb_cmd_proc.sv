@@ -1252,6 +1252,162 @@ module arl_tb_cmd_proc;
     reg_write(RegCtrl, 32'h3);
   endtask
 
+  // Commands behind a failed add, delete, bulk load or commit: each completes skipped, posts
+  // nothing and reaches neither the walker nor the allocator. A resume at idle then ends skipping.
+  task automatic skipped_tail(input string what);
+    logic [511:0] entry;
+    simple(OpFence, CplSkipped, 1'b1);
+    entry = command(OpCommit);
+    entry[351:320] = 1 + $urandom % 3;
+    entry[319:256] = alloc_list(entry[351:320]);
+    entry[463:448] = 16'd3;
+    entry[447:384] = release_list(3, cmd_prod, 0, -1, 1'b0);
+    push_command(entry, CplSkipped);
+    entry = command(OpCommit);
+    entry[351:320] = 0;
+    entry[10] = 1'b1;
+    entry[463:448] = 16'(1 + $urandom % 20);
+    entry[447:384] = release_list(entry[463:448], cmd_prod, 0, -1, 1'b0);
+    push_command(entry, CplSkipped);
+    entry = command(OpBulkLoad);
+    entry[351:320] = 1 + $urandom % 6;
+    entry[319:256] = alloc_list(entry[351:320]);
+    push_command(entry, CplSkipped);
+    entry = command(($urandom % 2 == 0) ? OpAdd : OpDelete);
+    entry[31] = 1'b0;
+    entry[39:32] = 8'd24;
+    push_command(entry, CplSkipped);
+    simple(OpFence, CplSkipped, 1'b1);
+    publish();
+    wait_drained(what);
+    expect_read(RegStatus, 32'h0000_000D, {what, ": STATUS skipping"});
+    reg_write(RegCtrl, 32'h3);
+    expect_read(RegStatus, 32'h0000_0009, {what, ": STATUS after the resume at idle"});
+  endtask
+
+  // Ring entry that fails the checks of its opcode
+  task automatic bad_entry(input logic [7:0] opcode, input int unsigned kind);
+    logic [511:0] entry;
+    entry = command(opcode);
+    if (opcode == OpBulkLoad) begin
+      entry[319:256] = ListArea;
+      case (kind)
+        0: entry[351:320] = 0;
+        1: entry[351:320] = (1 << 20) + 1;
+        default: begin
+          entry[351:320] = 3;
+          entry[319:256] = ListArea + 8;
+        end
+      endcase
+    end else begin
+      entry[319:256] = ListArea;
+      entry[463:448] = 0;
+      case (kind)
+        0: entry[351:320] = 4;
+        1: entry[351:320] = 0;
+        2: begin
+          entry[351:320] = 1;
+          entry[319:256] = ListArea + 4;
+        end
+        3: begin
+          entry[351:320] = 0;
+          entry[10] = 1'b1;
+          entry[463:448] = 1025;
+          entry[447:384] = ListArea;
+        end
+        default: begin
+          entry[351:320] = 0;
+          entry[10] = 1'b1;
+          entry[463:448] = 5;
+          entry[447:384] = ListArea + 2;
+        end
+      endcase
+    end
+    push_command(entry, CplBadCommand);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // STATUS.quiet against the AXI4 port: never set while a burst is outstanding or partly sent or
+  // while enabled, and set within a few cycles of the last response or of the disabling write
+
+  localparam int unsigned QuietRiseLimit = 4;
+
+  int unsigned axi_reads_open = 0;
+  int unsigned axi_writes_open = 0;
+  int unsigned axi_write_data_open = 0;
+  longint unsigned last_response_cycle = 0;
+  longint unsigned enable_fall_cycle = 0;
+  logic quiet_before = 1'b0;
+  logic enable_before = 1'b0;
+  int unsigned quiet_rises = 0;
+  int unsigned quiet_low_reads_only = 0;
+  int unsigned quiet_low_writes = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      axi_reads_open = 0;
+      axi_writes_open = 0;
+      axi_write_data_open = 0;
+      quiet_before = 1'b0;
+    end else begin
+      logic quiet;
+      logic axi_open;
+      quiet = cp_regs_status.quiet;
+      axi_open = (axi_reads_open != 0) || (axi_writes_open != 0) || (axi_write_data_open != 0)
+          || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid;
+      if (quiet && axi_open) begin
+        fail($sformatf(
+             "STATUS.quiet set with %0d reads, %0d writes and %0d write bursts' data open",
+             axi_reads_open, axi_writes_open, axi_write_data_open));
+      end
+      if (quiet && regs_cp_config.enable) fail("STATUS.quiet set while enabled");
+      if (!regs_cp_config.enable && enable_before) enable_fall_cycle = cycle;
+      if (quiet && !quiet_before) begin
+        longint unsigned from;
+        quiet_rises++;
+        from = (last_response_cycle > enable_fall_cycle) ? last_response_cycle : enable_fall_cycle;
+        if (cycle > from + QuietRiseLimit) begin
+          fail($sformatf("STATUS.quiet rose %0d cycles after the last response or disable",
+                         cycle - from));
+        end
+      end
+      // Outstanding reads alone hold quiet low: the executor and the completion writer are idle
+      if (!regs_cp_config.enable && axi_reads_open != 0 && u_dut.exec_idle && u_dut.complete_idle)
+        quiet_low_reads_only++;
+      if (!regs_cp_config.enable && axi_writes_open != 0) quiet_low_writes++;
+      quiet_before = quiet;
+      enable_before = regs_cp_config.enable;
+
+      // This cycle's handshakes, taken at the next rising edge
+      if (m_axi_arvalid && m_axi_arready) axi_reads_open++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        axi_reads_open--;
+        last_response_cycle = cycle;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        axi_writes_open++;
+        axi_write_data_open++;
+      end
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) axi_write_data_open--;
+      if (m_axi_bvalid && m_axi_bready) begin
+        axi_writes_open--;
+        last_response_cycle = cycle;
+      end
+    end
+  end
+
+  task automatic wait_quiet(input string what);
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    reg_read(RegStatus, status);
+    while (!status[4] && cycle - start < 30000) begin
+      repeat ($urandom % 20) @(negedge clk);
+      reg_read(RegStatus, status);
+    end
+    if (!status[4]) fail($sformatf("%s: STATUS.quiet never set (STATUS %h)", what, status));
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Test sequence
 
@@ -1276,6 +1432,7 @@ module arl_tb_cmd_proc;
     u_host.max_latency = 50;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    expect_read(RegStatus, 32'h0000_0018, "STATUS idle and quiet at reset");
 
     // Configure and enable before the memories finish their clear. Nothing may be fetched yet.
     reg_write(RegCmdBaseLo, CmdBase[31:0]);
@@ -1349,59 +1506,67 @@ module arl_tb_cmd_proc;
       wait_drained("re-enabled");
     end
 
-    // Malformed commands complete with bad command and post nothing
+    // Unknown opcodes complete with bad command and do not start skipping, so the commands behind
+    // them run. A fence has no check to fail, whatever its other bits hold.
     begin
       logic [511:0] entry;
       entry = command(8'h00);
       submit(entry, CplBadCommand);
       entry = command(8'h06);
       submit(entry, CplBadCommand);
-      entry = command(OpBulkLoad);
-      entry[351:320] = 0;
-      entry[319:256] = ListArea;
+      simple(OpFence, CplDone);
+      entry = command(8'hFF);
       submit(entry, CplBadCommand);
-      entry = command(OpBulkLoad);
-      entry[351:320] = (1 << 20) + 1;
-      entry[319:256] = ListArea;
+      bulk(2);
+      entry = command(8'h80);
       submit(entry, CplBadCommand);
-      entry = command(OpBulkLoad);
-      entry[351:320] = 3;
-      entry[319:256] = ListArea + 8;
+      commit(1'b0, 1 + $urandom % 3);
+      entry = random_word();
+      entry[7:0] = OpFence;
+      submit(entry, CplDone);
+      entry = command(8'h07);
       submit(entry, CplBadCommand);
-      entry = command(OpCommit);
-      entry[351:320] = 4;
-      entry[319:256] = ListArea;
-      entry[463:448] = 0;
-      submit(entry, CplBadCommand);
-      entry = command(OpCommit);
-      entry[351:320] = 0;
-      entry[463:448] = 0;
-      submit(entry, CplBadCommand);
-      entry = command(OpCommit);
-      entry[351:320] = 1;
-      entry[319:256] = ListArea + 4;
-      entry[463:448] = 0;
-      submit(entry, CplBadCommand);
-      entry = command(OpCommit);
-      entry[351:320] = 0;
-      entry[10] = 1'b1;
-      entry[463:448] = 1025;
-      entry[447:384] = ListArea;
-      submit(entry, CplBadCommand);
-      entry = command(OpCommit);
-      entry[351:320] = 0;
-      entry[10] = 1'b1;
-      entry[463:448] = 5;
-      entry[447:384] = ListArea + 2;
-      submit(entry, CplBadCommand);
+      update(CplDone);
+      wait_drained("unknown opcodes");
+      expect_read(RegStatus, 32'h0000_0009, "STATUS after unknown opcodes");
     end
-    for (int kind = 0; kind < 7; kind++) bad_commit(kind);
-    for (int kind = 0; kind < 7; kind++) bad_group_commit(kind);
+
+    // A bulk load or commit that fails its ring entry check completes with bad command, posts
+    // nothing and starts skipping
+    for (int kind = 0; kind < 3; kind++) begin
+      bad_entry(OpBulkLoad, kind);
+      skipped_tail($sformatf("bulk load entry check %0d", kind));
+    end
+    for (int kind = 0; kind < 5; kind++) begin
+      bad_entry(OpCommit, kind);
+      skipped_tail($sformatf("commit entry check %0d", kind));
+    end
+
+    // A commit whose targets fail their checks starts skipping, so a release-only commit queued
+    // behind it releases nothing
+    for (int kind = 0; kind < 7; kind++) begin
+      bad_commit(kind);
+      skipped_tail($sformatf("commit target check %0d", kind));
+    end
+    for (int kind = 0; kind < 7; kind++) begin
+      bad_group_commit(kind);
+      skipped_tail($sformatf("group commit target check %0d", kind));
+    end
     for (int count = 1; count <= 3; count++) group_commit(count);
-    bulk(5, 0);
-    bulk(6, 3);
-    bulk(4, 3);
-    for (int kind = 2; kind <= 4; kind++) bulk(3, 1, 1'b0, kind);
+
+    // A bulk load stopped by an entry keeps the entries before it and starts skipping, so the
+    // commit and fence behind it complete skipped. Kinds 2 to 4 are spare table words in pool
+    // pages.
+    bulk(5, 0, 1'b1);
+    skipped_tail("bulk load stopped at its first entry");
+    bulk(6, 3, 1'b1);
+    skipped_tail("bulk load stopped at entry 3");
+    bulk(4, 3, 1'b1);
+    skipped_tail("bulk load stopped at its last entry");
+    for (int kind = 2; kind <= 4; kind++) begin
+      bulk(3, 1, 1'b1, kind);
+      skipped_tail($sformatf("bulk load stopped in a pool page, table %0d", kind - 2));
+    end
     software_page_bulk();
     simple(OpFence, CplDone);
     wait_drained("malformed commands");
@@ -1487,8 +1652,11 @@ module arl_tb_cmd_proc;
     // Release lists: every entry is checked before the target is written, and a malformed one
     // fails the whole commit with nothing written or released
     commit_releasing(5, 2, 0);
+    skipped_tail("malformed first release entry");
     commit_releasing(9, 0, 8);
+    skipped_tail("malformed last release entry");
     commit_releasing(40, 3, 17, 1'b0);
+    skipped_tail("release-only commit with a malformed entry");
     commit_releasing(12, 4);
     commit_releasing(7, 7, -1, 1'b0);
     simple(OpFence, CplDone);
@@ -1770,15 +1938,84 @@ module arl_tb_cmd_proc;
       simple(OpFence, CplSkipped, 1'b1);
       publish();
       repeat (200) @(negedge clk);
-      expect_read(RegStatus, 32'h0000_0005, "STATUS skipping with commands queued");
+      expect_read(RegStatus, 32'h0000_0015, "STATUS skipping with commands queued");
       reg_write(RegCtrl, 32'h2);
       repeat (20) @(negedge clk);
-      expect_read(RegStatus, 32'h0000_0005, "STATUS after a resume with commands queued");
+      expect_read(RegStatus, 32'h0000_0015, "STATUS after a resume with commands queued");
       reg_write(RegCtrl, 32'h1);
       wait_drained("queued commands after a resume while not idle");
       expect_read(RegStatus, 32'h0000_000D, "STATUS skipping once the queue drained");
       reg_write(RegCtrl, 32'h3);
       expect_read(RegStatus, 32'h0000_0009, "STATUS after the resume at idle");
+    end
+
+    // STATUS.quiet: the block is disabled at random points of a busy ring, with slow host memory
+    // so that ring and list fetches and completion writes are outstanding when the enable falls.
+    // The running command finishes and its completion is written before quiet rises, and the
+    // commands left in the ring wait for the next enable.
+    begin
+      int unsigned min_latency_before;
+      int unsigned max_latency_before;
+      min_latency_before = u_host.min_latency;
+      max_latency_before = u_host.max_latency;
+      u_host.min_latency = 30;
+      u_host.max_latency = 90;
+      for (int round = 0; round < 10; round++) begin
+        logic [31:0] cons;
+        logic [31:0] status;
+        int unsigned reads_before;
+        int unsigned writes_before;
+        for (int n = 0; n < 6; n++) begin
+          case ($urandom % 4)
+            0: bulk(2 + $urandom % 20, -1, 1'b1);
+            1: update(CplDone, 1'b1);
+            2: simple(OpCommit, CplDone, 1'b1);
+            default: simple(OpFence, CplDone, 1'b1);
+          endcase
+        end
+        publish();
+        repeat ($urandom % 600) @(negedge clk);
+        reg_write(RegCtrl, 32'h0);
+        wait_quiet($sformatf("disabled in round %0d", round));
+        reg_read(RegCmdCons, cons);
+        reads_before = u_host.read_bursts;
+        writes_before = u_host.write_bursts;
+        repeat (300) @(negedge clk);
+        expect_read(RegCmdCons, cons, "CMD_CONS while quiet");
+        reg_read(RegStatus, status);
+        if (!status[4]) fail($sformatf("STATUS.quiet fell while disabled (STATUS %h)", status));
+        if (u_host.read_bursts != reads_before || u_host.write_bursts != writes_before) begin
+          fail("AXI4 bursts while quiet");
+        end
+        reg_write(RegCtrl, 32'h1);
+        reg_read(RegStatus, status);
+        if (status[4]) fail("STATUS.quiet still set after the enable");
+        wait_drained($sformatf("quiet round %0d", round));
+      end
+
+      // A completion that waits for room in the completion ring keeps quiet clear, although no
+      // transfer is outstanding
+      consume = 1'b0;
+      repeat (200) @(negedge clk);
+      for (int n = 0; n < CplSize + 3; n++) simple(OpFence, CplDone, 1'b1);
+      publish();
+      repeat (2000) @(negedge clk);
+      reg_write(RegCtrl, 32'h0);
+      repeat (500) @(negedge clk);
+      reg_read(RegStatus, value);
+      if (value[4]) fail("STATUS.quiet set with completions queued");
+      if (cp_regs_status.quiet) fail("quiet set with completions queued");
+      consume = 1'b1;
+      wait_quiet("completions written");
+      reg_write(RegCtrl, 32'h1);
+      wait_drained("completions queued while disabled");
+      u_host.min_latency = min_latency_before;
+      u_host.max_latency = max_latency_before;
+      $display("STATUS.quiet rose %0d times, held by reads alone %0d cycles, writes open while disabled %0d cycles",
+               quiet_rises, quiet_low_reads_only, quiet_low_writes);
+      if (quiet_low_reads_only == 0 || quiet_low_writes == 0) begin
+        fail("no disabled cycle with only reads outstanding, or none with a write outstanding");
+      end
     end
 
     // Final state

@@ -429,9 +429,15 @@ module arl_tb_regs;
     if (regs_cp_config.enable) fail("enable output cleared");
 
     // Spare pool size during init: reset 64, clamped to 64, low byte strobe needed, and the value
-    // in effect follows the written size
+    // in effect follows the written size, with the block enabled or not
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE reset");
     if (pool_size != 7'd64) fail("pool size output after reset");
+    reg_write(RegCtrl, 32'h1);
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0009);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0009_0009,
+                "SPARE_POOL_SIZE enabled during init");
+    if (pool_size != 7'd9) fail("pool size output enabled during init");
+    reg_write(RegCtrl, 32'h0);
     reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0041);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE above 64");
     reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0003, 4'hE);
@@ -457,18 +463,37 @@ module arl_tb_regs;
     expect_read(RegCplProd, 32'h9ABC_DEF0, "CPL_PROD");
     expect_read(RegId, 32'h41524C01, "ID after write");
     expect_read(RegStatus, 32'h0000_000B, "STATUS halted idle");
+    cp_regs_status.quiet = 1'b1;
+    expect_read(RegStatus, 32'h0000_001B, "STATUS halted idle quiet");
+    cp_regs_status.quiet = 1'b0;
     cp_regs_status.halted = 1'b0;
     cp_regs_status.skipping = 1'b1;
     cp_regs_status.idle = 1'b0;
     expect_read(RegStatus, 32'h0000_0005, "STATUS skipping");
 
-    // After init a write changes the size only, and the value in effect stays until reset
+    // After init and before the first enable the value in effect still follows the size
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0005, "SPARE_POOL_SIZE at init end");
     reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0030, "SPARE_POOL_SIZE after init");
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0030_0030, "SPARE_POOL_SIZE before enable");
+    if (pool_size != 7'd48) fail("pool size output before enable");
     reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0040, "SPARE_POOL_SIZE 80 after init");
-    if (pool_size != 7'd5) fail("pool size output moved after init");
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040,
+                "SPARE_POOL_SIZE 80 before enable");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_003E);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_003E, "SPARE_POOL_SIZE 62 before enable");
+
+    // The first enable after init fixes the pool: later writes change the size only, also with
+    // the block disabled again, until reset
+    reg_write(RegCtrl, 32'h1);
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0030, "SPARE_POOL_SIZE after enable");
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0040, "SPARE_POOL_SIZE 80 after enable");
+    reg_write(RegCtrl, 32'h0);
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0007);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0007,
+                "SPARE_POOL_SIZE after the block is disabled again");
+    if (pool_size != 7'd62) fail("pool size output moved after the first enable");
 
     // Interrupt causes, enable and write-1-to-clear
     reg_write(RegIrqEnable, 0);
@@ -654,6 +679,22 @@ module arl_tb_regs;
         end
       end
     join
+
+    // A reset frees the pool size again until the next first enable
+    @(negedge clk);
+    rst_n = 1'b0;
+    all_init_done = 1'b0;
+    repeat (3) @(negedge clk);
+    if (pool_size != 7'd64) fail("pool size output in reset");
+    rst_n = 1'b1;
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE after a reset");
+    all_init_done = 1'b1;
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0011);
+    reg_write(RegCtrl, 32'h1);
+    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0002);
+    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0011_0002,
+                "SPARE_POOL_SIZE fixed again after the reset");
+    if (pool_size != 7'd17) fail("pool size output after the second fix");
 
     if (failures == 0) begin
       $display("TEST PASSED regs");
