@@ -1396,7 +1396,9 @@ outstanding. Software clears CTRL.enable, waits until a STATUS read returns quie
 asserts ``rst_n`` with the interconnects left running. Because nothing is outstanding on either
 port, no beat or response for the block is lost or arrives after the reset, and the other
 managers and subordinates of the interconnects never see it. Note that quiet does not wait for
-lookups. Lookups in flight are dropped by the reset as above.
+lookups. Lookups in flight are dropped by the reset as above. A completion write that got an
+error response keeps quiet at 0, because its completion still waits to be written, so software
+writes CTRL.resume with CTRL.enable left at 0 and then waits for quiet.
 
 Resetting the block alone while STATUS.quiet is clear is not supported. The host side would still
 hold the outstanding beats, and the block would take a read beat that arrives after init for a

@@ -539,10 +539,9 @@ Only pages below ``regs_pool_size`` can be picked from the pool. The comparison 
 number with the size is registered into a 64-bit mask, which keeps it off the decision path,
 and is valid because the size moves only before the first enable after init, when no request
 arrives. Pages above the size are never owned, so they are never returned or given an owner
-write either. The free page
-count is a registered population count of the mask with the owned pages removed. The registers
-(``arl_regs``) hold the size in effect, and the command executor checks bulk-load entries of the
-spare tables against the same value.
+write either. The free page count is a registered population count of the mask with the owned
+pages removed. The registers (``arl_regs``) hold the size in effect, and the command executor
+checks bulk-load entries of the spare tables against the same value.
 
 Each recycle FIFO is a ring buffer of 8,192 entries (block and page generation) in a RAM with
 SECDED, fronted by a three-entry flop buffer that always holds the head. A push into an empty

@@ -1974,7 +1974,9 @@ module arl_tb_cmd_proc;
           endcase
         end
         publish();
-        repeat ($urandom % 600) @(negedge clk);
+        // Every third round disables at once, while the first ring fetch is still outstanding
+        // and the executor waits for it
+        if (round % 3 != 0) repeat ($urandom % 600) @(negedge clk);
         reg_write(RegCtrl, 32'h0);
         wait_quiet($sformatf("disabled in round %0d", round));
         reg_read(RegCmdCons, cons);
