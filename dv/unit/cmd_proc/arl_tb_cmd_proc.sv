@@ -2011,6 +2011,31 @@ module arl_tb_cmd_proc;
       wait_quiet("completions written");
       reg_write(RegCtrl, 32'h1);
       wait_drained("completions queued while disabled");
+      // A completion write that failed keeps quiet clear, and a resume written with the enable
+      // left at 0 retries it, after which quiet rises
+      begin
+        longint unsigned slot_addr;
+        logic [31:0] prod_before;
+        reg_read(RegCplProd, prod_before);
+        slot_addr = CplBase + 16 * (prod_before % CplSize);
+        u_host.add_region(slot_addr, slot_addr + 16, 2'b10);
+        simple(OpFence, CplDone);
+        wait_halted("completion write error before disabling");
+        reg_write(RegCtrl, 32'h0);
+        repeat (500) @(negedge clk);
+        reg_read(RegStatus, value);
+        if (value[4] || !value[1]) begin
+          fail($sformatf("STATUS %h with a failed completion write, expected halted and not quiet",
+                         value));
+        end
+        u_host.clear_regions();
+        reg_write(RegErrStatus, 32'hFFFF_FFFF);
+        reg_write(RegIrqStatus, 32'h2);
+        reg_write(RegCtrl, 32'h2);
+        wait_quiet("failed completion write retried while disabled");
+        wait_drained("failed completion write retried while disabled");
+        reg_write(RegCtrl, 32'h1);
+      end
       u_host.min_latency = min_latency_before;
       u_host.max_latency = max_latency_before;
       $display("STATUS.quiet rose %0d times, held by reads alone %0d cycles, writes open while disabled %0d cycles",
