@@ -186,9 +186,11 @@ module arl_tb_axi_manager;
   endtask
 
   // Quiet model: no request offered, every accepted read beat returned at the port, every accepted
-  // write beat sent and every write burst answered. Requests pause now and then, so that the
-  // manager goes quiet in the middle of the traffic and not only at the start and the end.
-  logic hold_traffic = 1'b0;
+  // write beat sent and every write burst answered. Reads, writes or both pause now and then, so
+  // that the manager goes quiet in the middle of the traffic, and so that a write response or a
+  // read burst is at times the only transfer left open.
+  logic hold_reads;
+  logic hold_writes = 1'b0;
   longint unsigned read_beats_accepted = 0;
   longint unsigned read_beats_returned = 0;
   longint unsigned write_beats_accepted = 0;
@@ -197,17 +199,25 @@ module arl_tb_axi_manager;
   longint unsigned write_bursts_answered = 0;
   int unsigned quiet_checks = 0;
   int unsigned quiet_rises = 0;
-  int unsigned quiet_falls_read = 0;
-  int unsigned quiet_falls_write = 0;
+  int unsigned quiet_low_reads_only = 0;
+  int unsigned quiet_low_responses_only = 0;
   logic quiet_before = 1'b1;
 
   initial begin
+    // Writes alone first
+    hold_reads = 1'b1;
     wait (rst_n);
+    repeat (1200) @(negedge clk);
+    hold_reads = 1'b0;
     forever begin
+      int unsigned mode;
       repeat (1500 + $urandom % 2000) @(negedge clk);
-      hold_traffic = 1'b1;
+      mode = $urandom % 3;
+      hold_reads = (mode != 1);
+      hold_writes = (mode != 2);
       repeat (500 + $urandom % 300) @(negedge clk);
-      hold_traffic = 1'b0;
+      hold_reads = 1'b0;
+      hold_writes = 1'b0;
     end
   end
 
@@ -237,8 +247,16 @@ module arl_tb_axi_manager;
       end
       quiet_checks++;
       if (expected && !quiet_before) quiet_rises++;
-      if (!expected && (read_beats_accepted != read_beats_returned)) quiet_falls_read++;
-      if (!expected && (write_bursts_accepted != write_bursts_answered)) quiet_falls_write++;
+      if (!read_request && !write_request && (write_beats_accepted == write_beats_sent)) begin
+        if ((read_beats_accepted != read_beats_returned)
+            && (write_bursts_accepted == write_bursts_answered)) begin
+          quiet_low_reads_only++;
+        end
+        if ((read_beats_accepted == read_beats_returned)
+            && (write_bursts_accepted != write_bursts_answered)) begin
+          quiet_low_responses_only++;
+        end
+      end
       quiet_before = expected;
 
       // This cycle's handshakes, taken at the next rising edge
@@ -295,7 +313,7 @@ module arl_tb_axi_manager;
           expected_beats[c].push_back(beat);
         end
         repeat (1 + $urandom % 6) @(negedge clk);
-        while (hold_traffic) @(negedge clk);
+        while (hold_reads) @(negedge clk);
         client_axi_rd_req_valid[c] = 1'b1;
         client_axi_rd_req[c].addr  = addr;
         client_axi_rd_req[c].beats = RequestBeatsWidth'(beats);
@@ -383,7 +401,10 @@ module arl_tb_axi_manager;
       end
       expected_outcomes.push_back(outcome);
       repeat (1 + $urandom % 8) @(negedge clk);
-      while (hold_traffic) @(negedge clk);
+      // Now and then the previous request is answered first, which leaves its last write
+      // response as the only thing open
+      if ($urandom % 3 == 0) while (outcomes_seen != write_requests_sent) @(negedge clk);
+      while (hold_writes) @(negedge clk);
       client_axi_wr_req_valid = 1'b1;
       client_axi_wr_req.addr  = addr;
       client_axi_wr_req.beats = RequestBeatsWidth'(beats);
@@ -497,11 +518,13 @@ module arl_tb_axi_manager;
     if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
     if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
     if (!axi_client_quiet) fail("manager not quiet after the traffic");
-    if (quiet_rises < 3 || quiet_falls_read == 0 || quiet_falls_write == 0) begin
-      fail($sformatf("quiet rose %0d times, low with reads open %0d, with writes open %0d cycles",
-                     quiet_rises, quiet_falls_read, quiet_falls_write));
+    if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
+      fail($sformatf(
+           "quiet rose %0d times, low with only reads open %0d, with only write responses due %0d cycles",
+           quiet_rises, quiet_low_reads_only, quiet_low_responses_only));
     end
-    $display("quiet checked in %0d cycles, rose %0d times", quiet_checks, quiet_rises);
+    $display("quiet checked in %0d cycles, rose %0d times, low with only reads open %0d cycles, with only write responses due %0d cycles",
+             quiet_checks, quiet_rises, quiet_low_reads_only, quiet_low_responses_only);
     $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
              u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
     if (failures == 0) begin
