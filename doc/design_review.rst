@@ -165,7 +165,7 @@ yet.
      - The engine of slice 2 is reset while the engine of slice 1, on the same AXI4 interconnect to host memory, has a ring fetch outstanding, and while the control CPU has a STATUS read outstanding at the AXI4-Lite port of slice 2. The interface requires both interconnects to be reset with rst_n. The read of slice 1 is then dropped, and slice 1, which is not in reset, waits for its beats forever, as the CPU waits for its STATUS data. Resetting slice 2 without the interconnect instead leaves a read in flight that slice 2 takes after init as a beat of its new fetch with the same ID (row 13). One engine therefore cannot be reset in service, and no test shows it because the testbench's host memory and register master follow rst_n.
      - medium
      - STATUS[4] quiet (reset value 1) is set while CTRL.enable is 0, the executor is idle with every table-write slot done, the completion queue is empty with its writer idle, and the AXI manager has no client request offered, no request being cut into bursts and no burst outstanding or partly sent (an AR or AW still valid, a read without its last R beat, a write without its last W beat or its B). A reset of the block alone is supported once quiet is set and software has no register access to the block outstanding, and the interconnects then stay out of reset. The present rule, with both interconnects reset, remains for a block that never reaches quiet.
-     - The axi_manager unit test compares the manager's quiet output in every cycle with a model of accepted and returned read beats, accepted and sent write beats and answered write bursts, with requests paused now and then so that it rises in mid-run. The cmd_proc unit test disables the block at ten random points of a busy ring with 30 to 90 cycles of host latency and checks in every cycle that quiet is clear while a burst is outstanding or partly sent, that it rises within four cycles of the last response or the disabling write, that nothing is fetched or written while it is set, that completions waiting for room in the completion ring keep it clear, and that a failed completion write keeps it clear until a resume written with the enable at 0 retries the write. The bound arl_cmd_proc_checker and arl_axi_manager_checker assert that no AXI4 transfer is outstanding while quiet is set and that none starts in the next cycle. Top-level test reset_alone_quiet, with the host memory and register master not reset and a second manager on the host memory. CTRL.enable is cleared while a bulk load and completion writes run, rst_n is asserted once STATUS.quiet is set, and every read of the second manager and every register access must complete.
+     - The axi_manager unit test compares the manager's quiet output in every cycle with a model of accepted and returned read beats, accepted and sent write beats and answered write bursts. Reads and writes pause separately now and then, and the writer at times waits for its previous outcome, so that quiet rises in mid-run and a read burst or a write response is at times the only transfer open. The cmd_proc unit test disables the block at ten random points of a busy ring with 30 to 90 cycles of host latency and checks in every cycle that quiet is clear while a burst is outstanding or partly sent, that it rises within four cycles of the last response or the disabling write, that nothing is fetched or written while it is set, that completions waiting for room in the completion ring keep it clear, and that a failed completion write keeps it clear until a resume written with the enable at 0 retries the write. The bound arl_cmd_proc_checker and arl_axi_manager_checker assert that no AXI4 transfer is outstanding while quiet is set and that none starts in the next cycle. Top-level test reset_alone_quiet, with the host memory and register master not reset and a second manager on the host memory. CTRL.enable is cleared while a bulk load and completion writes run, rst_n is asserted once STATUS.quiet is set, and every read of the second manager and every register access must complete.
    * - 22
      - VRF 7 counts a lookup whose read finds an uncorrectable word in copy 0, which gives the one event that the interface allows. The word is written back as decoded into copy 1, and VRF 7 then sees no traffic. The bad word stays in copy 0, which no count reads, and the scrubber reads it in every pass, so ECC_UNCORRECTABLE, IRQ_STATUS.ecc and an error-log entry for table 0xA0 come back every pass until reset. A snapshot with clear cannot be relied on to rewrite copy 0, because its write goes to whichever copy is not read in that cycle, and tables 0x90 to 0xA1 cannot be named in a table write. The same holds for the state word of a block in a software page, which the allocator never writes, and for a ring position behind the read pointer, which is written again only when the write pointer comes round to it.
      - low
