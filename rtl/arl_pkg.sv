@@ -374,6 +374,10 @@ package arl_pkg;
   localparam logic [3:0] MemAllocFifoFirst = 4'h1;
   localparam logic [3:0] MemStatsCopyFirst = 4'h0;
 
+  // Scrub reads of the allocator and statistics RAMs that may wait or be in flight at once. It
+  // covers the slot chain's round trip from the scrubber to the tap and back at full scrub rate.
+  localparam int unsigned ScrubHeldReads = 32;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

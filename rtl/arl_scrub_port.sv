@@ -5,7 +5,8 @@
 // until a later free slot passes the access point, where it is written back. Any write or new
 // pending entry that touches the held address after the read drops the write-back, so an older
 // word never lands over a newer one. Only one word is held, and a correction found while another
-// one waits for its slot is reported but not written back.
+// one waits for its slot is reported but not written back. An uncorrectable word that the owner
+// marks dead in the read cycle is written back as the cleared word, so it is logged only once.
 module arl_scrub_port #(
     parameter  int unsigned       Width     = 64,
     parameter  int unsigned       Depth     = 1024,
@@ -23,6 +24,8 @@ module arl_scrub_port #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 read_allowed,
     input  logic                                                 write_allowed,
+    // The word read in this cycle holds no live data. Memories on the lookup path have none.
+    input  logic                                                 read_dead      = 1'b0,
     // Writes and new pending entries of the owner
     input  logic                  [  Touches-1:0]                touch_valid,
     input  logic                  [  Touches-1:0][AddrWidth-1:0] touch_addr,
@@ -73,6 +76,8 @@ module arl_scrub_port #(
   logic                 dirty_s1_q;
   logic                 dirty_s2_q;
   logic                 dirty_s3_q;
+  logic                 dead_s1_q;
+  logic                 dead_s2_q;
   logic [AddrWidth-1:0] addr_s1_q;
   logic [AddrWidth-1:0] addr_s2_q;
   logic [AddrWidth-1:0] addr_s3_q;
@@ -99,9 +104,11 @@ module arl_scrub_port #(
   always_ff @(posedge clk) begin
     if (read_s0) begin
       addr_s1_q <= read_addr_s0;
+      dead_s1_q <= read_dead;
     end
     if (read_s1_q) begin
       addr_s2_q <= addr_s1_q;
+      dead_s2_q <= dead_s1_q;
       code_s2_q <= mem_port_rdata;
     end
     if (read_s2_q) begin
@@ -130,7 +137,7 @@ module arl_scrub_port #(
       fix_s3_q    <= 1'b0;
       scrub_event <= '0;
     end else begin
-      fix_s3_q <= read_s2_q && corrected_s2 && !uncorrectable_s2;
+      fix_s3_q <= read_s2_q && (uncorrectable_s2 ? dead_s2_q : corrected_s2);
       scrub_event <= ecc_event_of(
           read_s2_q && corrected_s2,
           read_s2_q && uncorrectable_s2,
@@ -141,9 +148,10 @@ module arl_scrub_port #(
     end
   end
 
+  // A dead uncorrectable word goes back as zero data with its check bits
   always_ff @(posedge clk) begin
-    if (read_s2_q && corrected_s2) begin
-      data_s3_q <= data_s2;
+    if (read_s2_q && (corrected_s2 || uncorrectable_s2)) begin
+      data_s3_q <= uncorrectable_s2 ? '0 : data_s2;
     end
   end
 

@@ -1,15 +1,19 @@
 // Scrub sequencer
 //
 // Names the target of every scrub slot that the front end launches. The walk reads every word of
-// every SECDED table, table by table and address by address, and counts a pass each time it wraps.
-// Every read slot is followed by a slot that names no table, which leaves each memory free for the
-// write-back of a word that its port corrected.
+// every SECDED table, table by table and address by address. Every read slot is followed by a
+// slot that names no table, which leaves each memory free for the write-back of a word that its
+// port corrected. Reads of the allocator and statistics tables wait at the tap until their unit
+// takes them, so we keep at most ScrubHeldReads of them outstanding and count a pass when the
+// read of the walk's last word, which is one of them, has been taken.
 module arl_scrubber
   import arl_pkg::*;
 (
     input  logic          clk,
     input  logic          rst_n,
     input  logic          fe_scrubber_take,
+    input  logic          hold_scrubber_taken,
+    input  logic          hold_scrubber_pass,
     input  logic          regs_scrubber_seek,
     input  scrub_target_t regs_scrubber_seek_target,
     output scrub_target_t scrubber_fe_target,
@@ -21,6 +25,8 @@ module arl_scrubber
   localparam int unsigned Tables = 1 + 4 * FixedLevels + 2 + 5 + AllocTables + StatsCopies;
   localparam int unsigned TableIndexWidth = $clog2(Tables);
   localparam int unsigned AddrWidth = TableWriteAddrWidth;
+  localparam int unsigned HeldFirst = 4 * FixedLevels + 8;
+  localparam int unsigned HeldWidth = $clog2(ScrubHeldReads + 1);
 
   typedef struct packed {
     logic [7:0] table_id;
@@ -107,10 +113,22 @@ module arl_scrubber
   logic                              walk_last;
   logic                              step;
 
+  // Outstanding reads of the held tables. After a seek the next held read waits until none is
+  // outstanding, because the tap expects the held reads in walk order.
+  logic        [      HeldWidth-1:0] held_q;
+  logic                              restart_q;
+  logic                              entry_held;
+  logic                              blocked;
+  logic                              issue_held;
+
   assign entry = Walk[table_q];
   assign table_last = addr_q == entry.last_addr;
   assign walk_last = table_last && (table_q == TableIndexWidth'(Tables - 1));
-  assign step = fe_scrubber_take && !gap_q;
+  assign entry_held = table_q >= TableIndexWidth'(HeldFirst);
+  assign blocked = !gap_q && entry_held && ((held_q == HeldWidth'(ScrubHeldReads))
+      || (restart_q && held_q != '0));
+  assign step = fe_scrubber_take && !gap_q && !blocked;
+  assign issue_held = step && entry_held;
 
   // Seek to a written position. An unknown table id is ignored, and an address beyond the table
   // starts the table from its first word.
@@ -134,16 +152,15 @@ module arl_scrubber
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q    <= 1'b0;
-      table_q  <= '0;
-      addr_q   <= '0;
-      passes_q <= '0;
+      gap_q   <= 1'b0;
+      table_q <= '0;
+      addr_q  <= '0;
     end else if (regs_scrubber_seek && seek_found) begin
       gap_q   <= 1'b0;
       table_q <= seek_table;
       addr_q  <= seek_addr;
     end else begin
-      if (fe_scrubber_take) begin
+      if (fe_scrubber_take && !blocked) begin
         gap_q <= !gap_q;
       end
       if (step) begin
@@ -152,16 +169,36 @@ module arl_scrubber
       if (step && table_last) begin
         table_q <= walk_last ? '0 : table_q + TableIndexWidth'(1);
       end
-      if (step && walk_last) begin
+    end
+  end
+
+  // A slot launched in the cycle of a seek still carries the old target, so it counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      restart_q <= 1'b0;
+      passes_q  <= '0;
+    end else begin
+      held_q <= held_q + HeldWidth'(issue_held) - HeldWidth'(hold_scrubber_taken);
+      if (regs_scrubber_seek && seek_found) begin
+        restart_q <= 1'b1;
+      end else if (held_q == '0) begin
+        restart_q <= 1'b0;
+      end
+      if (hold_scrubber_pass) begin
         passes_q <= passes_q + 32'd1;
       end
     end
   end
 
   // Target of the next scrub slot
+  logic silent;
+
+  assign silent = gap_q || blocked;
+
   always_comb begin
-    scrubber_fe_target.table_id = table_id_t'(gap_q ? ScrubTableNone : entry.table_id);
-    scrubber_fe_target.addr = gap_q ? '0 : addr_q;
+    scrubber_fe_target.table_id = table_id_t'(silent ? ScrubTableNone : entry.table_id);
+    scrubber_fe_target.addr = silent ? '0 : addr_q;
   end
 
   assign scrubber_regs_status.passes   = passes_q;

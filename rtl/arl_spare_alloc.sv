@@ -5,7 +5,7 @@
 // page counts its live blocks, and a page other than its level's current page goes back to the
 // pool with a new generation once that count is zero, which makes its FIFO entries stale. The pool
 // holds pages 0 to regs_pool_size - 1 only, and we never grant in or write the owner of the others.
-// The state RAM and the three FIFO rings are scrubbed when a scrub slot naming them passes the tap.
+// The state RAM and the three FIFO rings take the scrub reads that the shared hold presents.
 module arl_spare_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -26,7 +26,8 @@ module arl_spare_alloc
     output alloc_report_t                            alloc_cp_report,
     output owner_write_t                             alloc_mem_owner_write,
     output alloc_stats_t                             alloc_regs_stats,
-    input  scrub_target_t                            tap_alloc_target,
+    input  access_slot_t                             hold_alloc_access,
+    output logic                                     alloc_hold_taken,
     output logic                                     init_done,
     output ecc_event_t                               ecc_event,
     output ecc_event_t                               scrub_event
@@ -80,38 +81,12 @@ module arl_spare_alloc
   logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
   logic [SpareLevels-1:0][PageLiveWidth-1:0] current_next_q;
 
-  // Scrub target, held until the RAM it names has a free read port or the next target comes
-  logic scrub_pending_q;
-  scrub_target_t scrub_target_q;
+  // Scrub reads, one of the four RAMs takes each
   access_slot_t scrub_access;
   logic [SpareLevels:0] scrub_taken;
-  logic tap_names_alloc;
 
-  assign tap_names_alloc = tap_alloc_target.table_id.unit == UnitAlloc;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_pending_q <= 1'b0;
-    end else if (tap_names_alloc) begin
-      scrub_pending_q <= 1'b1;
-    end else if (|scrub_taken) begin
-      scrub_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tap_names_alloc) begin
-      scrub_target_q <= tap_alloc_target;
-    end
-  end
-
-  // The allocator RAMs are off the lookup path, so every cycle is free for a write-back
-  assign scrub_access = '{
-          free: 1'b1,
-          update: 1'b0,
-          target: scrub_pending_q ? scrub_target_q
-              : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})
-      };
+  assign scrub_access = hold_alloc_access;
+  assign alloc_hold_taken = |scrub_taken;
 
   // Recycle FIFOs
   block_push_t blocks_fifo_push;
@@ -450,6 +425,13 @@ module arl_spare_alloc
 
   assign alloc_mem_owner_write = owner_write_q;
 
+  // A block's state word is dead to the scrubber while no level holds its page, software pages
+  // included. Its owned flag is clear then, and only a settle, which is a write, sets it again.
+  logic state_scrub_dead;
+
+  assign state_scrub_dead = !page_pool_q[block_page(SpareBlockWidth'(scrub_access.target.addr))]
+      || !page_owned_q[block_page(SpareBlockWidth'(scrub_access.target.addr))];
+
   // Block state and pass lists
   arl_spare_alloc_blocks u_blocks (
       .clk                    (clk),
@@ -468,6 +450,7 @@ module arl_spare_alloc
       .blocks_fifo_push       (blocks_fifo_push),
       .blocks_waiting         (blocks_waiting),
       .scrub_access           (scrub_access),
+      .scrub_dead             (state_scrub_dead),
       .init_done              (blocks_init_done),
       .ecc_event              (blocks_ecc_event),
       .scrub_event            (blocks_scrub_event),

@@ -26,6 +26,7 @@ module arl_spare_alloc_blocks
     output block_push_t                                 blocks_fifo_push,
     output logic                                        blocks_waiting,
     input  access_slot_t                                scrub_access,
+    input  logic                                        scrub_dead,
     output logic                                        init_done,
     output ecc_event_t                                  ecc_event,
     output ecc_event_t                                  scrub_event,
@@ -497,68 +498,33 @@ module arl_spare_alloc_blocks
   assign blocks_waiting = free_settle_q || (|grace_valid_q) || (|grant_return_q) || push_q.valid;
 
   // State RAM
-  logic [CodeWidth-1:0] owner_code;
-
   arl_secded_enc #(
       .DataWidth(WordWidth)
   ) u_encoder (
       .data(ram_write_word),
-      .code(owner_code)
+      .code(ram_wdata)
   );
 
-  // Scrub port, on the read port when no release or free lookup reads and on the write port when
-  // no list operation or release writes
-  logic                       scrub_read;
-  logic                       scrub_write;
-  logic [SpareBlockWidth-1:0] scrub_addr;
-  logic [      CodeWidth-1:0] scrub_wdata;
-  // The held word is only used by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       scrub_held_valid;
-  logic [SpareBlockWidth-1:0] scrub_held_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  arl_scrub_port #(
-      .Width  (WordWidth),
-      .Depth  (SpareBlocks),
-      .TableId(TableId),
-      .Touches(1)
-  ) u_scrub_port (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (scrub_access),
-      .read_allowed  (!ram_read),
-      .write_allowed (!ram_write),
-      .touch_valid   (ram_write),
-      .touch_addr    (ram_write_block),
-      .port_mem_read (scrub_read),
-      .port_mem_write(scrub_write),
-      .port_mem_addr (scrub_addr),
-      .port_mem_wdata(scrub_wdata),
-      .mem_port_rdata(ram_rdata),
-      .held_valid    (scrub_held_valid),
-      .held_addr     (scrub_held_addr),
-      .scrub_event   (scrub_event)
-  );
-
-  assign scrub_taken = scrub_read;
-  assign ram_wdata = ram_write ? owner_code : scrub_wdata;
-
-  arl_sram_1r1w #(
-      .Width    (CodeWidth),
+  arl_scrubbed_1r1w #(
+      .Width    (WordWidth),
       .Depth    (SpareBlocks),
-      .TileDepth(AllocTileDepth)
+      .TileDepth(AllocTileDepth),
+      .TableId  (TableId)
   ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_req     (ram_read || scrub_read),
-      .rd_addr    (ram_read ? ram_read_block : scrub_addr),
-      .rdata      (ram_rdata),
-      .wr_req     (ram_write || scrub_write),
-      .wr_addr    (ram_write ? ram_write_block : scrub_addr),
-      .wdata      (ram_wdata),
-      .clear_start(!clear_started_q),
-      .clear_done (init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_req      (ram_read),
+      .rd_addr     (ram_read_block),
+      .rdata       (ram_rdata),
+      .wr_req      (ram_write),
+      .wr_addr     (ram_write_block),
+      .wdata       (ram_wdata),
+      .clear_start (!clear_started_q),
+      .clear_done  (init_done),
+      .scrub_access(scrub_access),
+      .scrub_dead  (scrub_dead),
+      .scrub_taken (scrub_taken),
+      .scrub_event (scrub_event)
   );
 
   arl_secded_dec #(

@@ -3,6 +3,7 @@
 // buffer, so the head is valid whenever the FIFO holds an entry and one entry can be popped every
 // cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer. The ring is
 // cleared after reset and scrubbed through its own port in cycles that leave the RAM ports free.
+// A ring position outside the waiting entries is dead to the scrubber.
 module arl_spare_alloc_fifo
   import arl_pkg::*;
   import arl_alloc_pkg::*;
@@ -59,7 +60,6 @@ module arl_spare_alloc_fifo
 
   // RAM port
   logic [CodeWidth-1:0] push_code;
-  logic [CodeWidth-1:0] ram_wdata;
   logic [CodeWidth-1:0] ram_rdata;
   recycle_entry_t read_entry;
   logic read_corrected;
@@ -152,58 +152,33 @@ module arl_spare_alloc_fifo
     end
   end
 
-  // Scrub port, on the read port when no refill reads and on the write port when no push writes
-  logic                 scrub_read;
-  logic                 scrub_write;
-  logic [ PtrWidth-1:0] scrub_addr;
-  logic [CodeWidth-1:0] scrub_wdata;
-  // The held word is only used by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 scrub_held_valid;
-  logic [ PtrWidth-1:0] scrub_held_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Ring positions outside the waiting entries hold no live data
+  logic [PtrWidth-1:0] scrub_offset;
+  logic                scrub_dead;
 
-  arl_scrub_port #(
-      .Width  (EntryWidth),
-      .Depth  (Depth),
-      .TableId(TableId),
-      .Touches(1)
-  ) u_scrub_port (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (scrub_access),
-      .read_allowed  (!read_issue),
-      .write_allowed (!push_ram),
-      .touch_valid   (push_ram),
-      .touch_addr    (write_ptr_q),
-      .port_mem_read (scrub_read),
-      .port_mem_write(scrub_write),
-      .port_mem_addr (scrub_addr),
-      .port_mem_wdata(scrub_wdata),
-      .mem_port_rdata(ram_rdata),
-      .held_valid    (scrub_held_valid),
-      .held_addr     (scrub_held_addr),
-      .scrub_event   (scrub_event)
-  );
+  assign scrub_offset = PtrWidth'(scrub_access.target.addr) - read_ptr_q;
+  assign scrub_dead   = CountWidth'(scrub_offset) >= ram_count_q;
 
-  assign scrub_taken = scrub_read;
-  assign ram_wdata = push_ram ? push_code : scrub_wdata;
-
-  arl_sram_1r1w #(
-      .Width    (CodeWidth),
+  arl_scrubbed_1r1w #(
+      .Width    (EntryWidth),
       .Depth    (Depth),
-      .TileDepth(TileDepth)
+      .TileDepth(TileDepth),
+      .TableId  (TableId)
   ) u_ring (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_req     (read_issue || scrub_read),
-      .rd_addr    (read_issue ? read_ptr_q : scrub_addr),
-      .rdata      (ram_rdata),
-      .wr_req     (push_ram || scrub_write),
-      .wr_addr    (push_ram ? write_ptr_q : scrub_addr),
-      .wdata      (ram_wdata),
-      .clear_start(!clear_started_q),
-      .clear_done (init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_req      (read_issue),
+      .rd_addr     (read_ptr_q),
+      .rdata       (ram_rdata),
+      .wr_req      (push_ram),
+      .wr_addr     (write_ptr_q),
+      .wdata       (push_code),
+      .clear_start (!clear_started_q),
+      .clear_done  (init_done),
+      .scrub_access(scrub_access),
+      .scrub_dead  (scrub_dead),
+      .scrub_taken (scrub_taken),
+      .scrub_event (scrub_event)
   );
 
   arl_secded_dec #(

@@ -13,6 +13,8 @@ rtl/arl_spare_alloc_fifo.sv
 rtl/arl_spare_alloc_blocks.sv
 rtl/arl_spare_alloc.sv
 rtl/arl_scrub_port.sv
+rtl/arl_scrubbed_1r1w.sv
+rtl/arl_scrub_hold.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv

@@ -125,11 +125,15 @@ module arl_top
   ecc_event_t [Units-1:0] unit_scrub_event;
   access_slot_t [SpareLevels-1:0] spare_node_access;
   access_slot_t [SpareLevels-1:0] spare_action_access;
+  logic hold_scrubber_taken;
+  logic hold_scrubber_pass;
 
   arl_scrubber u_scrubber (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
       .fe_scrubber_take         (fe_scrubber_take),
+      .hold_scrubber_taken      (hold_scrubber_taken),
+      .hold_scrubber_pass       (hold_scrubber_pass),
       .regs_scrubber_seek       (regs_scrubber_seek),
       .regs_scrubber_seek_target(regs_scrubber_seek_target),
       .scrubber_fe_target  (scrubber_fe_target),
@@ -146,17 +150,30 @@ module arl_top
     );
   end
 
-  // The allocator and the statistics see scrub slots where they enter the resolver
-  scrub_target_t tap_alloc_target;
+  // The allocator and the statistics take their scrub reads from one hold, which sees scrub slots
+  // where they enter the resolver
   // Only the target of the access slot is used
   /* verilator lint_off UNUSEDSIGNAL */
   access_slot_t tap_access;
   /* verilator lint_on UNUSEDSIGNAL */
+  access_slot_t hold_unit_access;
+  logic alloc_hold_taken;
+  logic stats_hold_taken;
 
   assign tap_access = access_slot_of(
       spare_slot[SpareLevels].kind, spare_slot[SpareLevels].key[ScrubTargetWidth-1:0]
   );
-  assign tap_alloc_target = tap_access.target;
+
+  arl_scrub_hold u_scrub_hold (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .tap_hold_target    (tap_access.target),
+      .alloc_hold_taken   (alloc_hold_taken),
+      .stats_hold_taken   (stats_hold_taken),
+      .hold_unit_access   (hold_unit_access),
+      .hold_scrubber_taken(hold_scrubber_taken),
+      .hold_scrubber_pass (hold_scrubber_pass)
+  );
 
   arl_reset_sync u_reset_sync (
       .clk      (clk),
@@ -450,7 +467,8 @@ module arl_top
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
-      .tap_alloc_target        (tap_alloc_target),
+      .hold_alloc_access       (hold_unit_access),
+      .alloc_hold_taken        (alloc_hold_taken),
       .init_done               (unit_init_done[AllocUnit]),
       .ecc_event               (unit_ecc_event[AllocUnit]),
       .scrub_event             (unit_scrub_event[AllocUnit])
@@ -468,6 +486,8 @@ module arl_top
       .clk                (clk),
       .rst_n              (rst_n_sync),
       .tap_slot           (spare_slot[SpareLevels]),
+      .hold_stats_access  (hold_unit_access),
+      .stats_hold_taken   (stats_hold_taken),
       .regs_stats_request (regs_stats_request),
       .stats_regs_snapshot(stats_regs_snapshot),
       .init_done          (unit_init_done[StatsUnit]),

@@ -13,10 +13,16 @@ module arl_vrf_stats
     input logic clk,
     input logic rst_n,
 
-    // Only the kind, VRF, walk flags and scrub target of the slot are used
+    // Only the kind, VRF and walk flags of the slot are used
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_t tap_slot,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Scrub read from the shared hold, whose update flag is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  access_slot_t hold_stats_access,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         stats_hold_taken,
 
     // Registers
     input  stats_request_t  regs_stats_request,
@@ -149,41 +155,17 @@ module arl_vrf_stats
     end
   end
 
-  // Scrub target, taken from a scrub slot at the tap and held until its copy is free. It lines up
-  // with the op picked in the same cycle, and only the target of the access slot is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  access_slot_t tap_access;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Scrub read from the hold. Its target loads at the edge that loads op_r, so the two line up.
   logic scrub_pending_r;
-  scrub_target_t scrub_target_r;
-  logic tap_names_stats;
   logic [Copies-1:0] scrub_read;
   logic [Copies-1:0] scrub_write;
   logic [Copies-1:0] scrub_held_valid;
   logic scrub_copy_r;
   logic scrub_free_copy;
 
-  assign tap_access = access_slot_of(tap_slot.kind, tap_slot.key[ScrubTargetWidth-1:0]);
-  assign tap_names_stats = (tap_access.target.table_id.unit == UnitStats)
-      && (tap_access.target.table_id.mem < 4'(MemStatsCopyFirst + Copies));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_pending_r <= 1'b0;
-    end else if (tap_names_stats) begin
-      scrub_pending_r <= 1'b1;
-    end else if (|scrub_read) begin
-      scrub_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tap_names_stats) begin
-      scrub_target_r <= tap_access.target;
-    end
-  end
-
-  assign scrub_copy_r = 1'(scrub_target_r.table_id.mem - MemStatsCopyFirst);
+  assign scrub_pending_r = hold_stats_access.target.table_id.unit == UnitStats;
+  assign scrub_copy_r = 1'(hold_stats_access.target.table_id.mem - MemStatsCopyFirst);
+  assign stats_hold_taken = |scrub_read;
 
   // The copy that a cycle without a read leaves to the scrubber: the pending read's, else one
   // with a held word, else copy 1
@@ -214,6 +196,12 @@ module arl_vrf_stats
     end
   end
 
+  // The copy that does not hold the VRF's counts is dead to the scrubber. Only a write to it,
+  // which is a touch, makes it current again.
+  logic scrub_vrf_copy;
+
+  assign scrub_vrf_copy = copy_current_q[VrfWidth'(hold_stats_access.target.addr)];
+
   // Counter RAM copies
   logic [CodeWidth-1:0] write_code_w;
   logic [Copies-1:0][CodeWidth-1:0] read_code_d;
@@ -237,17 +225,15 @@ module arl_vrf_stats
     logic [VrfWidth-1:0] scrub_held_addr;
     /* verilator lint_on UNUSEDSIGNAL */
     access_slot_t scrub_access;
+    logic scrub_dead;
 
     assign copy_read[copy]  = op_r.valid && (read_copy_r == 1'(copy));
     assign copy_write[copy] = write_valid_w && (write_copy_w == 1'(copy));
     assign copy_busy = copy_read[copy] || copy_write[copy];
 
-    assign scrub_access = '{
-            free: 1'b1,
-            update: 1'b0,
-            target: scrub_pending_r ? scrub_target_r
-                : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})
-        };
+    assign scrub_access = hold_stats_access;
+
+    assign scrub_dead = scrub_vrf_copy != 1'(copy);
 
     arl_scrub_port #(
         .Width  (WordWidth),
@@ -260,6 +246,7 @@ module arl_vrf_stats
         .access        (scrub_access),
         .read_allowed  (!copy_busy),
         .write_allowed (!copy_busy),
+        .read_dead     (scrub_dead),
         .touch_valid   (copy_write[copy]),
         .touch_addr    (write_vrf_w),
         .port_mem_read (scrub_read[copy]),

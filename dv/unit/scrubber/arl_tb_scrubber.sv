@@ -58,24 +58,50 @@ module arl_tb_scrubber;
   scrub_target_t regs_scrubber_seek_target;
   scrub_target_t scrubber_fe_target;
   scrub_status_t scrubber_regs_status;
+  logic hold_scrubber_taken;
+  logic hold_scrubber_pass;
 
   arl_scrubber u_scrubber (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .fe_scrubber_take         (fe_scrubber_take),
+      .hold_scrubber_taken      (hold_scrubber_taken),
+      .hold_scrubber_pass       (hold_scrubber_pass),
       .regs_scrubber_seek       (regs_scrubber_seek),
       .regs_scrubber_seek_target(regs_scrubber_seek_target),
       .scrubber_fe_target       (scrubber_fe_target),
       .scrubber_regs_status     (scrubber_regs_status)
   );
 
-  // Walk order and depths as the microarchitecture document lists them
+  // Hold of the allocator and statistics reads at the end of a modelled slot chain. The chain's
+  // length is about the block's, launch to the slot entering the resolver.
+  localparam int unsigned ChainLength = 48;
+  localparam int unsigned HeldLimit = 32;
+
+  scrub_target_t tap_hold_target;
+  logic alloc_hold_taken;
+  logic stats_hold_taken;
+  access_slot_t hold_unit_access;
+
+  arl_scrub_hold u_hold (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tap_hold_target    (tap_hold_target),
+      .alloc_hold_taken   (alloc_hold_taken),
+      .stats_hold_taken   (stats_hold_taken),
+      .hold_unit_access   (hold_unit_access),
+      .hold_scrubber_taken(hold_scrubber_taken),
+      .hold_scrubber_pass (hold_scrubber_pass)
+  );
+
+  // Walk order and depths as the interface document lists them
   typedef struct {
     logic [7:0]  id;
     int unsigned depth;
   } walk_model_t;
 
   walk_model_t walk_model[$];
+  int unsigned held_first;
 
   function automatic void build_walk_model();
     walk_model.push_back('{8'h00, 8192});
@@ -92,6 +118,7 @@ module arl_tb_scrubber;
     walk_model.push_back('{8'h84, 4096});
     walk_model.push_back('{8'h81, 262144});
     walk_model.push_back('{8'h82, 65536});
+    held_first = walk_model.size();
     walk_model.push_back('{8'h90, 8192});
     walk_model.push_back('{8'h91, 8192});
     walk_model.push_back('{8'h92, 8192});
@@ -100,18 +127,52 @@ module arl_tb_scrubber;
     walk_model.push_back('{8'hA1, 4096});
   endfunction
 
+  // Sequencer model
   int unsigned model_table;
   int unsigned model_addr;
   int unsigned model_passes;
   bit model_gap;
+  int unsigned model_outstanding;
+  bit model_restart;
   int unsigned reads_seen;
   int unsigned gaps_seen;
+  int unsigned blocked_seen;
   int unsigned boundaries_seen;
 
+  // Tap model: the chain, the reads that have reached the hold, and the taken and pass reports
+  // due at the next edge
+  scrub_target_t chain[ChainLength];
+  scrub_target_t waiting[$];
+  bit report_taken;
+  bit report_pass;
+  int unsigned unit_busy_cycles;
+  int unsigned unit_ready_percent;
+  bit unit_bursts;
+  int unsigned held_reads_taken;
+  int unsigned most_outstanding;
+
+  // Words of the held tables taken since the last clean start, each at most once
+  bit taken_words[int unsigned];
+  bit pass_check;
+  int unsigned passes_checked;
+
+  function automatic bit model_blocked();
+    return !model_gap && model_table >= held_first
+        && (model_outstanding == HeldLimit || (model_restart && model_outstanding != 0));
+  endfunction
+
+  function automatic scrub_target_t none_target();
+    return '{table_id: table_id_t'(ScrubTableNone), addr: '0};
+  endfunction
+
+  function automatic int unsigned held_key(input scrub_target_t target);
+    return (int'(target.table_id) << 16) | int'(target.addr);
+  endfunction
+
   task automatic check_sequencer_outputs();
-    if (model_gap) begin
+    if (model_gap || model_blocked()) begin
       if (scrubber_fe_target.table_id !== table_id_t'(ScrubTableNone)) begin
-        fail($sformatf("gap slot names table %h", scrubber_fe_target.table_id));
+        fail($sformatf("gap or blocked slot names table %h", scrubber_fe_target.table_id));
       end
     end else if (scrubber_fe_target.table_id !== table_id_t'(walk_model[model_table].id)
         || scrubber_fe_target.addr !== 24'(model_addr)) begin
@@ -125,19 +186,87 @@ module arl_tb_scrubber;
            scrubber_regs_status.position.table_id, scrubber_regs_status.position.addr,
            scrubber_regs_status.passes, walk_model[model_table].id, model_addr, model_passes));
     end
+    if (hold_scrubber_taken !== report_taken || hold_scrubber_pass !== report_pass) begin
+      fail($sformatf("hold reports taken %b pass %b, expected %b %b", hold_scrubber_taken,
+           hold_scrubber_pass, report_taken, report_pass));
+    end
+    if (waiting.size() == 0) begin
+      if (hold_unit_access.target.table_id !== table_id_t'(ScrubTableNone)) begin
+        fail($sformatf("hold presents %h/%0d with nothing waiting",
+             hold_unit_access.target.table_id, hold_unit_access.target.addr));
+      end
+    end else if (hold_unit_access.target !== waiting[0] || hold_unit_access.free !== 1'b1) begin
+      fail($sformatf("hold presents %h/%0d, expected %h/%0d", hold_unit_access.target.table_id,
+           hold_unit_access.target.addr, waiting[0].table_id, waiting[0].addr));
+    end
   endtask
 
-  // One cycle: drive take and seek, check, advance the model at the edge
+  // One cycle: drive take, seek and the units, check, advance the models at the edge
   task automatic sequencer_cycle(input bit take, input bit seek, input logic [7:0] seek_id,
                                  input int unsigned seek_addr);
     int unsigned found;
+    bit blocked;
+    bit unit_take;
+    scrub_target_t launched;
+    scrub_target_t taken_target;
+    int unsigned held_before;
     @(negedge clk);
     fe_scrubber_take = take;
     regs_scrubber_seek = seek;
     regs_scrubber_seek_target = '{table_id: table_id_t'(seek_id), addr: 24'(seek_addr)};
+    tap_hold_target = chain[0];
+
+    // The units take the presented read unless they are busy, in bursts and at random
+    if (unit_busy_cycles != 0) unit_busy_cycles--;
+    else if (unit_bursts && ($urandom % 2000) == 0) unit_busy_cycles = 50 + $urandom % 400;
+    unit_take = waiting.size() != 0 && unit_busy_cycles == 0
+        && ($urandom % 100) < unit_ready_percent;
+    alloc_hold_taken = unit_take && waiting[0].table_id.unit == UnitAlloc;
+    stats_hold_taken = unit_take && waiting[0].table_id.unit == UnitStats;
     check_sequencer_outputs();
+    launched = scrubber_fe_target;
+    blocked = model_blocked();
+
     @(posedge clk);
     #1;
+
+    // Sequencer model: the reports seen in this cycle act at this edge, and a slot launched in
+    // the cycle of a seek still counts
+    held_before = model_outstanding;
+    if (take && !model_gap && !blocked && model_table >= held_first) model_outstanding++;
+    if (report_taken) model_outstanding--;
+    if (report_pass) model_passes++;
+    if (model_outstanding > most_outstanding) most_outstanding = model_outstanding;
+
+    // Tap side
+    report_taken = unit_take;
+    report_pass = 1'b0;
+    if (unit_take) begin
+      taken_target = waiting.pop_front();
+      held_reads_taken++;
+      report_pass = taken_target.table_id == table_id_t'(8'hA1) && taken_target.addr == 4095;
+      if (pass_check) begin
+        if (taken_words.exists(held_key(taken_target))) begin
+          fail($sformatf("word %h/%0d read twice in a pass", taken_target.table_id,
+               taken_target.addr));
+        end
+        taken_words[held_key(taken_target)] = 1'b1;
+        if (report_pass) begin
+          if (taken_words.size() != 4 * 8192 + 2 * 4096) begin
+            fail($sformatf("pass with %0d held words read", taken_words.size()));
+          end
+          passes_checked++;
+          taken_words.delete();
+        end
+      end
+    end
+    if (tap_hold_target.table_id.unit == UnitAlloc || tap_hold_target.table_id.unit == UnitStats)
+    begin
+      waiting.push_back(tap_hold_target);
+    end
+    for (int unsigned index = 0; index + 1 < ChainLength; index++) chain[index] = chain[index+1];
+    chain[ChainLength-1] = take ? launched : none_target();
+
     if (seek) begin
       found = walk_model.size();
       foreach (walk_model[index]) if (walk_model[index].id == seek_id) found = index;
@@ -145,10 +274,16 @@ module arl_tb_scrubber;
         model_table = found;
         model_addr = (seek_addr < walk_model[found].depth) ? seek_addr : 0;
         model_gap = 1'b0;
+        model_restart = 1'b1;
+        return;
       end
+    end
+    if (held_before == 0) model_restart = 1'b0;
+    if (!take) return;
+    if (blocked) begin
+      blocked_seen++;
       return;
     end
-    if (!take) return;
     if (model_gap) begin
       gaps_seen++;
       model_gap = 1'b0;
@@ -161,19 +296,50 @@ module arl_tb_scrubber;
       boundaries_seen++;
       model_addr = 0;
       model_table++;
-      if (model_table == walk_model.size()) begin
-        model_table = 0;
-        model_passes++;
-      end
+      if (model_table == walk_model.size()) model_table = 0;
     end
+  endtask
+  // Held-table stress: one pass over the held tables from their first word, with the units
+  // ready for a share of the cycles and busy in bursts
+  task automatic held_pass(input int unsigned ready_percent, input int unsigned take_percent,
+                           input bit bursts);
+    int unsigned start_passes;
+    int unsigned cycles;
+    unit_ready_percent = ready_percent;
+    unit_bursts = bursts;
+    sequencer_cycle(1'b0, 1'b1, 8'h90, 0);
+    // Reads before the seek drain first, and the pass check starts with an empty hold
+    while (model_outstanding != 0) sequencer_cycle(1'b0, 1'b0, '0, 0);
+    taken_words.delete();
+    pass_check = 1'b1;
+    start_passes = model_passes;
+    cycles = 0;
+    while (model_passes == start_passes && cycles < 2000000) begin
+      sequencer_cycle(($urandom % 100) < take_percent, 1'b0, '0, 0);
+      cycles++;
+    end
+    pass_check = 1'b0;
+    if (model_passes == start_passes) fail("held pass did not complete");
+    $display("held pass: ready %0d%%, slots %0d%%: %0d cycles, %0d blocked slots, %0d outstanding at most",
+             ready_percent, take_percent, cycles, blocked_seen, most_outstanding);
   endtask
 
   task automatic run_sequencer();
+    int unsigned blocked_before;
     build_walk_model();
     model_table = 0;
     model_addr = 0;
     model_passes = 0;
     model_gap = 1'b0;
+    model_outstanding = 0;
+    model_restart = 1'b0;
+    report_taken = 1'b0;
+    report_pass = 1'b0;
+    unit_busy_cycles = 0;
+    unit_ready_percent = 70;
+    unit_bursts = 1'b1;
+    pass_check = 1'b0;
+    foreach (chain[index]) chain[index] = none_target();
 
     // Random takes from reset
     repeat (3000) sequencer_cycle(($urandom % 3) != 0, 1'b0, '0, 0);
@@ -187,7 +353,7 @@ module arl_tb_scrubber;
     // Two full wraps of the last table, and a seek to an unknown table and beyond a depth
     repeat (2) begin
       sequencer_cycle(1'b0, 1'b1, 8'hA1, 4090);
-      repeat (20) sequencer_cycle(1'b1, 1'b0, '0, 0);
+      repeat (200) sequencer_cycle(1'b1, 1'b0, '0, 0);
     end
     sequencer_cycle(1'b0, 1'b1, 8'h55, 7);
     repeat (5) sequencer_cycle(1'b1, 1'b0, '0, 0);
@@ -197,12 +363,35 @@ module arl_tb_scrubber;
     repeat (5) sequencer_cycle(1'b1, 1'b1, 8'h60, 5);
     repeat (9) sequencer_cycle(1'b1, 1'b0, '0, 0);
 
-    if (boundaries_seen < walk_model.size() || model_passes < 2 || gaps_seen == 0) begin
-      fail($sformatf("sequencer walk too short: %0d boundaries, %0d passes", boundaries_seen,
-           model_passes));
+    // Seeks among the held tables while reads are outstanding
+    repeat (20) begin
+      sequencer_cycle(1'b1, 1'b1, walk_model[held_first + $urandom % 6].id, $urandom % 4096);
+      repeat ($urandom % 120) sequencer_cycle(($urandom % 4) != 0, 1'b0, '0, 0);
     end
-    $display("sequencer: %0d reads, %0d gaps, %0d table boundaries, %0d passes", reads_seen,
-             gaps_seen, boundaries_seen, model_passes);
+
+    // Quiet block, a scrub slot in every cycle: the chain's round trip must not block a slot
+    blocked_before = blocked_seen;
+    held_pass(100, 100, 1'b0);
+    if (blocked_seen != blocked_before) begin
+      fail($sformatf("%0d slots blocked with the units always ready", blocked_seen - blocked_before));
+    end
+    // Busy units: the pass is longer and every word is still read once
+    held_pass(30, 100, 1'b1);
+    held_pass(5, 60, 1'b1);
+
+    if (boundaries_seen < walk_model.size() || model_passes < 5 || gaps_seen == 0
+        || passes_checked != 3 || blocked_seen == 0 || most_outstanding != HeldLimit) begin
+      fail($sformatf("sequencer walk too short: %0d boundaries, %0d passes, %0d checked, %0d blocked, %0d outstanding",
+           boundaries_seen, model_passes, passes_checked, blocked_seen, most_outstanding));
+    end
+    // Drain, so every read that the scrubber issued has been taken once
+    unit_ready_percent = 100;
+    repeat (200) sequencer_cycle(1'b0, 1'b0, '0, 0);
+    if (model_outstanding != 0 || waiting.size() != 0) begin
+      fail($sformatf("%0d reads outstanding after the drain", model_outstanding));
+    end
+    $display("sequencer: %0d reads, %0d gaps, %0d blocked, %0d table boundaries, %0d passes, %0d held reads taken",
+             reads_seen, gaps_seen, blocked_seen, boundaries_seen, model_passes, held_reads_taken);
   endtask
 
   // -----------------------------------------------------------------------------------------------
@@ -212,6 +401,7 @@ module arl_tb_scrubber;
   access_slot_t access;
   logic read_allowed;
   logic write_allowed;
+  logic read_dead;
   logic [1:0] touch_valid;
   logic [1:0][PortAddrWidth-1:0] touch_addr;
   logic port_mem_read;
@@ -234,6 +424,7 @@ module arl_tb_scrubber;
       .access        (access),
       .read_allowed  (read_allowed),
       .write_allowed (write_allowed),
+      .read_dead     (read_dead),
       .touch_valid   (touch_valid),
       .touch_addr    (touch_addr),
       .port_mem_read (port_mem_read),
@@ -291,6 +482,7 @@ module arl_tb_scrubber;
   typedef struct {
     int unsigned addr;
     int unsigned damage;
+    bit dead;
     bit dirty;
     longint edge_read;
   } read_model_t;
@@ -299,6 +491,9 @@ module arl_tb_scrubber;
   bit model_held;
   int unsigned model_held_addr;
   logic [PortCode-1:0] model_held_code;
+  logic [PortCode-1:0] zero_code;
+  bit model_held_clear;
+  int unsigned dead_clears;
   ecc_event_t expected_event[longint];
   longint edge_now;
   int unsigned port_reads;
@@ -322,8 +517,12 @@ module arl_tb_scrubber;
     bit expect_write;
     bit touched_now[int unsigned];
 
+    encoder_data = '0;
+    #1;
+    zero_code = encoder_code;
     for (int unsigned addr = 0; addr < PortDepth; addr++) begin
-      new_clean_word(addr);
+      // A word still held from the last run keeps its value, so its write-back stays valid
+      if (!(model_held && addr == model_held_addr)) new_clean_word(addr);
       memory[addr] = clean[addr];
       damage[addr] = 0;
       if (stream_mode) damage_word(addr, 1);
@@ -368,6 +567,7 @@ module arl_tb_scrubber;
       end
       access = next_access;
       read_allowed = stream_mode || (($urandom % 8) != 0);
+      read_dead = !stream_mode && (($urandom % 3) == 0);
       write_allowed = stream_mode || (($urandom % 6) != 0);
 
       // The owner writes only in a slot that uses the memory, a pending entry can come any time
@@ -402,7 +602,7 @@ module arl_tb_scrubber;
         fail($sformatf("cycle %0d: write-back of %0d, expected %0d", cycle, port_mem_addr,
              model_held_addr));
       end
-      if (port_mem_write && port_mem_wdata !== clean[port_mem_addr]) begin
+      if (port_mem_write && port_mem_wdata !== clean[port_mem_addr] && !model_held_clear) begin
         fail($sformatf("cycle %0d: write-back puts an old word over word %0d", cycle,
              port_mem_addr));
       end
@@ -415,7 +615,7 @@ module arl_tb_scrubber;
       if (expect_read) begin
         int unsigned word = next_access.target.addr;
         ecc_event_t expected = '0;
-        reads.push_back('{word, damage[word], 1'b0, edge_now});
+        reads.push_back('{word, damage[word], read_dead, 1'b0, edge_now});
         if (damage[word] != 0) begin
           expected.corrected = damage[word] == 1;
           expected.uncorrectable = damage[word] == 2;
@@ -429,6 +629,10 @@ module arl_tb_scrubber;
         uncorrectable_reads += int'(damage[word] == 2);
       end
       if (port_mem_write) begin
+        if (model_held_clear) begin
+          clean[port_mem_addr] = zero_code;
+          dead_clears++;
+        end
         memory[port_mem_addr] = port_mem_wdata;
         damage[port_mem_addr] = 0;
         writebacks++;
@@ -453,7 +657,8 @@ module arl_tb_scrubber;
       // at this edge
       while (reads.size() != 0 && edge_now - reads[0].edge_read == 3) begin
         read_model_t done = reads.pop_front();
-        if (done.damage != 1) continue;
+        // A dead uncorrectable word is held as the cleared word
+        if (done.damage == 0 || (done.damage == 2 && !done.dead)) continue;
         if (done.dirty) begin
           drops_by_touch++;
         end else if (model_held) begin
@@ -461,7 +666,8 @@ module arl_tb_scrubber;
         end else begin
           model_held = 1'b1;
           model_held_addr = done.addr;
-          model_held_code = clean[done.addr];
+          model_held_code = (done.damage == 2) ? zero_code : clean[done.addr];
+          model_held_clear = done.damage == 2;
         end
       end
     end
@@ -469,11 +675,15 @@ module arl_tb_scrubber;
 
   initial begin
     fe_scrubber_take = 1'b0;
+    alloc_hold_taken = 1'b0;
+    stats_hold_taken = 1'b0;
+    tap_hold_target = '{table_id: table_id_t'(ScrubTableNone), addr: '0};
     regs_scrubber_seek = 1'b0;
     regs_scrubber_seek_target = '0;
     access = '0;
     read_allowed = 1'b0;
     write_allowed = 1'b0;
+    read_dead = 1'b0;
     touch_valid = '0;
     touch_addr = '0;
     encoder_data = '0;
@@ -491,10 +701,11 @@ module arl_tb_scrubber;
       if (memory[addr] !== clean[addr]) fail($sformatf("stream: word %0d not written back", addr));
     end
 
-    $display("port: %0d reads, %0d corrected, %0d uncorrectable, %0d write-backs, %0d dropped by a touch, %0d not held",
-             port_reads, corrected_reads, uncorrectable_reads, writebacks, drops_by_touch,
-             drops_by_busy);
-    if (writebacks < 100 || drops_by_touch < 10 || uncorrectable_reads < 100) begin
+    $display("port: %0d reads, %0d corrected, %0d uncorrectable, %0d write-backs, %0d dead words cleared, %0d dropped by a touch, %0d not held",
+             port_reads, corrected_reads, uncorrectable_reads, writebacks, dead_clears,
+             drops_by_touch, drops_by_busy);
+    if (writebacks < 100 || drops_by_touch < 10 || uncorrectable_reads < 100 || dead_clears < 50)
+    begin
       fail("port stimulus too weak");
     end
     if (failures == 0) begin

@@ -2,6 +2,7 @@ rtl/arl_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
+rtl/arl_scrub_hold.sv
 rtl/arl_scrubber.sv
 dv/checkers/arl_scrubber_checker.sv
 dv/unit/scrubber/arl_tb_scrubber.sv

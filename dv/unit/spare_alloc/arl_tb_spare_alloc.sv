@@ -83,6 +83,8 @@ module arl_tb_spare_alloc;
   logic init_done;
   ecc_event_t ecc_event;
   scrub_target_t tap_alloc_target;
+  access_slot_t hold_alloc_access;
+  logic alloc_hold_taken;
   ecc_event_t scrub_event;
   logic [SparePageWidth:0] regs_pool_size;
 
@@ -105,7 +107,8 @@ module arl_tb_spare_alloc;
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
-      .tap_alloc_target        (tap_alloc_target),
+      .hold_alloc_access       (hold_alloc_access),
+      .alloc_hold_taken        (alloc_hold_taken),
       .init_done               (init_done),
       .ecc_event               (ecc_event),
       .scrub_event             (scrub_event)
@@ -561,12 +564,7 @@ module arl_tb_spare_alloc;
     walker_alloc_grace_end = 1'b0;
     cp_alloc_release = '0;
     tap_alloc_target = '{table_id: table_id_t'(ScrubTableNone), addr: '0};
-    if (background_scrub && $urandom_range(1) == 0) begin
-      tap_alloc_target = '{
-          table_id: table_id_t'({UnitAlloc, 4'($urandom_range(3))}),
-          addr: TableWriteAddrWidth'($urandom_range(Blocks - 1))
-      };
-    end
+    if (background_scrub && $urandom_range(1) == 0) tap_alloc_target = background_target();
   endtask
 
   task automatic idle(int cycles);
@@ -1042,22 +1040,22 @@ module arl_tb_spare_alloc;
       scrub_events.push_back(scrub_event);
     end
     if (rst_n && (ecc_event.corrected || ecc_event.uncorrectable)) owner_events.push_back(ecc_event);
-    if (rst_n && u_alloc.u_blocks.u_scrub_port.port_mem_write) begin
-      state_written_back[u_alloc.u_blocks.u_scrub_port.port_mem_addr] = 1'b1;
+    if (rst_n && u_alloc.u_blocks.u_state.u_scrub_port.port_mem_write) begin
+      state_written_back[u_alloc.u_blocks.u_state.u_scrub_port.port_mem_addr] = 1'b1;
     end
-    if (rst_n && u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_write) begin
-      ring_written_back[0][u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    if (rst_n && u_alloc.gen_fifo[0].u_fifo.u_ring.u_scrub_port.port_mem_write) begin
+      ring_written_back[0][u_alloc.gen_fifo[0].u_fifo.u_ring.u_scrub_port.port_mem_addr] = 1'b1;
     end
-    if (rst_n && u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_write) begin
-      ring_written_back[1][u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    if (rst_n && u_alloc.gen_fifo[1].u_fifo.u_ring.u_scrub_port.port_mem_write) begin
+      ring_written_back[1][u_alloc.gen_fifo[1].u_fifo.u_ring.u_scrub_port.port_mem_addr] = 1'b1;
     end
-    if (rst_n && u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_write) begin
-      ring_written_back[2][u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_addr] = 1'b1;
+    if (rst_n && u_alloc.gen_fifo[2].u_fifo.u_ring.u_scrub_port.port_mem_write) begin
+      ring_written_back[2][u_alloc.gen_fifo[2].u_fifo.u_ring.u_scrub_port.port_mem_addr] = 1'b1;
     end
-    if (rst_n && (u_alloc.u_blocks.u_scrub_port.port_mem_read
-        || u_alloc.gen_fifo[0].u_fifo.u_scrub_port.port_mem_read
-        || u_alloc.gen_fifo[1].u_fifo.u_scrub_port.port_mem_read
-        || u_alloc.gen_fifo[2].u_fifo.u_scrub_port.port_mem_read)) begin
+    if (rst_n && (u_alloc.u_blocks.u_state.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[0].u_fifo.u_ring.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[1].u_fifo.u_ring.u_scrub_port.port_mem_read
+        || u_alloc.gen_fifo[2].u_fifo.u_ring.u_scrub_port.port_mem_read)) begin
       scrub_reads++;
     end
   end
@@ -1083,34 +1081,35 @@ module arl_tb_spare_alloc;
   );
 
   function automatic logic [StateCodeWidth-1:0] state_word(int block);
-    return u_alloc.u_blocks.u_state.gen_behavioral.mem[block];
+    return u_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[block];
   endfunction
 
   task automatic set_state_word(int block, logic [StateCodeWidth-1:0] word);
     /*verilator no_inline_task*/
-    u_alloc.u_blocks.u_state.gen_behavioral.mem[block] = word;
+    u_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[block] = word;
   endtask
 
   function automatic logic [EntryCodeWidth-1:0] ring_word(int level, int addr);
     case (level)
-      0: return u_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr];
-      1: return u_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr];
-      default: return u_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr];
+      0: return u_alloc.gen_fifo[0].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr];
+      1: return u_alloc.gen_fifo[1].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr];
+      default: return u_alloc.gen_fifo[2].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr];
     endcase
   endfunction
 
   task automatic set_ring_word(int level, int addr, logic [EntryCodeWidth-1:0] word);
     /*verilator no_inline_task*/
     case (level)
-      0: u_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
-      1: u_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
-      default: u_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr] = word;
+      0: u_alloc.gen_fifo[0].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = word;
+      1: u_alloc.gen_fifo[1].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = word;
+      default: u_alloc.gen_fifo[2].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = word;
     endcase
   endtask
 
   // Scrub slot naming one word, at the tap for one cycle
   task automatic scrub_once(logic [7:0] table_id, int addr);
     /*verilator no_inline_task*/
+    while (u_hold.count_q != 0) tick();
     tick();
     tap_alloc_target = '{table_id: table_id_t'(table_id), addr: TableWriteAddrWidth'(addr)};
   endtask
@@ -1417,6 +1416,8 @@ module arl_tb_spare_alloc;
     if (scrub_reads < 10000) fail($sformatf("only %0d scrub reads under traffic", scrub_reads));
     directed_scrub();
     check_quiet("scrub");
+    directed_dead_ring();
+    check_quiet("scrub, dead ring word");
 
     // Conservation: give everything back and check that every block can be granted again
     release_all(100);
@@ -1424,6 +1425,8 @@ module arl_tb_spare_alloc;
     if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
     fill_all();
     check_quiet("refilled");
+    directed_scrub_bursts();
+    check_quiet("scrub under bursts");
   endtask
 
   task automatic run_small_pool();
@@ -1432,6 +1435,8 @@ module arl_tb_spare_alloc;
     check_quiet("small pool, stale");
     directed_software_blocks();
     check_quiet("small pool, software blocks");
+    directed_dead_state();
+    check_quiet("small pool, dead state words");
     random_traffic(300);
     check_quiet("small pool, random");
     directed_wait();
@@ -1512,6 +1517,8 @@ module arl_tb_spare_alloc;
       early_settles++;
     end
   end
+
+  `include "arl_tb_spare_alloc_scrub.svh"
 
   // Watchdog
   initial begin

@@ -28,16 +28,39 @@ module arl_tb_vrf_stats;
   logic init_done;
   ecc_event_t ecc_event;
   ecc_event_t scrub_event;
+  access_slot_t hold_stats_access;
+  logic stats_hold_taken;
 
   arl_vrf_stats u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .tap_slot           (tap_slot),
+      .hold_stats_access  (hold_stats_access),
+      .stats_hold_taken   (stats_hold_taken),
       .regs_stats_request (regs_stats_request),
       .stats_regs_snapshot(stats_regs_snapshot),
       .init_done          (init_done),
       .ecc_event          (ecc_event),
       .scrub_event        (scrub_event)
+  );
+
+  // Scrub hold between the tap and the statistics, as in the block. Nothing else takes a read,
+  // and the scrubber's reports are not used.
+  access_slot_t tap_access;
+  logic hold_scrubber_taken;
+  logic hold_scrubber_pass;
+
+  assign tap_access = access_slot_of(tap_slot.kind, tap_slot.key[ScrubTargetWidth-1:0]);
+
+  arl_scrub_hold u_hold (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tap_hold_target    (tap_access.target),
+      .alloc_hold_taken   (1'b0),
+      .stats_hold_taken   (stats_hold_taken),
+      .hold_unit_access   (hold_stats_access),
+      .hold_scrubber_taken(hold_scrubber_taken),
+      .hold_scrubber_pass (hold_scrubber_pass)
   );
 
   // Failure reporting
@@ -372,6 +395,7 @@ module arl_tb_vrf_stats;
     int unsigned copy;
     int unsigned vrf;
     logic twice;
+    logic live;
     logic [CodeWidth-1:0] clean;
     logic [CodeWidth-1:0] planted;
   } plant_t;
@@ -385,6 +409,7 @@ module arl_tb_vrf_stats;
     item.copy = copy;
     item.vrf = vrf;
     item.twice = twice;
+    item.live = u_dut.copy_current_q[vrf] == 1'(copy);
     item.clean = copy_word(copy, vrf);
     item.planted = item.clean;
     item.planted[first] ^= 1'b1;
@@ -506,22 +531,33 @@ module arl_tb_vrf_stats;
         fail($sformatf("copy %0d VRF %0d: corrected word not written back",
                        plants[index].copy, plants[index].vrf));
       end
-      if (plants[index].twice && now !== plants[index].planted) begin
-        fail($sformatf("copy %0d VRF %0d: uncorrectable word was rewritten",
+      // The copy that does not hold the VRF's counts is cleared, the other one is left
+      if (plants[index].twice && plants[index].live && now !== plants[index].planted) begin
+        fail($sformatf("copy %0d VRF %0d: uncorrectable live word was rewritten",
+                       plants[index].copy, plants[index].vrf));
+      end
+      if (plants[index].twice && !plants[index].live && now !== zero_code) begin
+        fail($sformatf("copy %0d VRF %0d: uncorrectable dead word was not cleared",
                        plants[index].copy, plants[index].vrf));
       end
       if (plants[index].twice) set_copy_word(plants[index].copy, plants[index].vrf,
                                              plants[index].clean);
     end
+    residual_left = 0;
     foreach (residual[index]) begin
       int unsigned found = 0;
+      int unsigned left;
+      // The first walk cleared every uncorrectable word in a copy without its VRF's counts
+      left = int'(residual[index].uncorrectable && u_dut.copy_current_q[residual[index].addr]
+          == 1'(residual[index].table_id.mem - MemStatsCopyFirst));
+      residual_left += left;
       foreach (scrub_events[event_index]) begin
         if (scrub_events[event_index].table_id == residual[index].table_id
             && scrub_events[event_index].addr == residual[index].addr) begin
           found++;
         end
       end
-      if (found != int'(residual[index].uncorrectable)) begin
+      if (found != left) begin
         fail($sformatf("table %h word %0d: %0d events on the second walk", residual[index].table_id,
                        residual[index].addr, found));
       end
@@ -539,6 +575,89 @@ module arl_tb_vrf_stats;
       step('0, 1'b0, 0, 1'b0);
     end
     drain();
+  endtask
+
+  // Cleared word of zero counts, as the scrub port writes back a dead uncorrectable word
+  logic [CodeWidth-1:0] zero_code;
+  vrf_counters_t zero_counters;
+
+  arl_secded_enc #(
+      .DataWidth($bits(vrf_counters_t))
+  ) u_zero_enc (
+      .data(zero_counters),
+      .code(zero_code)
+  );
+
+  assign zero_counters = '0;
+
+  // One scrub pass over a few words: each named once, at full lookup rate on other VRFs. The
+  // hold expects walk order, so each word goes alone once the hold is empty.
+  task automatic scrub_words(input int unsigned copies[$], input int unsigned vrfs[$]);
+    foreach (vrfs[index]) begin
+      while (u_hold.count_q != 0) step(lookup_slot($urandom_range(0, 1023)), 1'b0, 0, 1'b0);
+      step(scrub_slot(copy_table(copies[index]), vrfs[index]), 1'b0, 0, 1'b0);
+      repeat (3) step(lookup_slot($urandom_range(0, 1023)), 1'b0, 0, 1'b0);
+      step(scrub_slot(ScrubTableNone, 0), 1'b0, 0, 1'b0);
+    end
+    while (u_hold.count_q != 0) step(lookup_slot($urandom_range(0, 1023)), 1'b0, 0, 1'b0);
+    drain();
+    idle(8);
+  endtask
+
+  // An uncorrectable word in the copy that an idle VRF no longer counts in gives one event and
+  // is cleared. The same word in the copy that holds the counts is live and gives an event on
+  // every pass.
+  task automatic scrub_case_dead();
+    int unsigned copies[$];
+    int unsigned vrfs[$];
+    int unsigned events[$];
+    drain();
+    plants.delete();
+    for (int unsigned index = 0; index < 6; index++) begin
+      int unsigned vrf;
+      vrf = 3000 + 17 * index;
+      // Two counts, so the old copy holds an earlier word of the VRF
+      snapshot(vrf, 1'b0);
+      snapshot(vrf, 1'b0);
+      copies.push_back(index < 4 ? !u_dut.copy_current_q[vrf] : u_dut.copy_current_q[vrf]);
+      vrfs.push_back(vrf);
+      plant(copies[index], vrf, 1'b1);
+      events.push_back(0);
+    end
+    scrub_events.delete();
+    for (int unsigned pass_index = 0; pass_index < 3; pass_index++) begin
+      scrub_words(copies, vrfs);
+      foreach (scrub_events[event_index]) begin
+        foreach (plants[index]) begin
+          if (scrub_event_of(scrub_events[event_index], copies[index], vrfs[index], 1'b1)) begin
+            events[index]++;
+          end
+        end
+      end
+      if (scrub_events.size() != ((pass_index == 0) ? 6 : 2)) begin
+        fail($sformatf("dead words, pass %0d: %0d scrub events", pass_index + 1,
+                       scrub_events.size()));
+      end
+      scrub_events.delete();
+    end
+    foreach (plants[index]) begin
+      logic [CodeWidth-1:0] now;
+      now = copy_word(copies[index], vrfs[index]);
+      if (plants[index].live != (index >= 4)) fail("dead words: planted in the wrong copy");
+      if (!plants[index].live && (events[index] != 1 || now !== zero_code)) begin
+        fail($sformatf("dead copy %0d of VRF %0d: %0d events in three passes, cleared %b",
+                       copies[index], vrfs[index], events[index], now === zero_code));
+      end
+      if (plants[index].live && (events[index] != 3 || now !== plants[index].planted)) begin
+        fail($sformatf("live copy %0d of VRF %0d: %0d events in three passes, kept %b",
+                       copies[index], vrfs[index], events[index], now === plants[index].planted));
+      end
+      set_copy_word(copies[index], vrfs[index], plants[index].clean);
+    end
+    // The cleared words count from zero once their copy holds the VRF again
+    foreach (vrfs[index]) snapshot(vrfs[index], 1'b1);
+    plants.delete();
+    $display("scrub dead words: 4 old copies cleared after one event each, 2 live words kept");
   endtask
 
   // A write of the word after the scrub read drops the write-back. The stale copy of a VRF is
@@ -789,6 +908,7 @@ module arl_tb_vrf_stats;
     // Scrub reads and write-backs in the cycles that counting leaves free
     scrub_case_walk();
     scrub_case_touch();
+    scrub_case_dead();
 
     // Snapshots back to back at full rate
     snapshot_case_three();

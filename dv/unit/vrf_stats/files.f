@@ -3,6 +3,7 @@ rtl/arl_stats_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
+rtl/arl_scrub_hold.sv
 rtl/arl_sram_sp.sv
 rtl/arl_vrf_stats.sv
 dv/checkers/arl_scrubber_checker.sv
