@@ -557,20 +557,20 @@ task automatic alloc_stats_access(int table_id, int addr, bit write, inout logic
   if (!write) row = '0;
   case (table_id)
     AllocStateTable: begin
-      if (write) u_dut.u_spare_alloc.u_blocks.u_state.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.u_blocks.u_state.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_alloc.u_blocks.u_state.gen_behavioral.mem[addr]);
+      if (write) u_dut.u_spare_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[addr]);
     end
     AllocFifoTable + 0: begin
-      if (write) u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.gen_behavioral.mem[addr]);
+      if (write) u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.u_sram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr]);
     end
     AllocFifoTable + 1: begin
-      if (write) u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.gen_behavioral.mem[addr]);
+      if (write) u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.u_sram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[1].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr]);
     end
     AllocFifoTable + 2: begin
-      if (write) u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.gen_behavioral.mem[addr]);
+      if (write) u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.u_sram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_alloc.gen_fifo[2].u_fifo.u_ring.u_sram.gen_behavioral.mem[addr]);
     end
     StatsCopyTable + 0: begin
       if (write) u_dut.u_vrf_stats.g_copy[0].u_counter_ram.gen_behavioral.mem[addr] = row[$bits(u_dut.u_vrf_stats.g_copy[0].u_counter_ram.gen_behavioral.mem[0])-1:0];

@@ -5,4 +5,5 @@ rtl/arl_scrub_port.sv
 rtl/arl_scrub_hold.sv
 rtl/arl_scrubber.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrub_hold_checker.sv
 dv/unit/scrubber/arl_tb_scrubber.sv

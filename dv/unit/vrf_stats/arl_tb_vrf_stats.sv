@@ -279,8 +279,11 @@ module arl_tb_vrf_stats;
     slot = lookup_slot($urandom_range(0, Vrfs - 1));
     slot.kind = slot_kind_e'($urandom_range(0, 7));
     if (slot.kind == SlotLookup) slot.kind = SlotIdle;
-    // Scrub targets in the statistics tables come only from the scrub cases below
-    if (slot.key[31:28] == UnitStats) slot.key[31:24] = ScrubTableNone;
+    // Scrub targets in the statistics tables come only from the scrub cases below, and the
+    // allocator tables, whose reads nothing here takes, are never named
+    if (slot.key[31:28] == UnitStats || slot.key[31:28] == UnitAlloc) begin
+      slot.key[31:24] = ScrubTableNone;
+    end
     return slot;
   endfunction
 
