@@ -169,13 +169,13 @@ yet.
    * - 22
      - VRF 7 counts a lookup whose read finds an uncorrectable word in copy 0, which gives the one event that the interface allows. The word is written back as decoded into copy 1, and VRF 7 then sees no traffic. The bad word stays in copy 0, which no count reads, and the scrubber reads it in every pass, so ECC_UNCORRECTABLE, IRQ_STATUS.ecc and an error-log entry for table 0xA0 come back every pass until reset. A snapshot with clear cannot be relied on to rewrite copy 0, because its write goes to whichever copy is not read in that cycle, and tables 0x90 to 0xA1 cannot be named in a table write. The same holds for the state word of a block in a software page, which the allocator never writes, and for a ring position behind the read pointer, which is written again only when the write pointer comes round to it.
      - low
-     - Open. After an uncorrectable scrub read of a word that holds no live data, the port writes back the cleared word (zero data with its check bits), and the event is logged once. Such words are a counter word in the copy that copy_current_q does not name, a ring position outside read_ptr_q to write_ptr_q - 1, and the state word of a block in a software page or in a page that no level holds. A touch between the read and the write-back drops it as for any other write-back.
-     - Planned: the vrf_stats unit test leaves an uncorrectable word in the old copy of an idle VRF and runs three scrub passes, and the spare_alloc unit test does the same with a ring position behind the read pointer and a state word in a software page. Each case must give exactly one uncorrectable event, and the later passes must read the word clean.
+     - After an uncorrectable scrub read of a word that holds no live data, the port writes back the cleared word (zero data with its check bits), and the event is logged once. Such words are a counter word in the copy that copy_current_q does not name, a ring position outside the ram_count_q positions from read_ptr_q on, and the state word of a block in a software page or in a page that no level holds, each judged in the cycle of the read. A state word of a page that no level holds is dead because such a page has no owned block and keeps its generation outside the word. A touch between the read and the write-back drops it as for any other write-back.
+     - The vrf_stats unit test leaves an uncorrectable word in the old copy of four idle VRFs and in the current copy of two and runs three scrub passes: one event and a cleared word for each old copy, an event in every pass for each current copy. The spare_alloc unit test does the same with a ring position behind the read pointer, a state word in a software page and one in a pool page that no level holds (one event, cleared, later passes clean), and a free block's state word in a held page (left). The scrubber unit test checks the cleared write-back of the port against its model.
    * - 23
      - The lookup port is idle with SCRUB_INTERVAL[8] set, so every cycle is a scrub slot, and the walk is at the start of table 0x90. A commit then releases 1,024 blocks, one per cycle, and each release reads the state RAM. The target of a state word is held only until the scrub slot of the next word two cycles later, so about 512 state words go unread, and SCRUB_PASSES still counts the pass. With SCRUB_INTERVAL = 16 the same commit skips 32 words, and a stale drain, which reads its FIFO ring in every cycle, skips ring positions in the same way. A word skipped in one pass collects upsets over two passes, so the rule that a state word needs two upsets within one pass to be lost does not hold.
      - low
-     - Open. The allocator and the statistics report when they take a held scrub read, and the scrubber moves past a word of tables 0x90 to 0xA1 only then, so the next scrub slot names the same word again. Bursts of releases or pops then lengthen the pass, and every word is still read once in it.
-     - Planned: the spare_alloc unit test sends a release in every cycle and runs a drain of 4,000 stale entries while the scrub target walks the state RAM and a ring, and checks that every word is read once per pass.
+     - One scrub hold in front of the allocator and the statistics queues the reads of tables 0x90 to 0xA1 in walk order, and each unit reports when it takes the oldest one. The scrubber keeps at most 32 such reads outstanding and otherwise launches scrub slots that name no table, which covers the round trip of a quiet block, and after a seek it waits until they are all taken. SCRUB_PASSES counts a pass when the read of the last word of table 0xA1 is taken. Bursts of releases or pops then lengthen the pass, and every word is still read once in it.
+     - The spare_alloc unit test sends 3,000 releases back to back and then drains about 7,800 stale entries with a release in every cycle, while the scrub walk covers the state RAM and level 1's ring, and checks that every word is read exactly once. The scrubber unit test runs the scrubber and the hold behind a 48-cycle slot chain through three passes of the held tables, with the units always ready (no slot held back), ready 30% and 5% of the cycles with busy bursts, and seeks among the held tables, checking every target, every presented read and that each word is read once per pass.
    * - 24
      - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
      - low

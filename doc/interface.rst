@@ -456,13 +456,26 @@ Scrubber
 The scrubber reads every SECDED word of the block in the order of the table below, each table
 from address 0 to its last word, and then starts again. A word with a correctable error is
 written back corrected. An uncorrectable word is logged and left, and the next lookup that reads
-it ends with status error as before. A word that holds no live data is the exception: the
-statistics counter words of the copy that counts do not read at that time, a recycle FIFO ring
-position outside the entries that the ring holds, and the state word of a block in a software
-page or in a page that no level holds. After an uncorrectable scrub read of such a word the
-scrubber writes back the cleared word (zero data with its check bits), so the event is logged
-once. A write that touches the word between the read and the write-back cancels the write-back,
-as for any other write-back. The page owner table has no SECDED and is not scrubbed.
+it ends with status error as before. A word that holds no live data is the exception. After an
+uncorrectable scrub read of such a word the scrubber writes back the cleared word (zero data with
+its check bits), so the event is logged once and later passes read it clean. A write that touches
+the word between the read and the write-back cancels the write-back, as for any other write-back.
+Whether a word holds live data is decided in the cycle of the scrub read:
+
+* a statistics counter word is dead when the other copy holds the VRF's counts;
+* a recycle FIFO ring position is dead when it is not one of the positions from the read pointer
+  on that hold the ring's waiting entries, so the positions of the entries already moved to the
+  head buffer are dead too;
+* an allocator state word is dead when its block is in a software page (at or above
+  SPARE_POOL_SIZE.size_in_effect) or in a pool page that no spare level holds.
+
+The last rule does not depend on the block itself. A pool page goes back to the pool only when
+none of its blocks is live, so every state word of a page that no level holds says not owned, and
+only a settle, which writes the word, makes a block owned again. The cleared word says not owned
+as well, so a release or free of such a block is refused either way. The page generation, which
+decides whether a recycle FIFO entry is stale, is not kept in the state word. The state word of
+a free block in a page that a level holds stays live, and an uncorrectable one there is left. The
+page owner table has no SECDED and is not scrubbed.
 
 ======= ================================ ========================================
 Order   Tables                           Words
@@ -491,16 +504,24 @@ for a write-back, so a pass of the shipped build takes 14,544,896 scrub slots (2
 with every slot given to the scrubber).
 
 The allocator RAMs and the statistics copies are not on the lookup path. They are read when the
-scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free. The
-scrubber moves on from a word of tables 0x90 to 0xA1 only once its unit has taken the read, so a
-scrub slot that comes while the read still waits names the same word again. Bursts of releases,
-FIFO pops or counts therefore lengthen the pass, and every word is still read once in it. The
+scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free.
+Such reads wait in a queue in front of the two units, so the scrubber keeps at most 32 reads of
+tables 0x90 to 0xA1 that their unit has not yet taken. When 32 are outstanding, a scrub slot that
+would read one of these tables names no table instead, and the scrubber stays at the word until a
+read has been taken. Bursts of releases, FIFO pops or counts therefore lengthen the pass, and
+every word is still read once in it. The 32 reads cover the round trip from the launch of a scrub
+slot to the report that its read was taken, so a block with free RAM ports is never held back and
+the pass keeps the length given above. After a write of SCRUB_POSITION the scrubber names no word
+of tables 0x90 to 0xA1 until every read of these tables that it launched before the write has been
+taken. The
 statistics copies are read and written back only in cycles that no lookup count and no snapshot
 needs, so scrubbing never delays or loses a count. The statistics section below gives the pass
 time of the copies under full traffic.
 
-SCRUB_PASSES counts the completed passes and wraps at 2^32. SCRUB_POSITION holds the table id in
-[31:24] and the word address in [23:0] of the next word to read. A write moves the scrubber
+SCRUB_PASSES counts the completed passes and wraps at 2^32. A pass is counted when the read of the
+last word of table 0xA1 (address 0xFFF) has been taken, which is a few tens of cycles after its
+scrub slot was launched. SCRUB_POSITION holds the table id in [31:24] and the word address in
+[23:0] of the next word the scrubber names. A write moves the scrubber
 there, after the byte strobes are applied to the current value. A table id that is not in the
 order above leaves the position unchanged, and an address beyond the table's last word starts the
 table at address 0. Software can use this to scrub a region at once, for example after a

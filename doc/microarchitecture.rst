@@ -186,6 +186,9 @@ Module                       Contents
 ``arl_scrubber``             Scrub walk over every SECDED table, pass count and position
 ``arl_scrub_port``           One per memory in its owner: scrub read, correction and
                              write-back at the memory's access point
+``arl_scrub_hold``           Scrub reads of the allocator and statistics RAMs, waiting until
+                             their unit takes them
+``arl_scrubbed_1r1w``        1R1W RAM of the allocator with its scrub port and port sharing
 ============================ ==================================================================
 
 The units are connected by these paths:
@@ -211,6 +214,12 @@ Path                             From, to                    Contents
 ``scrub_event``                  every memory owner to regs  The same for the owner's scrub reads
 ``scrubber_fe_target``           scrubber to front end       Target of the next scrub slot, taken
                                                              with ``fe_scrubber_take``
+``hold_unit_access``             scrub hold to allocator and Oldest waiting read of tables 0x90 to
+                                 statistics                  0xA1, as an ``access_slot_t``
+``alloc_hold_taken``,            allocator or statistics to  The presented read was taken in this
+``stats_hold_taken``             scrub hold                  cycle
+``hold_scrubber_taken``          scrub hold to scrubber      One read taken, one cycle later
+``hold_scrubber_pass``           scrub hold to scrubber      The taken read was the walk's last word
 ``level_mem_*``, ``mem_level_*`` spare level to spare mem    Node and action read requests and
                                                              responses, with the table-write marker
 ================================ =========================== =====================================
@@ -518,8 +527,9 @@ Port                         Dir  Type                       Use
                                                              the end of init
 ``alloc_regs_stats``         out  ``alloc_stats_t``          Live blocks per level and in total, their
                                                              high-water marks, pages in the pool
-``tap_alloc_target``         in   ``scrub_target_t``         Target of the scrub slot entering the
-                                                             resolver, table 0xFF for any other slot
+``hold_alloc_access``        in   ``access_slot_t``          Oldest waiting scrub read from the scrub
+                                                             hold, table 0xFF when none waits
+``alloc_hold_taken``         out  pulse                      One of the four RAMs read it
 ``init_done``                out  level                      State RAM and FIFO rings cleared, ANDed
                                                              into ``all_init_done``
 ``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs
@@ -595,13 +605,31 @@ than 60 cycles after the settle, and the copy and the writes take at most 12 lis
 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO rings clear in
 128 cycles after reset.
 
-The state RAM and each FIFO ring have an ``arl_scrub_port`` of their own. The allocator registers
-``tap_alloc_target`` and keeps the target until one of the four ports has read it or the next
-scrub slot brings another. A port reads when its owner does not use the read port in that cycle
-and writes back when its owner does not use the write port, with every owner write (state write,
-ring push) as a touch. Because both ports of a 1R1W RAM are shared, an owner read and a scrub
-write-back of the same word may meet. The RAM then returns the old word, which the owner
-corrects like any other read.
+The state RAM and each FIFO ring sit in an ``arl_scrubbed_1r1w``, which adds an
+``arl_scrub_port`` to the RAM. The port reads the read that the scrub hold presents when its owner
+does not use the read port in that cycle, and writes back when its owner does not use the write
+port, with every owner write (state write, ring push) as a touch. Because both ports of a 1R1W
+RAM are shared, an owner read and a scrub write-back of the same word may meet. The RAM then
+returns the old word, which the owner corrects like any other read.
+
+A word is dead to the scrubber, and cleared after an uncorrectable scrub read, as follows. Each
+rule is judged in the cycle of the scrub read from the state named.
+
+* A state word is dead when its block's page is outside ``page_pool_q`` (a software page) or
+  ``page_owned_q`` is clear (no level holds it). Such a page has no owned block, because a page
+  goes back to the pool only when its live count is zero, and only a settle, which writes the
+  word, makes a block owned again. The cleared word reads as not owned, which is what an owner
+  check of the block must find anyway. The page generations and the FIFO entries of a returned
+  page are kept elsewhere (``page_generation_q`` and the rings), so nothing in the word matters.
+  A free block in a page that a level holds is not dead, because the rule looks at pages only.
+* A ring position is dead when it is not among the ``ram_count_q`` positions from ``read_ptr_q``
+  on, which includes the positions of the up to three entries already moved into the head buffer.
+  Only a push, which is a touch, puts an entry there again.
+* A counter word is dead when ``copy_current_q`` of its VRF names the other copy. Only a write to
+  this copy, which is a touch, makes it current again.
+
+A word that turns live after the read is written by its owner first, so the write-back is
+dropped as for a correction.
 
 The spare occupancy registers in ``arl_regs`` keep their own high-water marks of the allocator's
 block counts, because a register write must reset them, and leave the allocator's marks unused.
@@ -632,7 +660,9 @@ its walk, and the front end copies that target into key[31:0] of every scrub slo
 a ``scrub_target_t`` with the table id in [31:24] (the ids of the table-write bus) and the word
 address in [23:0]. Every read slot is followed by a scrub slot whose table id is 0xFF, which names
 no memory. The walk advances when a scrub slot is launched (``fe_scrubber_take``), so a reserved
-scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it.
+scrub slot and an idle cycle that the scheduler turned into a scrub slot are the same to it. The
+exception is a word of tables 0x90 to 0xA1 that would exceed the limit of reads waiting at the
+scrub hold (see below). The slot then names no table and the walk stays.
 
 The reads and writes happen in the memory owners. Each SECDED RAM has an ``arl_scrub_port`` at
 its access point, the same point where a table-write slot writes it, so a scrub slot has the
@@ -642,7 +672,9 @@ an ``access_slot_t`` (free when the kind is idle or scrub, plus the target), and
 #. reads the word when the slot is a scrub slot naming its table;
 #. registers the code in the next cycle, corrects it in the one after, and reports the scrub
    event with table, address and source scrub;
-#. holds a corrected word, re-encoded, in one register;
+#. holds a corrected word, re-encoded, in one register, or the cleared word (zero data with its
+   check bits) after an uncorrectable read of a word that the owner marked dead (``read_dead``)
+   in the read cycle;
 #. writes it back in the next free slot that does not read this memory, which at the latest is
    the empty scrub slot after the next read.
 
@@ -670,10 +702,21 @@ The resolver delays the access slot to its three access points (third cycle for 
 tables, sixth for the member table, eighth for the next-hop table) with a small shift register
 rather than carrying the target in its stage registers.
 
-The allocator and the statistics are not in the slot chain. Both take the scrub target from the
-slot entering the resolver (``spare_slot[SpareLevels]``), hold it until the named RAM has a free
-port, and present it to their ports with ``free`` always set, because no lookup reads these RAMs
-at a fixed point. Their RAMs are:
+The allocator and the statistics are not in the slot chain. ``arl_scrub_hold`` in the top takes
+the scrub target of the slot entering the resolver (``spare_slot[SpareLevels]``), decoded once,
+and queues the reads that name tables 0x90 to 0xA1. It presents the oldest one to both units with
+``free`` always set, because no lookup reads these RAMs at a fixed point, and the unit whose RAM
+reads it reports it taken. The queue is a head target and a count only. The scrubber names these
+words in walk order, so the word behind the head is always the next one of the walk (0x93 word
+8,191 is followed by 0xA0 word 0). The scrubber counts the reads it has launched and not yet seen
+taken, and at ScrubHeldReads (32) it launches scrub slots that name no table and stays at its word.
+After a write of SCRUB_POSITION it names no word of these tables until every earlier read has
+been taken, so the queue never has to jump. The credit comes back two cycles after the read:
+one to register the report in the hold, one for the scrubber's count. The round trip from launch
+to the credit is about 51 cycles, which at one read in every two slots is 26 reads, so 32 never
+holds a quiet block back. The scrubber unit testbench checks this with a 48-cycle slot chain.
+The hold reports a pass to the scrubber when the read of word 4,095 of table 0xA1 is taken, and
+SCRUB_PASSES counts it then. Their RAMs are:
 
 ================================================ ========= ===== =========================
 Instance (under ``arl_top``)                     Table     Data  Code layout
@@ -691,10 +734,11 @@ Instance (under ``arl_top``)                     Table     Data  Code layout
 
 L is the spare level (1 to 3) and C the copy (0 or 1). The row of each RAM is its table address:
 the block number for the state RAM, the ring position for a FIFO, and the VRF for a counter copy.
-In simulation the words are in ``gen_behavioral.mem[row]`` of each wrapper, as for the other
-tables. A FIFO ring holds its waiting entries, apart from the up to three in the head buffer, at
-the positions from ``read_ptr_q`` up to ``write_ptr_q`` - 1 (modulo 8,192), oldest first. The
-other positions hold old entries or the cleared word, and they are scrubbed all the same. Of the
+In simulation the words are in ``gen_behavioral.mem[row]`` of each RAM wrapper, as for the other
+tables, which for the allocator RAMs is ``u_sram`` inside the instance named. A FIFO ring holds
+its waiting entries, apart from the up to three in the head buffer, at the positions from
+``read_ptr_q`` up to ``write_ptr_q`` - 1 (modulo 8,192), oldest first. The other positions hold
+old entries or the cleared word, and they are scrubbed all the same. Of the
 two statistics copies, ``copy_current_q[vrf]`` names the one that holds a VRF's counts.
 
 The error log in ``arl_regs`` takes the unit events and the scrub events of every unit, two
@@ -739,14 +783,16 @@ arriving lookup is then parked. Otherwise the lookup goes ahead, merged with the
 when both are of one VRF, and a cycle without a lookup drains the buffer. The merged count is at
 most two per counter, hence the 2-bit increments.
 
-Each copy has an ``arl_scrub_port`` that sees the copy as busy in a cycle with a read or a write
-to it. A scrub slot at the tap loads ``scrub_target_r``, which lines up with ``op_r`` of the op
-picked in the same cycle. In a cycle without an op in R the write of W leaves free the copy that
-the scrubber wants, which is the pending read's copy, else a copy with a held word. A scrub slot
-usually yields no op, so the pending read runs in the next cycle, and the write-back runs in the
-cycle after the following scrub slot. When a snapshot or a parked count takes the slot instead,
-the read waits for the next free cycle of its copy. The counts and their timing are the same as
-without the scrubber. ECC events of the read-modify-writes carry the copy's table id and the VRF.
+Each copy has an ``arl_scrub_port`` that sees the copy as busy in a cycle with a read or a write to
+it. The scrub hold registers a scrub slot at the tap at the same edge that loads ``op_r`` of the op
+picked in that cycle, so a read that finds the hold empty lines up with that op. Its copy is dead to
+the scrubber when ``copy_current_q`` of its VRF names the other copy, which is a second 4,096-to-1
+select on the hold's VRF. In a cycle without an op in R the write of W leaves free the copy that the
+scrubber wants, which is the pending read's copy, else a copy with a held word. A scrub slot usually
+yields no op, so the pending read runs in the next cycle, and the write-back runs in the cycle after
+the following scrub slot. When a snapshot or a parked count takes the slot instead, the read waits
+for the next free cycle of its copy. The counts and their timing are the same as without the
+scrubber. ECC events of the read-modify-writes carry the copy's table id and the VRF.
 
 
 Memories

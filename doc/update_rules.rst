@@ -206,7 +206,9 @@ Scrubbing
 
 The scrubber walks every RAM word. It reads a word in a slot in which that
 memory is idle, and writes the corrected word back in a later idle slot. An
-uncorrectable scrub read is logged and not written back. The scrubber reads
+uncorrectable scrub read is logged and not written back, unless the word holds
+no live data (see the interface), and then the cleared word is written back
+under the same rule as a corrected one. The scrubber reads
 memory only, never a pending entry of a level controller, so it cannot publish
 a word of an update before write slot A. A write-back is dropped when a write
 slot, a table-write slot or a new pending entry touched the word after the

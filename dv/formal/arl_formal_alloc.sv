@@ -15,7 +15,7 @@ module arl_formal_alloc
     input logic                                     walker_alloc_grace_end,
     input logic                  [SparePageWidth:0] regs_pool_size,
     input alloc_release_t                           cp_alloc_release,
-    input scrub_target_t                            tap_alloc_target
+    input access_slot_t                             hold_alloc_access
 );
 
   typedef enum logic [2:0] {
@@ -40,6 +40,10 @@ module arl_formal_alloc
   logic init_done;
   ecc_event_t ecc_event;
   ecc_event_t scrub_event;
+  // Every presented scrub read is free here, whether taken or not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic alloc_hold_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   arl_spare_alloc u_alloc (
       .clk                     (clk),
@@ -57,7 +61,8 @@ module arl_formal_alloc
       .alloc_cp_report         (alloc_cp_report),
       .alloc_mem_owner_write   (alloc_mem_owner_write),
       .alloc_regs_stats        (alloc_regs_stats),
-      .tap_alloc_target        (tap_alloc_target),
+      .hold_alloc_access       (hold_alloc_access),
+      .alloc_hold_taken        (alloc_hold_taken),
       .init_done               (init_done),
       .ecc_event               (ecc_event),
       .scrub_event             (scrub_event)
@@ -180,7 +185,7 @@ module arl_formal_alloc
   always_comb begin
     assume (!rst_n || init_done
         || (!walker_active && !walker_alloc_grace_end && !cp_alloc_release.valid
-        && tap_alloc_target.table_id == ScrubTableNone));
+        && hold_alloc_access.target.table_id == ScrubTableNone));
   end
 
   // Requests: one per cycle, on the port of their level, at most six per pass

@@ -112,14 +112,4 @@ bind arl_scrub_port arl_scrubber_checker #(
 bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);
 bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);
 
-bind arl_scrub_hold arl_scrub_hold_checker #(
-    .CountWidth(CountWidth)
-) u_scrub_hold_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .arrive          (arrive),
-    .alloc_hold_taken(alloc_hold_taken),
-    .stats_hold_taken(stats_hold_taken),
-    .count_q         (count_q),
-    .hold_unit_access(hold_unit_access)
-);
+bind arl_scrub_hold arl_scrub_hold_checker #(.CountWidth(CountWidth)) u_scrub_hold_checker (.*);

@@ -12,7 +12,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_scrubbed_1r1w.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -22,6 +22,7 @@ rtl/arl_alloc_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
+rtl/arl_scrubbed_1r1w.sv
 rtl/arl_spare_alloc_blocks.sv
 mutant.sv
 
@@ -65,6 +66,7 @@ module arl_miter
     input logic                                        walker_alloc_grace_end,
     input alloc_release_t                              cp_alloc_release,
     input access_slot_t                                scrub_access,
+    input logic                                        scrub_dead,
     input logic                  [              127:0] ram_rdata,
     input logic                                        ram_clear_done
 );
@@ -90,7 +92,7 @@ module arl_miter
       .alloc_cp_report        (gold.alloc_cp_report),
       .blocks_fifo_push       (gold.blocks_fifo_push),
       .blocks_waiting         (gold.blocks_waiting),
-      .scrub_access,
+      .scrub_access, .scrub_dead,
       .init_done              (gold.init_done),
       .ecc_event              (gold.ecc_event),
       .scrub_event            (gold.scrub_event),
@@ -104,7 +106,7 @@ module arl_miter
       .alloc_cp_report        (gate.alloc_cp_report),
       .blocks_fifo_push       (gate.blocks_fifo_push),
       .blocks_waiting         (gate.blocks_waiting),
-      .scrub_access,
+      .scrub_access, .scrub_dead,
       .init_done              (gate.init_done),
       .ecc_event              (gate.ecc_event),
       .scrub_event            (gate.scrub_event),

@@ -38,14 +38,4 @@ bind arl_scrub_port arl_scrubber_checker #(
     .scrub_event   (scrub_event)
 );
 
-bind arl_scrub_hold arl_scrub_hold_checker #(
-    .CountWidth(CountWidth)
-) u_scrub_hold_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .arrive          (arrive),
-    .alloc_hold_taken(alloc_hold_taken),
-    .stats_hold_taken(stats_hold_taken),
-    .count_q         (count_q),
-    .hold_unit_access(hold_unit_access)
-);
+bind arl_scrub_hold arl_scrub_hold_checker #(.CountWidth(CountWidth)) u_scrub_hold_checker (.*);
