@@ -2,10 +2,10 @@
 //
 // These RAMs are off the lookup path, so a scrub slot naming one of them at the tap only queues
 // its read, and the owning unit takes the oldest queued read when its RAM port is free. The
-// scrubber names the words of these tables in walk order and never has more than HeldReads of
-// them queued or in flight, so the queue is a head target and a count: the word behind the head
-// is always the next word of the walk. Each taken read goes back to the scrubber as a credit, and
-// the read of the walk's last word completes the pass.
+// scrubber names these words in walk order and keeps at most ScrubHeldReads of them outstanding,
+// so the queue needs only a head target and a count, the word behind the head being always the
+// next word of the walk. Each taken read goes back to the scrubber as a credit, and the read of
+// the walk's last word completes the pass.
 module arl_scrub_hold
   import arl_pkg::*;
 (
@@ -88,11 +88,11 @@ module arl_scrub_hold
   end
 
   // The units' RAMs have no fixed access point, so every cycle is free for a write-back
-  assign hold_unit_access = '{
-          free: 1'b1,
-          update: 1'b0,
-          target: (count_q != '0) ? head_q
-              : scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)})
-      };
+  always_comb begin
+    hold_unit_access = '{free: 1'b1, update: 1'b0, target: head_q};
+    if (count_q == '0) begin
+      hold_unit_access.target = scrub_target_t'({ScrubTableNone, TableWriteAddrWidth'(0)});
+    end
+  end
 
 endmodule

@@ -25,7 +25,7 @@ module arl_scrub_port #(
     input  logic                                                 read_allowed,
     input  logic                                                 write_allowed,
     // The word read in this cycle holds no live data. Memories on the lookup path have none.
-    input  logic                                                 read_dead      = 1'b0,
+    input  logic                                                 read_dead = 1'b0,
     // Writes and new pending entries of the owner
     input  logic                  [  Touches-1:0]                touch_valid,
     input  logic                  [  Touches-1:0][AddrWidth-1:0] touch_addr,

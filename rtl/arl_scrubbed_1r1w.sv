@@ -12,22 +12,22 @@ module arl_scrubbed_1r1w #(
     localparam int unsigned       CodeWidth = arl_pkg::ecc_code_width(Width),
     localparam int unsigned       AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // Owner ports, code words
-    input  logic                                rd_req,
-    input  logic                [AddrWidth-1:0] rd_addr,
-    output logic                [CodeWidth-1:0] rdata,
-    input  logic                                wr_req,
-    input  logic                [AddrWidth-1:0] wr_addr,
-    input  logic                [CodeWidth-1:0] wdata,
-    input  logic                                clear_start,
-    output logic                                clear_done,
+    input  logic                                  rd_req,
+    input  logic                  [AddrWidth-1:0] rd_addr,
+    output logic                  [CodeWidth-1:0] rdata,
+    input  logic                                  wr_req,
+    input  logic                  [AddrWidth-1:0] wr_addr,
+    input  logic                  [CodeWidth-1:0] wdata,
+    input  logic                                  clear_start,
+    output logic                                  clear_done,
     // Scrub side
-    input  arl_pkg::access_slot_t               scrub_access,
-    input  logic                                scrub_dead,
-    output logic                                scrub_taken,
-    output arl_pkg::ecc_event_t                 scrub_event
+    input  arl_pkg::access_slot_t                 scrub_access,
+    input  logic                                  scrub_dead,
+    output logic                                  scrub_taken,
+    output arl_pkg::ecc_event_t                   scrub_event
 );
 
   logic                 scrub_read;

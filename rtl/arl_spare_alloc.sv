@@ -427,10 +427,11 @@ module arl_spare_alloc
 
   // A block's state word is dead to the scrubber while no level holds its page, software pages
   // included. Its owned flag is clear then, and only a settle, which is a write, sets it again.
+  logic [SparePageWidth-1:0] scrub_page;
   logic state_scrub_dead;
 
-  assign state_scrub_dead = !page_pool_q[block_page(SpareBlockWidth'(scrub_access.target.addr))]
-      || !page_owned_q[block_page(SpareBlockWidth'(scrub_access.target.addr))];
+  assign scrub_page = block_page(SpareBlockWidth'(scrub_access.target.addr));
+  assign state_scrub_dead = !page_pool_q[scrub_page] || !page_owned_q[scrub_page];
 
   // Block state and pass lists
   arl_spare_alloc_blocks u_blocks (

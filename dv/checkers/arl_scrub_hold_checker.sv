@@ -4,13 +4,13 @@ module arl_scrub_hold_checker
 #(
     parameter int unsigned CountWidth = 6
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  arrive,
-    input logic                  alloc_hold_taken,
-    input logic                  stats_hold_taken,
-    input logic [CountWidth-1:0] count_q,
-    input access_slot_t          hold_unit_access
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          arrive,
+    input logic                          alloc_hold_taken,
+    input logic                          stats_hold_taken,
+    input logic         [CountWidth-1:0] count_q,
+    input access_slot_t                  hold_unit_access
 );
 
   // The scrubber's credit limit bounds the queue

@@ -674,6 +674,38 @@ task automatic scrub_leaves(int table_id, int addr, string what);
   u_cpu.reg_write(RegIrqStatus, IrqEcc);
 endtask
 
+// An uncorrectable word that holds no live data is logged once and written back cleared (zero
+// data with zero check bits), and the next scrub of it finds nothing
+task automatic scrub_clears(int table_id, int addr, string what);
+  /*verilator no_inline_task*/
+  logic [1023:0] clean;
+  logic [1023:0] bad;
+  logic [1023:0] row;
+  logic [31:0] count;
+  bit found;
+  clear_ecc_counters();
+  u_cpu.reg_write(RegIrqStatus, IrqEcc);
+  plant_scrub_error(table_id, addr, 2, clean, bad, found);
+  if (!found) return;
+  scrub_word(table_id, addr, 1, what);
+  repeat (100) @(posedge clk);
+  alloc_stats_access(table_id, addr, 0, row, found);
+  check(found && row == '0, $sformatf("%s: dead word %h of table %02h not cleared", what, addr,
+                                      table_id));
+  u_cpu.reg_read(EccUncorrectableReg, count);
+  check(count == 1, $sformatf("%s: ECC_UNCORRECTABLE counted %0d scrub reads", what, count));
+  expect_register(RegIrqStatus, IrqEcc, IrqEcc, {what, ": IRQ_STATUS.ecc"});
+  u_cpu.reg_write(RegIrqStatus, IrqEcc);
+
+  // The next pass over the word reads it clean
+  clear_ecc_counters();
+  u_cpu.reg_write(ScrubPositionReg, {8'(table_id), 24'(addr > 2 ? addr - 2 : 0)});
+  repeat (400) @(posedge clk);
+  u_cpu.reg_read(EccUncorrectableReg, count);
+  check(count == 0, $sformatf("%s: %0d uncorrectable events on the next pass", what, count));
+  expect_register(EccCorrectedReg, '1, 0, {what, ": ECC_CORRECTED on the next pass"});
+endtask
+
 task automatic test_scrub_alloc_stats();
   /*verilator no_inline_task*/
   list_entry_t list[$];
@@ -715,15 +747,25 @@ task automatic test_scrub_alloc_stats();
   for (int level = 1; level <= 3; level++) begin
     scrub_corrects(alloc_fifo_table(level), 5, $sformatf("recycle FIFO of level %0d", level));
   end
-  scrub_leaves(AllocStateTable, 8191, "allocator state of a block never granted");
-  scrub_leaves(alloc_fifo_table(2), 9, "recycle FIFO of level 2");
+  // An owned block's state word is live and left. Page 63 has no level and level 2's ring holds
+  // no entry in its RAM, so those words are dead and cleared.
+  scrub_leaves(AllocStateTable, owned_block, "allocator state of an owned block");
+  check(u_dut.u_spare_alloc.page_owned_q[63] == 1'b0, "page 63 is held by a level");
+  scrub_clears(AllocStateTable, 8191, "allocator state of a block in a page no level holds");
+  check(u_dut.u_spare_alloc.gen_fifo[1].u_fifo.ram_count_q == 0, "level 2 ring holds entries");
+  scrub_clears(alloc_fifo_table(2), 9, "recycle FIFO of level 2 outside its entries");
 
   // Statistics words of VRFs without traffic in both copies
   for (int copy = 0; copy < 2; copy++) begin
     scrub_corrects(stats_copy_table(copy), quiet_vrfs[copy], $sformatf(
                    "statistics copy %0d of VRF %0d", copy, quiet_vrfs[copy]));
   end
-  scrub_leaves(stats_copy_table(1), quiet_vrfs[2], "statistics copy 1 of a quiet VRF");
+  // The copy that holds a quiet VRF's counts is live, the other one dead
+  begin
+    int current = int'(u_dut.u_vrf_stats.copy_current_q[quiet_vrfs[2]]);
+    scrub_leaves(stats_copy_table(current), quiet_vrfs[2], "statistics copy with the counts");
+    scrub_clears(stats_copy_table(1 - current), quiet_vrfs[2], "statistics copy without the counts");
+  end
 
   // Busy VRFs with errors in both copies while the scrubber passes over them
   begin
