@@ -37,3 +37,5 @@ bind arl_scrub_port arl_scrubber_checker #(
     .held_valid    (held_valid),
     .scrub_event   (scrub_event)
 );
+
+bind arl_scrub_hold arl_scrub_hold_checker #(.CountWidth(CountWidth)) u_scrub_hold_checker (.*);
