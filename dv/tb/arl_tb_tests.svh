@@ -502,6 +502,15 @@ task automatic test_axi_error();
   run_lookups(1000, 0, 90);
 endtask
 
+// A bulk load or commit that fails its checks starts skipping until a resume at idle
+task automatic expect_bad_then_skip(logic [511:0] command, string what);
+  /*verilator no_inline_task*/
+  expect_command(command, CplBadCommand, what);
+  expect_register(RegStatus, 32'h4, 32'h4, {what, ": skipping"});
+  expect_command(command_fence(), CplSkipped, {what, ": fence behind it"});
+  resume_when_idle();
+endtask
+
 // Malformed commands complete with bad command and leave the tables alone
 task automatic test_bad_command();
   /*verilator no_inline_task*/
@@ -525,19 +534,22 @@ task automatic test_bad_command();
   expect_command(command, CplBadCommand, "opcode 0x06");
   command[7:0] = 8'hFF;
   expect_command(command, CplBadCommand, "opcode 0xff");
-  expect_command(command_bulk_load(list_addr, 0), CplBadCommand, "bulk load of 0 entries");
-  expect_command(command_bulk_load(list_addr, (1 << 20) + 1), CplBadCommand,
-                 "bulk load over 2^20 entries");
-  expect_command(command_bulk_load(list_addr + 8, 1), CplBadCommand, "unaligned list");
-  expect_command(command_commit(list_addr, 4, 1'b0), CplBadCommand, "commit of 4 targets");
-  expect_command(command_commit(list_addr, 0, 1'b0), CplBadCommand,
-                 "commit of no target without release-only");
+
+  // An unknown opcode does not start skipping
+  expect_command(command_fence(), CplDone, "fence after unknown opcodes");
+  expect_register(RegStatus, 32'h6, 32'h0, "not halted or skipping after unknown opcodes");
+
+  expect_bad_then_skip(command_bulk_load(list_addr, 0), "bulk load of 0 entries");
+  expect_bad_then_skip(command_bulk_load(list_addr, (1 << 20) + 1), "bulk load over 2^20 entries");
+  expect_bad_then_skip(command_bulk_load(list_addr + 8, 1), "unaligned list");
+  expect_bad_then_skip(command_commit(list_addr, 4, 1'b0), "commit of 4 targets");
+  expect_bad_then_skip(command_commit(list_addr, 0, 1'b0),
+                       "commit of no target without release-only");
   command = command_commit(list_addr, 0, 1'b1);
   command[447:384] = list_addr;
   command[463:448] = 16'd1025;
-  expect_command(command, CplBadCommand, "release list over 1024");
-  expect_command(command_commit(list_addr, 1, 1'b0), CplBadCommand,
-                 "commit target in the next-hop table");
+  expect_bad_then_skip(command, "release list over 1024");
+  expect_bad_then_skip(command_commit(list_addr, 1, 1'b0), "commit target in the next-hop table");
 
   // Commit targets that are not one level's node, length and pointer
   list.delete();
@@ -547,19 +559,19 @@ task automatic test_bad_command();
   entry.table_id = 8'h21;
   list.push_back(entry);
   submit_list(list, list_addr);
-  expect_command(command_commit(list_addr, 2, 1'b0), CplBadCommand, "commit across levels");
+  expect_bad_then_skip(command_commit(list_addr, 2, 1'b0), "commit across levels");
   list.delete();
   entry.table_id = 8'h11;
   list.push_back(entry);
   list.push_back(entry);
   submit_list(list, list_addr);
-  expect_command(command_commit(list_addr, 2, 1'b0), CplBadCommand, "commit of one mem twice");
+  expect_bad_then_skip(command_commit(list_addr, 2, 1'b0), "commit of one mem twice");
   list.delete();
   entry.table_id = 8'h00;
   list.push_back(entry);
   list.push_back(entry);
   submit_list(list, list_addr);
-  expect_command(command_commit(list_addr, 2, 1'b0), CplBadCommand, "commit of two roots");
+  expect_bad_then_skip(command_commit(list_addr, 2, 1'b0), "commit of two roots");
 
   // Bulk loads that stop at an unknown table or an address past the depth
   list.delete();
@@ -572,19 +584,16 @@ task automatic test_bad_command();
   tables_after.apply(list[0]);
   tables_after.apply(list[1]);
   submit_list(list, list_addr);
-  expect_command(command_bulk_load(list_addr, list.size()), CplBadCommand,
-                 "bulk load with an unknown table");
+  expect_bad_then_skip(command_bulk_load(list_addr, list.size()), "bulk load with an unknown table");
   list.delete();
   list.push_back(next_hop_entry(8, 32'h8888_0008));
   list.push_back(next_hop_entry(NextHops, 32'h9999_0009));
   list.push_back(next_hop_entry(10, 32'hAAAA_000A));
   tables_after.apply(list[0]);
   submit_list(list, list_addr);
-  expect_command(command_bulk_load(list_addr, list.size()), CplBadCommand,
-                 "bulk load past the table depth");
+  expect_bad_then_skip(command_bulk_load(list_addr, list.size()), "bulk load past the table depth");
 
-  // None of these starts skipping
-  expect_command(command_fence(), CplDone, "fence after bad commands");
+  expect_command(command_fence(), CplDone, "fence after the last resume");
   expect_register(RegStatus, 32'h6, 32'h0, "not halted or skipping");
   tables_now = tables_after;
   model_now  = new(routes_now, tables_now);
@@ -878,3 +887,4 @@ end
 `include "arl_tb_tests_ecc.svh"
 `include "arl_tb_tests_alloc.svh"
 `include "arl_tb_tests_ctrl.svh"
+`include "arl_tb_tests_rules.svh"

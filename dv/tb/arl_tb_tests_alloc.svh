@@ -278,6 +278,8 @@ task automatic test_software_spare_page();
                     $sformatf("bulk load of table %02h in pool page %0d", bad.table_id,
                               int'(victim.block) / PageBlocks));
     tables_now = tables_after;
+    expect_register(RegStatus, 32'h4, 32'h4, "skipping after a refused bulk load");
+    resume_when_idle();
   end
   expect_command(command_fence(), CplDone, "fence after refused bulk loads");
 
@@ -293,6 +295,8 @@ task automatic test_software_spare_page();
     commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, commit_seq);
     u_cpu.expect_completion(commit_seq, CplBadCommand, $sformatf(
                             "commit target of table %02h in a pool page", targets[0].table_id));
+    expect_register(RegStatus, 32'h4, 32'h4, "skipping after a refused commit");
+    resume_when_idle();
   end
   releases.delete();
   expect_command(command_fence(), CplDone, "fence after refused commits");
