@@ -355,7 +355,7 @@ task automatic test_commit_fail_release();
 endtask
 
 // Design review row 24: a pool block under a full software node is released once a bulk load
-// has rewritten the node with a child block of software's own
+// has rewritten the node with a child block of software's own and completed done
 task automatic test_update_software_parent_release();
   /*verilator no_inline_task*/
   int Size = 2;
@@ -384,6 +384,7 @@ task automatic test_update_software_parent_release();
   route_t delta_route[$];
   longint unsigned list_addr;
   int unsigned seq;
+  int unsigned load_seq;
 
   pool_bring_up(Size);
   directed_leaf(slot, 0, '{}, 1, 20'h00043, list);
@@ -407,6 +408,25 @@ task automatic test_update_software_parent_release();
                                                                show_block(pool_block)));
   check_spare_registers(Size - 1, "pool block below the software node");
   probe_lookups(2000, "lookups through the pool block");
+  alloc_traffic(soft_keys);
+
+  // A rewrite that stops in a pool page ahead of the node entry, with the release queued
+  // behind it. The release completes skipped, and the node still points at the pool block.
+  list = {owner_entry(child_page, 2),
+          spare_node_entry(child_node, '{32'hC801_0000, 32'hC802_0000}, '{0, 16, 0}, '{0, 0, 0}, 0,
+                           8'h00), spare_action_entry(child_node, 0, moved.action),
+          spare_node_entry(Size * SparePageNodes - 1, '{32'h0A00_0000}, '{0, 8}, '{0, 0}, 0, 8'h00),
+          rules_soft_node(soft_node, child_block, 8'h40)};
+  submit_list(list, list_addr);
+  u_cpu.submit(command_bulk_load(list_addr, list.size()), 0, load_seq);
+  releases = {pool_block};
+  commit_with_releases(no_targets, releases, delta_slot, delta_op, delta_route, seq);
+  u_cpu.expect_completion(load_seq, CplBadCommand, "rewrite that stops in a pool page");
+  u_cpu.expect_completion(seq, CplSkipped, "release behind the stopped rewrite");
+  check(u_cpu.records[seq].reports.size() == 0, "skipped release reported blocks");
+  check_spare_registers(Size - 1, "after the skipped release");
+  probe_lookups(2000, "lookups through the pool block after the stopped rewrite");
+  resume_when_idle();
   alloc_traffic(soft_keys);
 
   // The node is rewritten with a child block in another software page, written last
