@@ -675,8 +675,8 @@ register. Pages ``size_in_effect`` to 63 then belong to software.
 ======= ============== =========================================================================
 Bits    Field          Meaning
 ======= ============== =========================================================================
-[6:0]   size           Pool pages from the next init on, 0 to 64. A write above 64 is stored as
-                       64. Reset 64.
+[6:0]   size           Pool pages to take when the pool is next fixed, 0 to 64. A write above
+                       64 is stored as 64. Reset 64.
 [22:16] size_in_effect Pool pages now, read-only. Reset 64.
 ======= ============== =========================================================================
 
@@ -921,7 +921,7 @@ Skipping ends when CTRL.resume is written while STATUS.idle is set, that is when
 that software wrote has completed. The block samples STATUS.idle in the cycle after the CTRL
 write transfers, which is the cycle in which the write takes effect. A resume written while
 STATUS.idle is clear still clears a halt, but skipping stays set, so the commands that are still
-queued behind the failed add or delete complete skipped. Software then writes CTRL.resume again
+queued behind the failed command complete skipped. Software then writes CTRL.resume again
 once STATUS.idle is set.
 
 For example, add A fails with rebuild needed, and the ring still holds delete D of the same
