@@ -532,11 +532,23 @@ module arl_spare_alloc
           free_pages: free_pages_q
       };
 
-  // One event per cycle leaves, with the location of the uncorrectable one if any
-  assign ecc_event = ecc_event_merge(
-      ecc_event_merge(blocks_ecc_event, fifo_ecc_event[0]),
-      ecc_event_merge(fifo_ecc_event[1], fifo_ecc_event[2])
-  );
+  // One event per cycle leaves, with the location of the uncorrectable one if any. The owner
+  // reads' event is registered here, because the state RAM decoder and the FIFO refill decoders
+  // leave no room for the merge and the error log in the same cycle.
+  ecc_event_t ecc_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event_q <= '0;
+    end else begin
+      ecc_event_q <= ecc_event_merge(
+          ecc_event_merge(blocks_ecc_event, fifo_ecc_event[0]),
+          ecc_event_merge(fifo_ecc_event[1], fifo_ecc_event[2])
+      );
+    end
+  end
+
+  assign ecc_event = ecc_event_q;
 
   assign scrub_event = ecc_event_merge(
       ecc_event_merge(blocks_scrub_event, fifo_scrub_event[0]),
