@@ -74,11 +74,19 @@ module arl_spare_alloc
   logic [SparePages-1:0][PageLiveWidth-1:0] page_live_q;
   logic [SparePages-1:0][GenerationWidth-1:0] page_generation_q;
   logic [SparePages-1:0][GenerationWidth-1:0] page_returns_q;
+  logic [SparePages-1:0][SpareLevels-1:0] page_waiting_q;
 
   // Current page of every level
   logic [SpareLevels-1:0] current_valid_q;
   logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
   logic [SpareLevels-1:0][PageLiveWidth-1:0] current_next_q;
+
+  // Reclaim of a parked page
+  logic reclaim_q;
+  logic [SparePageWidth-1:0] reclaim_page_q;
+  logic [LevelIndexWidth-1:0] reclaim_fifo_q;
+  logic reclaim_active;
+  logic reclaim_move;
 
   // Scrub target, held until the RAM it names has a free read port or the next target comes
   logic scrub_pending_q;
@@ -117,6 +125,9 @@ module arl_spare_alloc
   block_push_t blocks_fifo_push;
   logic blocks_waiting;
   recycle_entry_t push_entry;
+  logic [SpareBlockWidth-1:0] push_block;
+  logic [SpareLevels-1:0] level_push;
+  logic [SpareLevels-1:0] fifo_recirculate;
   logic [SpareLevels-1:0] fifo_push;
   logic [SpareLevels-1:0] fifo_pop;
   logic [SpareLevels-1:0] fifo_head_valid;
@@ -135,14 +146,19 @@ module arl_spare_alloc
   ecc_event_t blocks_scrub_event;
   logic blocks_init_done;
 
+  // A recirculated head is current, so the generation of its page is still its own
+  assign push_block = (|fifo_recirculate) ? fifo_head[reclaim_fifo_q].block
+      : blocks_fifo_push.block;
+
   assign push_entry = '{
-          block: blocks_fifo_push.block,
-          generation: page_generation_q[block_page(blocks_fifo_push.block)]
+          block: push_block,
+          generation: page_generation_q[block_page(push_block)]
       };
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_fifo
-    assign fifo_push[level] = blocks_fifo_push.valid
+    assign level_push[level] = blocks_fifo_push.valid
         && (blocks_fifo_push.level == SpareLevelWidth'(level + 1));
+    assign fifo_push[level] = level_push[level] || fifo_recirculate[level];
 
     arl_spare_alloc_fifo #(
         .TableId({UnitAlloc, 4'(MemAllocFifoFirst + 4'(level))})
@@ -206,6 +222,32 @@ module arl_spare_alloc
     end
   end
 
+  // Parked pool pages, and the first FIFO that holds an entry of the lowest of them
+  logic [SparePages-1:0] page_parked;
+  logic parked_found;
+  logic [SparePageWidth-1:0] parked_page;
+  logic [LevelIndexWidth-1:0] parked_fifo;
+
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      page_parked[page] = !page_owned_q[page] && page_pool_q[page]
+          && (page_returns_q[page] == ReturnsLimit);
+    end
+    parked_found = |page_parked;
+    parked_page  = '0;
+    for (int page = SparePages - 1; page >= 0; page--) begin
+      if (page_parked[page]) begin
+        parked_page = SparePageWidth'(page);
+      end
+    end
+    parked_fifo = '0;
+    for (int index = SpareLevels - 1; index >= 0; index--) begin
+      if (page_waiting_q[parked_page][index]) begin
+        parked_fifo = LevelIndexWidth'(index);
+      end
+    end
+  end
+
   // Decision
   logic [LevelIndexWidth-1:0] level;
   logic current_open;
@@ -215,6 +257,7 @@ module arl_spare_alloc
   logic grant_from_head;
   logic grant_from_current;
   logic take_page;
+  logic reclaim_request;
 
   assign level = request_index_q;
   assign current_open = current_valid_q[level] && (current_next_q[level] != PageFull);
@@ -226,6 +269,7 @@ module arl_spare_alloc
     grant_from_head = 1'b0;
     grant_from_current = 1'b0;
     take_page = 1'b0;
+    reclaim_request = 1'b0;
     if (request_valid_q) begin
       if (!fifo_empty[level]) begin
         // A head that is still being refilled counts as a drain in progress
@@ -247,6 +291,9 @@ module arl_spare_alloc
         grant_valid = 1'b1;
         grant_block = {pool_page, PageBlockWidth'(0)};
         take_page = 1'b1;
+      end else if (parked_found) begin
+        answer = AllocStale;
+        reclaim_request = 1'b1;
       end else if (blocks_waiting) begin
         answer = AllocWait;
       end
@@ -274,7 +321,40 @@ module arl_spare_alloc
     end
 
     assign fifo_pop[index] = (draining_q[index] && fifo_head_stale[index])
+        || (reclaim_active && (reclaim_fifo_q == LevelIndexWidth'(index))
+            && fifo_head_stale[index])
+        || fifo_recirculate[index]
         || (grant_from_head && (level == LevelIndexWidth'(index)));
+  end
+
+  // Reclaim of a parked page. A stale drain stops at the first current head, and the stale
+  // entries of a parked page can sit behind current ones. The reclaim therefore moves current
+  // heads to the tail of their FIFO and drops stale ones until the page has no entry left in
+  // that FIFO. A move waits for a cycle without a block push or a decision, which keeps the push
+  // port and the head to itself.
+  assign reclaim_active = reclaim_q && page_waiting_q[reclaim_page_q][reclaim_fifo_q];
+  assign reclaim_move = reclaim_active && fifo_head_valid[reclaim_fifo_q]
+      && !fifo_head_stale[reclaim_fifo_q] && !blocks_fifo_push.valid && !request_valid_q;
+
+  for (genvar index = 0; index < SpareLevels; index++) begin : gen_recirculate
+    assign fifo_recirculate[index] = reclaim_move && (reclaim_fifo_q == LevelIndexWidth'(index));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_q <= 1'b0;
+    end else if (reclaim_request && !reclaim_q) begin
+      reclaim_q <= 1'b1;
+    end else if (!reclaim_active) begin
+      reclaim_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reclaim_request && !reclaim_q) begin
+      reclaim_page_q <= parked_page;
+      reclaim_fifo_q <= parked_fifo;
+    end
   end
 
   // Page return, in cycles without a decision so that a take and a return never meet
@@ -313,7 +393,6 @@ module arl_spare_alloc
   // therefore clears its page without its data, which may be the part that read back wrong.
   logic [SpareLevels-1:0][FifoCountWidth-1:0] push_number_q;
   logic [SpareLevels-1:0][FifoCountWidth-1:0] pop_number_q;
-  logic [SparePages-1:0][SpareLevels-1:0] page_waiting_q;
   logic [SparePages-1:0][SpareLevels-1:0][FifoCountWidth-1:0] page_newest_q;
   logic [SparePages-1:0][SpareLevels-1:0] page_waiting_d;
   logic [SparePages-1:0][SpareLevels-1:0] page_newest_load;
@@ -326,7 +405,7 @@ module arl_spare_alloc
     for (int page = 0; page < SparePages; page++) begin
       for (int index = 0; index < SpareLevels; index++) begin
         page_newest_load[page][index] = fifo_push[index]
-            && (block_page(blocks_fifo_push.block) == SparePageWidth'(page));
+            && (block_page(push_block) == SparePageWidth'(page));
         page_waiting_d[page][index] = page_waiting_q[page][index];
         if (fifo_pop_accept[index] && page_newest_q[page][index] == pop_number_q[index]) begin
           page_waiting_d[page][index] = 1'b0;
@@ -476,8 +555,8 @@ module arl_spare_alloc
 
   assign init_done = blocks_init_done && (&fifo_init_done);
 
-  // Retry once nothing is in grace or on its way to a FIFO and no drain runs
-  assign alloc_walker_retry_ready = !blocks_waiting && !(|draining_q);
+  // Retry once nothing is in grace or on its way to a FIFO and no drain or reclaim runs
+  assign alloc_walker_retry_ready = !blocks_waiting && !(|draining_q) && !reclaim_q;
 
   // Occupancy
   logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_q;
@@ -494,7 +573,7 @@ module arl_spare_alloc
       if (grant_valid && level == LevelIndexWidth'(index)) begin
         level_blocks_d[index] = level_blocks_d[index] + LevelBlocksWidth'(1);
       end
-      if (fifo_push[index]) begin
+      if (level_push[index]) begin
         level_blocks_d[index] = level_blocks_d[index] - LevelBlocksWidth'(1);
       end
     end

@@ -37,7 +37,13 @@ module arl_spare_alloc_checker
     input logic                  [ SparePageWidth-1:0]                     return_page,
     input logic                  [   SparePageWidth:0]                     regs_pool_size,
     input logic                  [     SparePages-1:0]                     page_pool_q,
-    input owner_write_t                                                    alloc_mem_owner_write
+    input owner_write_t                                                    alloc_mem_owner_write,
+    input logic                                                            request_valid_q,
+    input alloc_answer_e                                                   answer,
+    input logic                  [     SparePages-1:0]                     page_parked,
+    input logic                  [     SparePages-1:0][   SpareLevels-1:0] page_waiting_q,
+    input logic                  [    SpareLevels-1:0]                     fifo_recirculate,
+    input logic                                                            reclaim_q
 );
 
   typedef enum logic [2:0] {
@@ -183,6 +189,31 @@ module arl_spare_alloc_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         draining_q[level] |-> ##[0:SpareBlocks] !draining_q[level])
     else $error("level %0d stale drain did not end", level + 1);
+
+    // A reclaim moves only a current head, and only when no block is pushed
+    recirculate_current_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_recirculate[level] |->
+        fifo_head_valid[level] && !fifo_head_stale[level] && !blocks_fifo_push.valid)
+    else $error("level %0d FIFO moved a head that is stale, missing or beside a push", level + 1);
+  end
+
+  // Parked pages: a parked page has an entry waiting, no request is answered empty while one is
+  // in the pool, and a reclaim ends once each entry ahead of the page's last one has moved
+  parked_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid_q && answer == AllocEmpty |-> page_parked == '0)
+  else $error("request answered empty while pages %h are parked", page_parked);
+
+  reclaim_ends_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reclaim_q |-> ##[0:2*SpareBlocks] !reclaim_q)
+  else $error("reclaim of a parked page did not end");
+
+  for (genvar page = 0; page < SparePages; page++) begin : gen_parked
+    parked_waiting_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        page_parked[page] |-> page_waiting_q[page] != '0)
+    else $error("page %0d parked with no entry waiting", page);
   end
 
   // Software pages: nothing at or above the pool size is granted, taken, returned or given an
@@ -443,6 +474,11 @@ module arl_spare_alloc_checker
           entries = entries + PageQueuedWidth'(1);
         end
         for (int level = 0; level < SpareLevels; level++) begin
+          if (fifo_recirculate[level] && block_page(
+                  fifo_head[level].block
+              ) == SparePageWidth'(page)) begin
+            entries = entries + PageQueuedWidth'(1);
+          end
           if (fifo_pop[level] && !fifo_head_stale[level] && block_page(
                   fifo_head[level].block
               ) == SparePageWidth'(page)) begin

@@ -30,6 +30,8 @@ module arl_tb_spare_alloc;
   localparam int Pages = 64;
   localparam int Levels = 3;
   localparam int ListEntries = 6;
+  // Pool returns after which a page with an entry still waiting stays parked in the pool
+  localparam int ReturnsLimit = 255;
 
   // Cycles the allocator may take to finish its list work after a settle, cancel, grace end or
   // release. The model applies those at once, so requests wait this long after them.
@@ -119,6 +121,8 @@ module arl_tb_spare_alloc;
   int page_live[Pages];
   int page_generation[Pages];
   int page_last_owner[Pages];
+  int page_entries[Pages];
+  int page_parked_returns[Pages];
   int current_page[Levels];
   int current_next[Levels];
   entry_t fifo[Levels][$];
@@ -159,6 +163,7 @@ module arl_tb_spare_alloc;
   int cancels;
   int overlaps;
   int reports_seen;
+  int reclaims;
 
   function automatic void fail(string why);
     if (errors == 0) first_error = why;
@@ -198,6 +203,8 @@ module arl_tb_spare_alloc;
       page_live[page] = 0;
       page_generation[page] = 0;
       page_last_owner[page] = 0;
+      page_entries[page] = 0;
+      page_parked_returns[page] = 0;
     end
     for (int level = 0; level < Levels; level++) begin
       current_page[level] = -1;
@@ -223,6 +230,7 @@ module arl_tb_spare_alloc;
     end
     page_owner[page] = 0;
     page_generation[page]++;
+    if (page_entries[page] != 0) page_parked_returns[page]++;
     expected_owner_writes.push_back(owner_code(page, 0));
     page_returns++;
   endfunction
@@ -245,7 +253,41 @@ module arl_tb_spare_alloc;
     level_live[level]--;
     total_live--;
     fifo[level].push_back('{block: block, generation: page_generation[page]});
+    page_entries[page]++;
     if (page_live[page] == 0 && current_page[level] != page) return_page(page);
+  endfunction
+
+  // The returns of a page count only while some FIFO holds an entry of it
+  function automatic entry_t pop_entry(int level);
+    entry_t head = fifo[level].pop_front();
+    int page = page_of(head.block);
+    page_entries[page]--;
+    if (page_entries[page] == 0) page_parked_returns[page] = 0;
+    return head;
+  endfunction
+
+  function automatic bit entry_current(entry_t entry);
+    return entry.generation == page_generation[page_of(entry.block)];
+  endfunction
+
+  function automatic bit page_parked(int page);
+    return page_owner[page] == 0 && page_parked_returns[page] >= ReturnsLimit;
+  endfunction
+
+  // Reclaim of a parked page from one FIFO: every entry up to the page's last one leaves the
+  // head, a stale one for good and a current one to the tail
+  function automatic void reclaim(int page, int level);
+    int left = 0;
+    foreach (fifo[level][index]) if (page_of(fifo[level][index].block) == page) left++;
+    while (left != 0) begin
+      entry_t head = pop_entry(level);
+      if (page_of(head.block) == page) left--;
+      if (entry_current(head)) begin
+        fifo[level].push_back(head);
+        page_entries[page_of(head.block)]++;
+      end
+    end
+    reclaims++;
   endfunction
 
   function automatic void count_grant(int block, int level, owner_tag_t tag);
@@ -266,17 +308,15 @@ module arl_tb_spare_alloc;
     block = 0;
     if (fifo[level].size() != 0) begin
       entry_t head = fifo[level][0];
-      if (head.generation == page_generation[page_of(head.block)]) begin
-        void'(fifo[level].pop_front());
+      if (entry_current(head)) begin
+        void'(pop_entry(level));
         answer = AllocGranted;
         block  = head.block;
         count_grant(block, level, tag);
       end else begin
         answer = AllocStale;
-        while (fifo[level].size() != 0 && fifo[level][0].generation != page_generation[page_of(
-            fifo[level][0].block
-        )]) begin
-          void'(fifo[level].pop_front());
+        while (fifo[level].size() != 0 && !entry_current(fifo[level][0])) begin
+          void'(pop_entry(level));
         end
       end
       return;
@@ -289,7 +329,7 @@ module arl_tb_spare_alloc;
       return;
     end
     for (int page = pool_size - 1; page >= 0; page--) begin
-      if (page_owner[page] == 0) pool = page;
+      if (page_owner[page] == 0 && !page_parked(page)) pool = page;
     end
     if (pool >= 0) begin
       int old_page = current_page[level];
@@ -304,6 +344,25 @@ module arl_tb_spare_alloc;
       current_next[level] = 1;
       count_grant(block, level, tag);
       if (old_page >= 0 && page_live[old_page] == 0) return_page(old_page);
+      return;
+    end
+    // Only parked pages left: the first FIFO holding an entry of the lowest one gives them up
+    for (int page = pool_size - 1; page >= 0; page--) begin
+      if (page_parked(page)) pool = page;
+    end
+    if (pool >= 0) begin
+      int holder = -1;
+      for (int other = Levels - 1; other >= 0; other--) begin
+        foreach (fifo[other][index]) begin
+          if (page_of(fifo[other][index].block) == pool) begin
+            holder = other;
+            break;
+          end
+        end
+      end
+      answer = AllocStale;
+      if (holder < 0) fail($sformatf("model: page %0d parked with no entry waiting", pool));
+      else reclaim(pool, holder);
       return;
     end
     answer = (grace_count() != 0) ? AllocWait : AllocEmpty;
@@ -1392,6 +1451,137 @@ module arl_tb_spare_alloc;
     end
   endtask
 
+  // Directed: page 0 goes back to the pool 255 times through level 2 while level 1 FIFO entries
+  // of it wait behind a current entry, so it is parked. With every other page owned, a level 3
+  // request finds only the parked page. It is answered stale, the reclaim empties the FIFOs of
+  // page 0, and the retry takes page 0.
+  task automatic directed_parked();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    int ahead = -1;
+    int passes = 0;
+    own_blocks(0, PageBlocks + 1);
+    quiet();
+    for (int block = PageBlocks; block < 2 * PageBlocks && ahead < 0; block++) begin
+      if (state[block] == Owned) ahead = block;
+    end
+    release_block(ahead, owner_tag[ahead]);
+    for (int block = 0; block < PageBlocks; block++) release_block(block, owner_tag[block]);
+    quiet();
+    if (page_owner[0] != 0 || page_parked_returns[0] != 1) begin
+      fail($sformatf("parked: page 0 owner %0d after its first return with %0d returns counted",
+                     page_owner[0], page_parked_returns[0]));
+    end
+
+    // Level 2 fills a page, moves to the next and gives back every block of the old one
+    while (page_parked_returns[0] < ReturnsLimit && passes < 20_000) begin
+      bit failed = 1'b0;
+      passes++;
+      command_seq++;
+      quiet();
+      for (int index = 0; index < ListEntries && !failed; index++) begin
+        request(1, answer);
+        if (answer != AllocGranted) failed = 1'b1;
+      end
+      idle(6);
+      if (failed) begin
+        cancel();
+        wait_retry_ready();
+        if (answer != AllocStale) begin
+          fail($sformatf("parked: level 2 answered %s while cycling pages", answer.name()));
+          return;
+        end
+        continue;
+      end
+      settle();
+      quiet();
+      grace_end();
+      for (int block = 0; block < pool_size * PageBlocks; block++) begin
+        if (state[block] == Owned && block_level[block] == 1 && page_of(block) != current_page[1])
+        begin
+          release_block(block, owner_tag[block]);
+        end
+      end
+    end
+    quiet();
+    check_quiet("parked, after 255 returns of page 0");
+    if (!page_parked(0) || u_alloc.page_parked[0] !== 1'b1) begin
+      fail($sformatf("parked: page 0 not parked after %0d passes (model %0d returns, RTL %b)",
+                     passes, page_parked_returns[0], u_alloc.page_parked[0]));
+      return;
+    end
+    if (page_owner[1] != 1 || page_owner[2] != 2) fail("parked: pages 1 and 2 not owned");
+
+    // Level 3 meets only the parked page. Page 0 waits in FIFO 1 and FIFO 2, so the request is
+    // answered stale once for each before it is granted.
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      command_seq++;
+      quiet();
+      request(2, answer);
+      idle(4);
+      if (answer == AllocGranted) break;
+      cancel();
+      if (answer != AllocStale) begin
+        fail($sformatf("parked: level 3 answered %s with page 0 parked", answer.name()));
+        return;
+      end
+      wait_retry_ready();
+      check_quiet("parked, after a reclaim");
+    end
+    if (answer != AllocGranted || current_page[2] != 0) begin
+      fail($sformatf("parked: level 3 answered %s, current page %0d", answer.name(),
+                     current_page[2]));
+    end
+    if (u_alloc.page_parked[0] !== 1'b0 || u_alloc.current_page_q[2] !== '0) begin
+      fail("parked: the RTL did not hand page 0 to level 3");
+    end
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
+  // Directed: a pool block granted at spare level 2 under software node 63,500 (page 62) is
+  // released with its whole tag, as after a bulk load that rewrote the node, and granted again
+  task automatic directed_software_parent();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    owner_tag_t tag;
+    int block;
+    command_seq++;
+    quiet();
+    tag = random_tag(1);
+    tag.parent = NodeAddrWidth'(63_500);
+    tag.position = '0;
+    if (63_500 / 1024 < pool_size) fail("software parent: node 63,500 is in a pool page");
+    request_tagged(1, tag, answer);
+    idle(4);
+    if (answer != AllocGranted) begin
+      fail($sformatf("software parent: first request answered %s", answer.name()));
+      cancel();
+      wait_retry_ready();
+      return;
+    end
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    block = pass_free_target(tag);
+    release_block(block, tag);
+    quiet();
+    if (state[block] != Queued) fail($sformatf("software parent: block %0d not released", block));
+    command_seq++;
+    request(1, answer);
+    idle(4);
+    if (answer != AllocGranted || state[block] != Tentative) begin
+      fail($sformatf("software parent: block %0d not granted again", block));
+    end
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
   // Full pool, then a pool below 64 pages, then none
   task automatic run_full_pool();
     /*verilator no_inline_task*/
@@ -1428,6 +1618,8 @@ module arl_tb_spare_alloc;
 
   task automatic run_small_pool();
     /*verilator no_inline_task*/
+    directed_software_parent();
+    check_quiet("small pool, software parent");
     directed_stale();
     check_quiet("small pool, stale");
     directed_software_blocks();
@@ -1442,6 +1634,16 @@ module arl_tb_spare_alloc;
     if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
     fill_all();
     check_quiet("small pool, refilled");
+  endtask
+
+  task automatic run_parked_pool();
+    /*verilator no_inline_task*/
+    directed_parked();
+    check_quiet("parked");
+    release_all(100);
+    if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
+    fill_all();
+    check_quiet("three pages, refilled");
   endtask
 
   task automatic run_empty_pool();
@@ -1472,6 +1674,8 @@ module arl_tb_spare_alloc;
     run_full_pool();
     start_pool(5);
     run_small_pool();
+    start_pool(3);
+    run_parked_pool();
     start_pool(0);
     run_empty_pool();
 
@@ -1480,6 +1684,7 @@ module arl_tb_spare_alloc;
     if (answers[AllocWait] == 0) fail("no wait answer seen");
     if (answers[AllocEmpty] == 0) fail("no empty answer seen");
     if (page_returns < 4) fail($sformatf("only %0d page returns", page_returns));
+    if (reclaims < 2) fail($sformatf("only %0d reclaims of a parked page", reclaims));
     if (cross_level_takes == 0) fail("no page was taken by another level after its return");
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
@@ -1489,8 +1694,8 @@ module arl_tb_spare_alloc;
     if (overlaps < 20) fail($sformatf("only %0d passes overlapped a grace period", overlaps));
     $display("granted %0d, stale %0d, wait %0d, empty %0d", answers[AllocGranted],
              answers[AllocStale], answers[AllocWait], answers[AllocEmpty]);
-    $display("page takes %0d, %0d of them after another level, returns %0d", page_takes,
-             cross_level_takes, page_returns);
+    $display("page takes %0d, %0d of them after another level, returns %0d, reclaims %0d",
+             page_takes, cross_level_takes, page_returns, reclaims);
     $display("releases %0d accepted, %0d refused, settles %0d, cancels %0d, reports %0d",
              accepted_releases, refused_releases, settles, cancels, reports_seen);
     if (errors == 0) begin
