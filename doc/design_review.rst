@@ -149,8 +149,8 @@ yet.
    * - 18
      - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
      - low
-     - Open. A request that finds only parked pages in the pool answers stale for the FIFO that holds their entries, so the drain runs and the command runs again.
-     - Planned: the allocator's formal proof with a 2-bit generation, where three returns park a page.
+     - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page.
+     - The spare_alloc unit test parks page 0 of a three-page pool by 255 returns through level 2 while level 1 FIFO entries of it wait behind a current entry, with the other two pages owned. A level 3 request must be answered stale once for each of the two FIFOs holding page 0, the model's FIFO contents and every page's waiting flag must match after each reclaim, and the retry must take page 0. The checker asserts that no request is answered empty while a page is parked and that a reclaim ends. The allocator's bounded proof (depth 24) does not reach a parked page, so it has no property for this row.
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium
@@ -179,8 +179,8 @@ yet.
    * - 24
      - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
      - low
-     - Open. A release list may also name a pool block whose parent is a software node that a bulk load has rewritten, once software has read that bulk load's completion with done. A bulk load still ahead in the ring is not enough, because it can stop part way with bad command.
-     - Planned: top-level test update_software_parent_release, a pool block granted under a full software node, the node rewritten by a bulk load, then a release-only commit of the block, which must be accepted, after which the block is granted again.
+     - A release list may also name a pool block whose parent is a software node that a bulk load has rewritten, once software has read that bulk load's completion with done. A bulk load still ahead in the ring is not enough, because it can stop part way with bad command. No hardware change is needed: the allocator accepts a release on the owned flag and the whole tag, and the command processor checks only that a level 2 or 3 parent is a node number below 65,536, so neither compares the parent with the pool.
+     - The spare_alloc unit test grants a level 2 block under node 63,500 (page 62, outside a five-page pool), releases it with its tag, which must be accepted, and must be granted it again by the next level 2 request. Planned: top-level test update_software_parent_release, a pool block granted under a full software node, the node rewritten by a bulk load, then a release-only commit of the block, which must be accepted, after which the block is granted again.
    * - 25
      - The interface specifies rst_n as an asynchronous reset that the block releases through its own synchronizer, so rst_n may rise anywhere in a clock cycle. As the ARESETn of both AXI ports it must be deasserted synchronously with clk, as the AXI protocol requires. When rst_n rises 20 ps before an edge, the flops of the interconnect and of the host memory can leave reset one edge apart from each other and from the block, and the interconnect's own state after reset is then undefined.
      - low

@@ -509,7 +509,7 @@ Port                         Dir  Type                       Use
 ``walker_alloc_cancel``      in   pulse                      Pass failed
 ``walker_alloc_grace_end``   in   pulse                      Frees of the oldest settled pass leave grace
 ``alloc_walker_retry_ready`` out  level                      No block in grace or on its way to a FIFO,
-                                                             and no stale drain running
+                                                             and no stale drain or reclaim running
 ``cp_alloc_release``         in   ``alloc_release_t``        Release list entry, one per cycle at most
 ``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
 ``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
@@ -522,7 +522,8 @@ Port                         Dir  Type                       Use
                                                              resolver, table 0xFF for any other slot
 ``init_done``                out  level                      State RAM and FIFO rings cleared, ANDed
                                                              into ``all_init_done``
-``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs
+``ecc_event``                out  ``ecc_event_t``            Reads of the state RAM and the FIFO RAMs,
+                                                             registered one cycle after the decode
 ``scrub_event``              out  ``ecc_event_t``            Scrub reads of the same RAMs
 ============================ ==== ========================== ============================================
 
@@ -551,12 +552,29 @@ stale heads until the head is current or the FIFO is empty. An entry that reads 
 uncorrectable is dropped like a stale one, so its block is lost until its page next goes back to
 the pool.
 
-The parking rule needs to know which pages have entries waiting. Each FIFO counts its pushes and
-pops in 14-bit numbers (``push_number_q``, ``pop_number_q``), and every page holds, per FIFO, a
-waiting flag and the push number of its newest entry (``page_waiting_q``, ``page_newest_q``). A
-push sets the flag and the number, and the pop whose number matches clears the flag. A FIFO
-holds at most 8,192 entries, so a number is never in the FIFO twice, and the pop side never looks
-at the entry's data. The returns counter of a page restarts when none of its three flags is set.
+The parking rule needs to know which pages have entries waiting. Each FIFO counts its pushes in a
+14-bit number (``push_number_q``), and every page holds, per FIFO, a waiting flag and the push
+number of its newest entry (``page_waiting_q``, ``page_newest_q``). A push sets the flag and the
+number, and the pop whose number matches clears the flag. The pop number is the push number less
+the FIFO's count, which the FIFO keeps anyway, so it has no register of its own. The FIFO's ring
+pointers cannot serve instead, because they move only for entries that pass through the RAM and
+not for a push that goes straight into the head buffer. A FIFO holds at most 8,192 entries, so a
+number is never in the FIFO twice, and the pop side never looks at the entry's data. The returns
+counter of a page restarts when none of its three flags is set.
+
+A parked page is in ``page_parked`` (not owned, in the pool, returns counter at 255). When a
+request finds only parked pages, the decision answers stale and loads the reclaim registers
+(``reclaim_q``, ``reclaim_page_q``, ``reclaim_fifo_q``) with the lowest parked page and the
+lowest FIFO whose waiting flag for it is set. The target is found from registers only, and the
+answer itself needs just the OR of ``page_parked``, so the decision cycle grows by one term. While
+the page's waiting flag for that FIFO is set, a stale head is popped as in a drain, and a current
+head is popped and pushed again at the tail (``fifo_recirculate``). The move uses the FIFO's push
+port, so it waits for a cycle without a block push and without a decision, which also keeps a
+grant from popping the same head. A moved entry keeps its generation and does not change the live
+counts or the level's occupancy. The reclaim ends when the flag clears, which happens at the pop
+of the page's newest entry, so it takes at most one pass over the FIFO. ``alloc_walker_retry_ready``
+stays low until then. A second request that finds only parked pages while a reclaim runs is
+answered stale and starts nothing.
 
 The state RAM holds one word per block: an owned flag and the owner tag, 57 bits and 65 with
 SECDED. Tentative grants and blocks in grace are stored as not owned, because the lists hold
@@ -594,6 +612,11 @@ or cancel in the next pass until both are done. The next pass starts after the c
 than 60 cycles after the settle, and the copy and the writes take at most 12 list cycles. The four RAMs are
 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO rings clear in
 128 cycles after reset.
+
+The owner reads' ECC events (releases, free lookups and FIFO refills) leave the state RAM's decoder
+and the refill decoders late in the cycle. They are merged and registered in ``ecc_event_q`` of
+``arl_spare_alloc``, so they reach the error log and the counters one cycle after the read data,
+which the interface allows, because it ties no event to a cycle.
 
 The state RAM and each FIFO ring have an ``arl_scrub_port`` of their own. The allocator registers
 ``tap_alloc_target`` and keeps the target until one of the four ports has read it or the next

@@ -273,7 +273,8 @@ until the head is current or the FIFO is empty. In both cases the walker drops
 the pass, returns any tentative grant, and runs the same command again from
 its first read slot once no block is in grace (wait) or the drain has ended
 (stale). Rebuild needed is given only when no current FIFO entry, no unused
-block of the current page, no pool page and no block in grace exists.
+block of the current page, no pool page (parked or not) and no block in grace
+exists.
 
 Grants are tentative until the verdict. A block freed by a token enters its
 level's recycle FIFO only after that token's write slot B has left the last
@@ -293,10 +294,29 @@ allocator keeps that from happening. For every page it knows whether any FIFO
 entry names the page, and it counts the pool returns since that was last not
 the case. A page that has been returned 255 times in that span stays in the
 pool and is not handed to any level until the last such entry has left its
-FIFO. Entries leave only when their level asks for a block, so such a page
-can stay out of use for a long time, but it takes 255 page returns to get
-there and nothing is ever granted twice. A parked page counts as a pool page
-in the statistics and not as an available one for requests.
+FIFO. A parked page counts as a pool page in SPARE_FREE_PAGES.
+
+Entries normally leave a FIFO only when their level asks for a block, so a
+parked page is taken back by the request that needs it. A request that finds
+no current entry at its FIFO head, no unused block in its current page and no
+pool page other than parked ones is answered stale, and the allocator
+reclaims the lowest-numbered parked page from the lowest-numbered FIFO that
+holds an entry of it. The reclaim takes entries off that FIFO's head until
+the page's last entry there has left. A stale entry is dropped, and a current
+one is put back at the tail, so the FIFO keeps its current entries in their
+order and loses none. As after any stale answer, the walker drops the pass
+and runs the command again once the reclaim has ended. A page with entries
+in two or three FIFOs costs one such retry per FIFO. When none is left, the
+page's return count starts again from zero and the retry takes the page. A
+parked page is reclaimed before the answer wait is considered, because the
+retry waits for the blocks in grace as well.
+
+For example, a level 1 FIFO holds one current entry of page 1 and, behind
+it, an entry of page 4 that waits while no add needs a level 1 block. Page 4
+goes back to the pool 255 times through level 2 and is parked, and every
+other page is owned. An add that needs a new level 3 page is answered stale.
+The reclaim moves the page 1 entry to the tail, drops the page 4 entry, and
+the add runs again and takes page 4.
 
 Whether a page has waiting entries must not depend on the data of an entry
 that is dropped, because that data read back wrong. Each FIFO therefore

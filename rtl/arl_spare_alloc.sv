@@ -135,10 +135,7 @@ module arl_spare_alloc
   logic [SpareLevels-1:0] fifo_head_error;
   logic [SpareLevels-1:0] fifo_head_stale;
   logic [SpareLevels-1:0] fifo_empty;
-  // Occupancy of each FIFO, for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   ecc_event_t [SpareLevels-1:0] fifo_ecc_event;
   ecc_event_t [SpareLevels-1:0] fifo_scrub_event;
   logic [SpareLevels-1:0] fifo_init_done;
@@ -391,8 +388,9 @@ module arl_spare_alloc
   // Waiting FIFO entries of every page. Each FIFO numbers its pushes and pops, and a page keeps
   // the number of its newest entry in each FIFO until the pop with that number. A dropped entry
   // therefore clears its page without its data, which may be the part that read back wrong.
+  // The pop number is the push number less the FIFO's count, so it needs no register.
   logic [SpareLevels-1:0][FifoCountWidth-1:0] push_number_q;
-  logic [SpareLevels-1:0][FifoCountWidth-1:0] pop_number_q;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] pop_number;
   logic [SparePages-1:0][SpareLevels-1:0][FifoCountWidth-1:0] page_newest_q;
   logic [SparePages-1:0][SpareLevels-1:0] page_waiting_d;
   logic [SparePages-1:0][SpareLevels-1:0] page_newest_load;
@@ -401,13 +399,14 @@ module arl_spare_alloc
   always_comb begin
     for (int index = 0; index < SpareLevels; index++) begin
       fifo_pop_accept[index] = fifo_pop[index] && fifo_head_valid[index];
+      pop_number[index] = push_number_q[index] - fifo_count[index];
     end
     for (int page = 0; page < SparePages; page++) begin
       for (int index = 0; index < SpareLevels; index++) begin
         page_newest_load[page][index] = fifo_push[index]
             && (block_page(push_block) == SparePageWidth'(page));
         page_waiting_d[page][index] = page_waiting_q[page][index];
-        if (fifo_pop_accept[index] && page_newest_q[page][index] == pop_number_q[index]) begin
+        if (fifo_pop_accept[index] && page_newest_q[page][index] == pop_number[index]) begin
           page_waiting_d[page][index] = 1'b0;
         end
         if (page_newest_load[page][index]) begin
@@ -420,16 +419,12 @@ module arl_spare_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_number_q  <= '0;
-      pop_number_q   <= '0;
       page_waiting_q <= '0;
     end else begin
       page_waiting_q <= page_waiting_d;
       for (int index = 0; index < SpareLevels; index++) begin
         if (fifo_push[index]) begin
           push_number_q[index] <= push_number_q[index] + FifoCountWidth'(1);
-        end
-        if (fifo_pop_accept[index]) begin
-          pop_number_q[index] <= pop_number_q[index] + FifoCountWidth'(1);
         end
       end
     end

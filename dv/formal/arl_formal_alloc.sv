@@ -69,6 +69,7 @@ module arl_formal_alloc
   owner_tag_t request_tag_q;
   block_push_t blocks_fifo_push;
   logic [SpareLevels-1:0] fifo_pop;
+  logic [SpareLevels-1:0] fifo_recirculate;
   logic [SpareLevels-1:0] fifo_head_stale;
   recycle_entry_t [SpareLevels-1:0] fifo_head;
   logic [SparePages-1:0] page_owned_q;
@@ -84,6 +85,7 @@ module arl_formal_alloc
   assign request_tag_q = u_alloc.request_tag_q;
   assign blocks_fifo_push = u_alloc.blocks_fifo_push;
   assign fifo_pop = u_alloc.fifo_pop;
+  assign fifo_recirculate = u_alloc.fifo_recirculate;
   assign fifo_head_stale = u_alloc.fifo_head_stale;
   assign fifo_head = u_alloc.fifo_head;
   assign page_owned_q = u_alloc.page_owned_q;
@@ -393,6 +395,10 @@ module arl_formal_alloc
           entries = entries + PageQueuedWidth'(1);
         end
         for (int level = 0; level < SpareLevels; level++) begin
+          if (fifo_recirculate[level]
+              && block_page(fifo_head[level].block) == SparePageWidth'(page)) begin
+            entries = entries + PageQueuedWidth'(1);
+          end
           if (fifo_pop[level] && !fifo_head_stale[level]
               && block_page(fifo_head[level].block) == SparePageWidth'(page)) begin
             entries = entries - PageQueuedWidth'(1);
