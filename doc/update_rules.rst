@@ -298,8 +298,8 @@ FIFO. A parked page counts as a pool page in SPARE_FREE_PAGES.
 
 Entries normally leave a FIFO only when their level asks for a block, so a
 parked page is taken back by the request that needs it. A request that finds
-no current entry at its FIFO head, no unused block in its current page and no
-pool page other than parked ones is answered stale, and the allocator
+its level's FIFO empty, no unused block in its current page and no pool page
+other than parked ones is answered stale, and the allocator
 reclaims the lowest-numbered parked page from the lowest-numbered FIFO that
 holds an entry of it. The reclaim takes entries off that FIFO's head until
 the page's last entry there has left. A stale entry is dropped, and a current
