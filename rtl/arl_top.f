@@ -7,6 +7,7 @@ rtl/arl_stats_pkg.sv
 rtl/arl_reset_sync.sv
 rtl/arl_sram_sp.sv
 rtl/arl_sram_1r1w.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_spare_alloc_fifo.sv

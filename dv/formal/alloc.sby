@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D ARL_FORMAL_SIZE --top arl_formal_alloc arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_sram_1r1w.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_fifo.sv arl_spare_alloc_blocks.sv arl_spare_alloc.sv arl_formal_alloc.sv
+read_slang -D ARL_FORMAL_SIZE --top arl_formal_alloc arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_sram_1r1w.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_fifo.sv arl_spare_alloc_blocks.sv arl_spare_alloc.sv arl_formal_alloc.sv
 prep -top arl_formal_alloc
 
 [files]
@@ -25,6 +25,7 @@ rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_alloc_pkg.sv
 rtl/arl_sram_1r1w.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

@@ -7,7 +7,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D ARL_FORMAL_SIZE --top arl_formal_front_end arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_slot_scheduler.sv arl_key_front_end.sv arl_formal_front_end.sv
+read_slang -D ARL_FORMAL_SIZE --top arl_formal_front_end arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_slot_scheduler.sv arl_key_front_end.sv arl_formal_front_end.sv
 prep -flatten -top arl_formal_front_end
 opt_clean -purge
 
@@ -16,6 +16,7 @@ rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

@@ -10,7 +10,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_slot_scheduler.sv arl_key_front_end.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -18,6 +18,7 @@ rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

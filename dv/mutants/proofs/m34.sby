@@ -12,13 +12,14 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_spare_alloc_blocks.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
 rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_alloc_pkg.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

@@ -1,6 +1,7 @@
 rtl/arl_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

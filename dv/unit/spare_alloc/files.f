@@ -4,6 +4,7 @@ rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_alloc_pkg.sv
 rtl/arl_sram_1r1w.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv

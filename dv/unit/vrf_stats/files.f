@@ -1,5 +1,6 @@
 rtl/arl_pkg.sv
 rtl/arl_stats_pkg.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
