@@ -68,6 +68,83 @@ module arl_level_mem #(
   localparam int unsigned ActionCodeWidth = ecc_code_width(ActionWidth);
   localparam logic [3:0] LevelUnit = 4'(UnitFixedFirst + Level);
   localparam int unsigned ChildAccessDelay = 2;
+  localparam int unsigned Tables = 4;
+  localparam int unsigned Touches = 4;
+  localparam int unsigned NodeTable = 32'(MemNode);
+  localparam int unsigned LengthTable = 32'(MemLength);
+  localparam int unsigned PointerTable = 32'(MemPointer);
+  localparam int unsigned ActionTable = 32'(MemAction);
+
+  function automatic int unsigned wider(int unsigned first, int unsigned second);
+    return (first > second) ? first : second;
+  endfunction
+
+  localparam int unsigned ScrubAddrWidth = wider(NodeRamWidth, ActionRamWidth);
+  localparam int unsigned ScrubCodeWidth = wider(
+      wider(NodeCodeWidth, LengthCodeWidth), wider(PointerCodeWidth, ActionCodeWidth)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub ports
+  // ---------------------------------------------------------------------------------------------
+
+  // One port per table, indexed by memory id. Addresses and code words are padded to the widest
+  // table, and each table uses the low bits of its entry.
+  access_slot_t [Tables-1:0] scrub_access;
+  logic [Tables-1:0][Touches-1:0] scrub_touch_valid;
+  logic [Tables-1:0][Touches-1:0][ScrubAddrWidth-1:0] scrub_touch_addr;
+  logic [Tables-1:0] scrub_read;
+  logic [Tables-1:0] scrub_write;
+  logic [Tables-1:0][ScrubAddrWidth-1:0] scrub_addr;
+  logic [Tables-1:0][ScrubCodeWidth-1:0] scrub_wdata;
+  logic [Tables-1:0][ScrubCodeWidth-1:0] scrub_rdata;
+  ecc_event_t [Tables-1:0] table_scrub_event;
+
+  for (genvar index = 0; index < Tables; index++) begin : gen_scrub
+    localparam int unsigned Width = (index == NodeTable) ? NodeWordWidth
+        : (index == LengthTable) ? LengthWordWidth
+        : (index == PointerTable) ? PointerWordWidth : ActionWidth;
+    localparam int unsigned Depth = (index == ActionTable) ? ActionDepth : NodeDepth;
+    localparam int unsigned AddrWidth = (index == ActionTable) ? ActionRamWidth : NodeRamWidth;
+    localparam int unsigned CodeWidth = ecc_code_width(Width);
+
+    logic [Touches-1:0][AddrWidth-1:0] touch_addr;
+    logic [AddrWidth-1:0] port_addr;
+    logic [CodeWidth-1:0] port_wdata;
+
+    for (genvar touch = 0; touch < Touches; touch++) begin : gen_touch
+      assign touch_addr[touch] = AddrWidth'(scrub_touch_addr[index][touch]);
+    end
+
+    // The held word needs no owner check here, so its outputs stay open
+    /* verilator lint_off PINCONNECTEMPTY */
+    arl_scrub_port #(
+        .Width  (Width),
+        .Depth  (Depth),
+        .TableId({LevelUnit, 4'(index)}),
+        .Touches(Touches)
+    ) u_scrub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access        (scrub_access[index]),
+        .read_allowed  (1'b1),
+        .write_allowed (1'b1),
+        .touch_valid   (scrub_touch_valid[index]),
+        .touch_addr    (touch_addr),
+        .port_mem_read (scrub_read[index]),
+        .port_mem_write(scrub_write[index]),
+        .port_mem_addr (port_addr),
+        .port_mem_wdata(port_wdata),
+        .mem_port_rdata(scrub_rdata[index][CodeWidth-1:0]),
+        .held_valid    (),
+        .held_addr     (),
+        .scrub_event   (table_scrub_event[index])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign scrub_addr[index]  = ScrubAddrWidth'(port_addr);
+    assign scrub_wdata[index] = ScrubCodeWidth'(port_wdata);
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Init clear
@@ -229,42 +306,15 @@ module arl_level_mem #(
   );
 
   // Node scrub port
-  logic node_scrub_read;
-  logic node_scrub_write;
-  logic [NodeRamWidth-1:0] node_scrub_addr;
-  logic [NodeCodeWidth-1:0] node_scrub_wdata;
-  ecc_event_t node_scrub_event;
-
-  // The held word needs no owner check here, so its outputs stay open
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (NodeWordWidth),
-      .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemNode}),
-      .Touches(4)
-  ) u_node_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (level_mem_node_access),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   ({walk_mem_leaf_park, node_pending_write, node_write}),
-      .touch_addr    ({
-        NodeRamWidth'(walk_mem_leaf_entry[1].node_addr),
-        NodeRamWidth'(walk_mem_leaf_entry[0].node_addr),
-        node_pending_addr,
-        NodeRamWidth'(node_head_addr)
-      }),
-      .port_mem_read (node_scrub_read),
-      .port_mem_write(node_scrub_write),
-      .port_mem_addr (node_scrub_addr),
-      .port_mem_wdata(node_scrub_wdata),
-      .mem_port_rdata(node_rdata),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (node_scrub_event)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign scrub_access[NodeTable] = level_mem_node_access;
+  assign scrub_touch_valid[NodeTable] = {walk_mem_leaf_park, node_pending_write, node_write};
+  assign scrub_touch_addr[NodeTable] = {
+    ScrubAddrWidth'(walk_mem_leaf_entry[1].node_addr),
+    ScrubAddrWidth'(walk_mem_leaf_entry[0].node_addr),
+    ScrubAddrWidth'(node_pending_addr),
+    ScrubAddrWidth'(node_head_addr)
+  };
+  assign scrub_rdata[NodeTable] = ScrubCodeWidth'(node_rdata);
 
   arl_sram_sp #(
       .Width(NodeCodeWidth),
@@ -272,13 +322,14 @@ module arl_level_mem #(
   ) u_node_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write || node_pending_write || node_scrub_read
-          || node_scrub_write),
-      .write      (node_write || node_pending_write || node_scrub_write),
+      .req        (level_mem_node_read || node_write || node_pending_write || scrub_read[NodeTable]
+          || scrub_write[NodeTable]),
+      .write      (node_write || node_pending_write || scrub_write[NodeTable]),
       .addr       (node_pending_write ? node_pending_addr : node_write ? NodeRamWidth'(node_head_addr)
-          : (node_scrub_read || node_scrub_write) ? node_scrub_addr
+          : (scrub_read[NodeTable] || scrub_write[NodeTable]) ? NodeRamWidth'(scrub_addr[NodeTable])
           : NodeRamWidth'(level_mem_node_addr)),
-      .wdata      (node_scrub_write ? node_scrub_wdata : node_write_code),
+      .wdata      (scrub_write[NodeTable] ? NodeCodeWidth'(scrub_wdata[NodeTable])
+          : node_write_code),
       .rdata      (node_rdata),
       .clear_start(clear_start_q),
       .clear_done(node_clear_done)
@@ -457,41 +508,15 @@ module arl_level_mem #(
   );
 
   // Length scrub port
-  logic length_scrub_read;
-  logic length_scrub_write;
-  logic [NodeRamWidth-1:0] length_scrub_addr;
-  logic [LengthCodeWidth-1:0] length_scrub_wdata;
-  ecc_event_t length_scrub_event;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (LengthWordWidth),
-      .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemLength}),
-      .Touches(4)
-  ) u_length_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (child_access),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   ({walk_mem_child_park, child_pending_write, length_write}),
-      .touch_addr    ({
-        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
-        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
-        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
-        NodeRamWidth'(length_head_addr)
-      }),
-      .port_mem_read (length_scrub_read),
-      .port_mem_write(length_scrub_write),
-      .port_mem_addr (length_scrub_addr),
-      .port_mem_wdata(length_scrub_wdata),
-      .mem_port_rdata(length_rdata),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (length_scrub_event)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign scrub_access[LengthTable] = child_access;
+  assign scrub_touch_valid[LengthTable] = {walk_mem_child_park, child_pending_write, length_write};
+  assign scrub_touch_addr[LengthTable] = {
+    ScrubAddrWidth'(walk_mem_child_entry[1].node_addr),
+    ScrubAddrWidth'(walk_mem_child_entry[0].node_addr),
+    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr),
+    ScrubAddrWidth'(length_head_addr)
+  };
+  assign scrub_rdata[LengthTable] = ScrubCodeWidth'(length_rdata);
 
   arl_sram_sp #(
       .Width(LengthCodeWidth),
@@ -499,13 +524,15 @@ module arl_level_mem #(
   ) u_length_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || length_write || child_pending_write || length_scrub_read
-          || length_scrub_write),
-      .write      (length_write || child_pending_write || length_scrub_write),
+      .req        (child_read || length_write || child_pending_write || scrub_read[LengthTable]
+          || scrub_write[LengthTable]),
+      .write      (length_write || child_pending_write || scrub_write[LengthTable]),
       .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
           : length_write ? NodeRamWidth'(length_head_addr)
-          : (length_scrub_read || length_scrub_write) ? length_scrub_addr : child_read_addr),
-      .wdata      (length_scrub_write ? length_scrub_wdata : length_write_code),
+          : (scrub_read[LengthTable] || scrub_write[LengthTable])
+          ? NodeRamWidth'(scrub_addr[LengthTable]) : child_read_addr),
+      .wdata      (scrub_write[LengthTable] ? LengthCodeWidth'(scrub_wdata[LengthTable])
+          : length_write_code),
       .rdata      (length_rdata),
       .clear_start(clear_start_q),
       .clear_done(length_clear_done)
@@ -548,41 +575,17 @@ module arl_level_mem #(
   );
 
   // Pointer scrub port
-  logic pointer_scrub_read;
-  logic pointer_scrub_write;
-  logic [NodeRamWidth-1:0] pointer_scrub_addr;
-  logic [PointerCodeWidth-1:0] pointer_scrub_wdata;
-  ecc_event_t pointer_scrub_event;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (PointerWordWidth),
-      .Depth  (NodeDepth),
-      .TableId({LevelUnit, MemPointer}),
-      .Touches(4)
-  ) u_pointer_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (child_access),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   ({walk_mem_child_park, child_pending_write, pointer_write}),
-      .touch_addr    ({
-        NodeRamWidth'(walk_mem_child_entry[1].node_addr),
-        NodeRamWidth'(walk_mem_child_entry[0].node_addr),
-        NodeRamWidth'(child_entry_q[child_pending_entry].node_addr),
-        NodeRamWidth'(pointer_head_addr)
-      }),
-      .port_mem_read (pointer_scrub_read),
-      .port_mem_write(pointer_scrub_write),
-      .port_mem_addr (pointer_scrub_addr),
-      .port_mem_wdata(pointer_scrub_wdata),
-      .mem_port_rdata(pointer_rdata),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (pointer_scrub_event)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign scrub_access[PointerTable] = child_access;
+  assign scrub_touch_valid[PointerTable] = {
+    walk_mem_child_park, child_pending_write, pointer_write
+  };
+  assign scrub_touch_addr[PointerTable] = {
+    ScrubAddrWidth'(walk_mem_child_entry[1].node_addr),
+    ScrubAddrWidth'(walk_mem_child_entry[0].node_addr),
+    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr),
+    ScrubAddrWidth'(pointer_head_addr)
+  };
+  assign scrub_rdata[PointerTable] = ScrubCodeWidth'(pointer_rdata);
 
   arl_sram_sp #(
       .Width(PointerCodeWidth),
@@ -590,13 +593,15 @@ module arl_level_mem #(
   ) u_pointer_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || pointer_write || child_pending_write || pointer_scrub_read
-          || pointer_scrub_write),
-      .write      (pointer_write || child_pending_write || pointer_scrub_write),
+      .req        (child_read || pointer_write || child_pending_write || scrub_read[PointerTable]
+          || scrub_write[PointerTable]),
+      .write      (pointer_write || child_pending_write || scrub_write[PointerTable]),
       .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
           : pointer_write ? NodeRamWidth'(pointer_head_addr)
-          : (pointer_scrub_read || pointer_scrub_write) ? pointer_scrub_addr : child_read_addr),
-      .wdata      (pointer_scrub_write ? pointer_scrub_wdata : pointer_write_code),
+          : (scrub_read[PointerTable] || scrub_write[PointerTable])
+          ? NodeRamWidth'(scrub_addr[PointerTable]) : child_read_addr),
+      .wdata      (scrub_write[PointerTable] ? PointerCodeWidth'(scrub_wdata[PointerTable])
+          : pointer_write_code),
       .rdata      (pointer_rdata),
       .clear_start(clear_start_q),
       .clear_done(pointer_clear_done)
@@ -746,46 +751,20 @@ module arl_level_mem #(
   );
 
   // Action scrub port
-  logic action_scrub_read;
-  logic action_scrub_write;
-  logic [ActionRamWidth-1:0] action_scrub_addr;
-  logic [ActionCodeWidth-1:0] action_scrub_wdata;
-  ecc_event_t action_scrub_event;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (ActionWidth),
-      .Depth  (ActionDepth),
-      .TableId({LevelUnit, MemAction}),
-      .Touches(4)
-  ) u_action_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (level_mem_action_access),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   ({
-        walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
-            walk_mem_child_entry[0].action_valid},
-        action_pending_write,
-        action_write
-      }),
-      .touch_addr    ({
-        ActionRamWidth'(walk_mem_child_entry[1].action_addr),
-        ActionRamWidth'(walk_mem_child_entry[0].action_addr),
-        ActionRamWidth'(child_entry_q[action_pending_entry].action_addr),
-        ActionRamWidth'(action_head_addr)
-      }),
-      .port_mem_read (action_scrub_read),
-      .port_mem_write(action_scrub_write),
-      .port_mem_addr (action_scrub_addr),
-      .port_mem_wdata(action_scrub_wdata),
-      .mem_port_rdata(action_rdata),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (action_scrub_event)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign scrub_access[ActionTable] = level_mem_action_access;
+  assign scrub_touch_valid[ActionTable] = {
+    walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
+        walk_mem_child_entry[0].action_valid},
+    action_pending_write,
+    action_write
+  };
+  assign scrub_touch_addr[ActionTable] = {
+    ScrubAddrWidth'(walk_mem_child_entry[1].action_addr),
+    ScrubAddrWidth'(walk_mem_child_entry[0].action_addr),
+    ScrubAddrWidth'(child_entry_q[action_pending_entry].action_addr),
+    ScrubAddrWidth'(action_head_addr)
+  };
+  assign scrub_rdata[ActionTable] = ScrubCodeWidth'(action_rdata);
 
   arl_sram_sp #(
       .Width(ActionCodeWidth),
@@ -793,14 +772,16 @@ module arl_level_mem #(
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write || action_pending_write || action_scrub_read
-          || action_scrub_write),
-      .write(action_write || action_pending_write || action_scrub_write),
+      .req(pe_mem_action_read || action_write || action_pending_write || scrub_read[ActionTable]
+          || scrub_write[ActionTable]),
+      .write(action_write || action_pending_write || scrub_write[ActionTable]),
       .addr(action_pending_write ? ActionRamWidth'(child_entry_q[action_pending_entry].action_addr)
           : action_write ? ActionRamWidth'(action_head_addr)
-          : (action_scrub_read || action_scrub_write) ? action_scrub_addr
+          : (scrub_read[ActionTable] || scrub_write[ActionTable])
+          ? ActionRamWidth'(scrub_addr[ActionTable])
           : ActionRamWidth'(pe_mem_action_addr)),
-      .wdata(action_scrub_write ? action_scrub_wdata : action_write_code),
+      .wdata(scrub_write[ActionTable] ? ActionCodeWidth'(scrub_wdata[ActionTable])
+          : action_write_code),
       .rdata(action_rdata),
       .clear_start(clear_start_q),
       .clear_done(action_clear_done)
@@ -904,8 +885,8 @@ module arl_level_mem #(
   end
 
   assign scrub_event = ecc_event_merge(
-      ecc_event_merge(node_scrub_event, length_scrub_event),
-      ecc_event_merge(pointer_scrub_event, action_scrub_event)
+      ecc_event_merge(table_scrub_event[NodeTable], table_scrub_event[LengthTable]),
+      ecc_event_merge(table_scrub_event[PointerTable], table_scrub_event[ActionTable])
   );
 
 endmodule
