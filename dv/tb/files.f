@@ -9,6 +9,7 @@ dv/checkers/arl_key_front_end_checker.sv
 dv/checkers/arl_nh_resolver_checker.sv
 dv/checkers/arl_regs_checker.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/checkers/arl_result_fifo_checker.sv
 dv/checkers/arl_slot_scheduler_checker.sv
 dv/checkers/arl_spare_level_checker.sv

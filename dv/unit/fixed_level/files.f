@@ -15,6 +15,7 @@ rtl/arl_fixed_level.sv
 dv/checkers/arl_fixed_level_checker.sv
 dv/checkers/arl_walk_stage_checker.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
 dv/unit/fixed_level/arl_tb_fixed_level_walk.sv
 dv/unit/fixed_level/arl_tb_fixed_level_scrub.sv

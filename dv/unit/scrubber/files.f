@@ -5,4 +5,5 @@ rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
 rtl/arl_scrubber.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/unit/scrubber/arl_tb_scrubber.sv

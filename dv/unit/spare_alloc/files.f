@@ -12,5 +12,6 @@ rtl/arl_spare_alloc_fifo.sv
 rtl/arl_spare_alloc_blocks.sv
 rtl/arl_spare_alloc.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/checkers/arl_spare_alloc_checker.sv
 dv/unit/spare_alloc/arl_tb_spare_alloc.sv

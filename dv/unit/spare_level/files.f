@@ -23,6 +23,7 @@ dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
 dv/checkers/arl_spare_walk_checker.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 +incdir+dv/unit/spare_level
 dv/unit/spare_level/arl_tb_spare_level_bind.sv
 dv/unit/spare_level/arl_tb_spare_level.sv

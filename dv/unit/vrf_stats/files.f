@@ -7,6 +7,7 @@ rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_vrf_stats.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/checkers/arl_sram_sp_checker.sv
 dv/checkers/arl_vrf_stats_checker.sv
 dv/unit/vrf_stats/arl_tb_vrf_stats_bind.sv
