@@ -86,8 +86,7 @@ module arl_formal_front_end
 
   // Grants, Latency cycles deep
   launch_t launch;
-  launch_t [Latency-1:0] launched_q;
-  logic [Latency-1:0] launched_valid_q;
+  logic checked;
   launch_t left;
 
   assign launch = '{
@@ -98,22 +97,19 @@ module arl_formal_front_end
           seq: cp_fe_tw_seq,
           tag: req_tag
       };
-  assign left = launched_q[Latency-1];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      launched_valid_q <= '0;
-    end else begin
-      launched_valid_q <= {launched_valid_q[Latency-2:0], 1'b1};
-    end
-    launched_q <= {launched_q[Latency-2:0], launch};
-  end
+  arl_formal_delay #(
+      .T      (launch_t),
+      .Latency(Latency)
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in       (launch),
+      .out_valid(checked),
+      .out      (left)
+  );
 
   // Each granted slot leaves Latency cycles after its grant, so none passes another
-  logic checked;
-
-  assign checked = rst_n && launched_valid_q[Latency-1];
-
   always_comb begin
     lookup_latency_a :
     assert (!checked || ((next_slot.kind == SlotLookup) == left.lookup

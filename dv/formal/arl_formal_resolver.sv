@@ -11,12 +11,6 @@ module arl_formal_resolver
 
   localparam int unsigned Latency = FinalActionLatency + ResolverLatency;
 
-  typedef struct packed {
-    slot_kind_e kind;
-    logic [TableWriteSeqWidth-1:0] seq;
-    logic [TagWidth-1:0] tag;
-  } slot_name_t;
-
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -43,34 +37,22 @@ module arl_formal_resolver
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  slot_name_t [Latency-1:0] entered_q;
-  logic [Latency-1:0] entered_valid_q;
-  slot_name_t entering;
-  slot_name_t left;
+  logic  left_valid;
+  slot_t left;
 
-  assign entering = '{kind: prev_slot.kind, seq: prev_slot.seq, tag: prev_slot.tag};
-  assign left = entered_q[Latency-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entered_valid_q <= '0;
-    end else begin
-      entered_valid_q <= {entered_valid_q[Latency-2:0], 1'b1};
-    end
-    entered_q <= {entered_q[Latency-2:0], entering};
-  end
+  arl_formal_slot_history #(.Latency(Latency)) u_history (.*);
 
   // A result for exactly the lookups, in slot order, and a done for exactly the table writes
   always_comb begin
     result_latency_a :
-    assert (!rst_n || !entered_valid_q[Latency-1]
+    assert (!left_valid
         || (resolver_fifo_valid == (left.kind == SlotLookup)
         && (!resolver_fifo_valid || resolver_fifo_result.tag == left.tag)));
   end
 
   always_comb begin
     tw_done_latency_a :
-    assert (!rst_n || !entered_valid_q[Latency-1]
+    assert (!left_valid
         || (resolver_cp_tw_done_valid == (left.kind == SlotTableWrite)
         && (!resolver_cp_tw_done_valid || resolver_cp_tw_done_seq == left.seq)));
   end

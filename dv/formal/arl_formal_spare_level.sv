@@ -20,12 +20,6 @@ module arl_formal_spare_level
 
   localparam int unsigned Latency = SpareLevelLatency;
 
-  typedef struct packed {
-    slot_kind_e kind;
-    logic [TableWriteSeqWidth-1:0] seq;
-    logic [TagWidth-1:0] tag;
-  } slot_name_t;
-
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -61,29 +55,6 @@ module arl_formal_spare_level
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Names of the slots that entered, Latency cycles deep
-  slot_name_t [Latency-1:0] entered_q;
-  logic [Latency-1:0] entered_valid_q;
-  slot_name_t entering;
-
-  assign entering = '{kind: prev_slot.kind, seq: prev_slot.seq, tag: prev_slot.tag};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entered_valid_q <= '0;
-    end else begin
-      entered_valid_q <= {entered_valid_q[Latency-2:0], 1'b1};
-    end
-    entered_q <= {entered_q[Latency-2:0], entering};
-  end
-
-  // Every slot leaves exactly Latency cycles after it entered, so none passes another
-  always_comb begin
-    slot_latency_a :
-    assert (!rst_n || !entered_valid_q[Latency-1]
-        || (next_slot.kind == entered_q[Latency-1].kind
-        && next_slot.seq == entered_q[Latency-1].seq
-        && next_slot.tag == entered_q[Latency-1].tag));
-  end
+  arl_formal_slot_latency #(.Latency(Latency)) u_slot_latency (.*);
 
 endmodule

@@ -7,7 +7,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D ARL_FORMAL_SIZE --top arl_formal_front_end arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_slot_scheduler.sv arl_key_front_end.sv arl_formal_front_end.sv
+read_slang -D ARL_FORMAL_SIZE --top arl_formal_front_end arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_slot_scheduler.sv arl_key_front_end.sv arl_formal_delay.sv arl_formal_front_end.sv
 prep -flatten -top arl_formal_front_end
 opt_clean -purge
 
@@ -23,4 +23,5 @@ rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
+dv/formal/arl_formal_delay.sv
 dv/formal/arl_formal_front_end.sv

@@ -11,8 +11,8 @@ depth 7
 smtbmc bitwuzla
 
 [script]
-level1: read_slang -G SpareLevel=1 -D ARL_FORMAL_SIZE --top arl_formal_spare_level arl_pkg.sv arl_spare_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_spare_pe.sv arl_spare_level.sv arl_spare_node_edit.sv arl_spare_walk.sv arl_formal_spare_level.sv
-level3: read_slang -G SpareLevel=3 -D ARL_FORMAL_SIZE --top arl_formal_spare_level arl_pkg.sv arl_spare_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_spare_pe.sv arl_spare_level.sv arl_spare_node_edit.sv arl_spare_walk.sv arl_formal_spare_level.sv
+level1: read_slang -G SpareLevel=1 -D ARL_FORMAL_SIZE --top arl_formal_spare_level arl_pkg.sv arl_spare_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_spare_pe.sv arl_spare_level.sv arl_spare_node_edit.sv arl_spare_walk.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_spare_level.sv
+level3: read_slang -G SpareLevel=3 -D ARL_FORMAL_SIZE --top arl_formal_spare_level arl_pkg.sv arl_spare_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_spare_pe.sv arl_spare_level.sv arl_spare_node_edit.sv arl_spare_walk.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_spare_level.sv
 prep -flatten -top arl_formal_spare_level
 opt_clean -purge
 
@@ -31,4 +31,7 @@ rtl/arl_spare_pe.sv
 rtl/arl_spare_level.sv
 rtl/arl_spare_node_edit.sv
 rtl/arl_spare_walk.sv
+dv/formal/arl_formal_delay.sv
+dv/formal/arl_formal_slot_history.sv
+dv/formal/arl_formal_slot_latency.sv
 dv/formal/arl_formal_spare_level.sv
