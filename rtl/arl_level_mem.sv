@@ -507,17 +507,6 @@ module arl_level_mem #(
       .code(length_write_code)
   );
 
-  // Length scrub port
-  assign scrub_access[LengthTable] = child_access;
-  assign scrub_touch_valid[LengthTable] = {walk_mem_child_park, child_pending_write, length_write};
-  assign scrub_touch_addr[LengthTable] = {
-    ScrubAddrWidth'(walk_mem_child_entry[1].node_addr),
-    ScrubAddrWidth'(walk_mem_child_entry[0].node_addr),
-    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr),
-    ScrubAddrWidth'(length_head_addr)
-  };
-  assign scrub_rdata[LengthTable] = ScrubCodeWidth'(length_rdata);
-
   arl_sram_sp #(
       .Width(LengthCodeWidth),
       .Depth(NodeDepth)
@@ -574,17 +563,24 @@ module arl_level_mem #(
       .code(pointer_write_code)
   );
 
-  // Pointer scrub port
-  assign scrub_access[PointerTable] = child_access;
-  assign scrub_touch_valid[PointerTable] = {
-    walk_mem_child_park, child_pending_write, pointer_write
-  };
-  assign scrub_touch_addr[PointerTable] = {
+  // Length and pointer scrub ports
+  logic [Touches-2:0] child_touch_valid;
+  logic [Touches-2:0][ScrubAddrWidth-1:0] child_touch_addr;
+
+  assign child_touch_valid = {walk_mem_child_park, child_pending_write};
+  assign child_touch_addr = {
     ScrubAddrWidth'(walk_mem_child_entry[1].node_addr),
     ScrubAddrWidth'(walk_mem_child_entry[0].node_addr),
-    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr),
-    ScrubAddrWidth'(pointer_head_addr)
+    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr)
   };
+
+  assign scrub_access[LengthTable] = child_access;
+  assign scrub_access[PointerTable] = child_access;
+  assign scrub_touch_valid[LengthTable] = {child_touch_valid, length_write};
+  assign scrub_touch_valid[PointerTable] = {child_touch_valid, pointer_write};
+  assign scrub_touch_addr[LengthTable] = {child_touch_addr, ScrubAddrWidth'(length_head_addr)};
+  assign scrub_touch_addr[PointerTable] = {child_touch_addr, ScrubAddrWidth'(pointer_head_addr)};
+  assign scrub_rdata[LengthTable] = ScrubCodeWidth'(length_rdata);
   assign scrub_rdata[PointerTable] = ScrubCodeWidth'(pointer_rdata);
 
   arl_sram_sp #(
