@@ -1,4 +1,5 @@
 rtl/arl_pkg.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
@@ -6,4 +7,5 @@ rtl/arl_scrub_hold.sv
 rtl/arl_scrubber.sv
 dv/checkers/arl_scrubber_checker.sv
 dv/checkers/arl_scrub_hold_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/unit/scrubber/arl_tb_scrubber.sv

@@ -7,6 +7,7 @@ rtl/arl_spare_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_fifo.sv
 rtl/arl_tw_buffer.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
@@ -22,6 +23,7 @@ dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
 dv/checkers/arl_spare_walk_checker.sv
 dv/checkers/arl_scrubber_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 +incdir+dv/unit/spare_level
 dv/unit/spare_level/arl_tb_spare_level_bind.sv
 dv/unit/spare_level/arl_tb_spare_level.sv

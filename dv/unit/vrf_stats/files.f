@@ -1,5 +1,6 @@
 rtl/arl_pkg.sv
 rtl/arl_stats_pkg.sv
+rtl/arl_secded_pkg.sv
 rtl/arl_secded_enc.sv
 rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
@@ -8,6 +9,7 @@ rtl/arl_sram_sp.sv
 rtl/arl_vrf_stats.sv
 dv/checkers/arl_scrubber_checker.sv
 dv/checkers/arl_scrub_hold_checker.sv
+dv/checkers/arl_scrubber_bind.sv
 dv/checkers/arl_sram_sp_checker.sv
 dv/checkers/arl_vrf_stats_checker.sv
 dv/unit/vrf_stats/arl_tb_vrf_stats_bind.sv
