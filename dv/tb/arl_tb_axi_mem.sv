@@ -147,6 +147,8 @@ module arl_tb_axi_mem (
       if (read_active < 0 && read_queue.size() > 0) begin
         int candidates[$];
         bit [15:0] seen_ids;
+        // Block variables are static here, so the list of the last pick is cleared first
+        candidates.delete();
         seen_ids = '0;
         foreach (read_queue[n]) begin
           if (!seen_ids[read_queue[n].id] && read_queue[n].ready_cycle <= local_cycle)

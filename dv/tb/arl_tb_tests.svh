@@ -878,3 +878,4 @@ end
 `include "arl_tb_tests_ecc.svh"
 `include "arl_tb_tests_alloc.svh"
 `include "arl_tb_tests_ctrl.svh"
+`include "arl_tb_tests_quiet.svh"

@@ -23,6 +23,7 @@ dv/checkers/arl_update_walker_checker.sv
 dv/tb/arl_tb_pkg.sv
 dv/tb/arl_tb_ecc_pkg.sv
 dv/tb/arl_tb_axi_mem.sv
+dv/tb/arl_tb_peer_manager.sv
 dv/tb/arl_tb_cpu.sv
 dv/tb/arl_tb_traffic.sv
 dv/tb/arl_tb_consumer.sv

@@ -21,7 +21,8 @@ tests=${TESTS:-"update_pool_empty update_random_skewed update_random_uniform upd
   ecc_correctable ecc_uncorrectable scrub_correct scrub_updates stats_one_vrf stats_random_vrfs
   ecmp_replace axi_error_commit_list update_software_spare_page update_owner_order
   update_measure_retries update_replace_two_slots update_ecc_abort_action
-  add_fail_fetch_error reset_mid_bulk_load reset_first_cycle scrub_alloc_stats"}
+  add_fail_fetch_error reset_mid_bulk_load reset_first_cycle scrub_alloc_stats
+  reset_alone_quiet scrub_dead_words scrub_alloc_burst"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
