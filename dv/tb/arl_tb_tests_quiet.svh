@@ -342,14 +342,14 @@ task automatic plant_dead_word(int table_id, int addr, bit live, string what);
                      live ? "live" : "dead", table_id, addr, what));
 endtask
 
-// Walk from the start of table 0x90 to the end of the order, then stop the scrubber
-task automatic scrub_allocator_pass(logic [23:0] first_word, string what);
+// Walk from a word of the allocator or statistics RAMs to the end of the order, then stop
+task automatic scrub_allocator_pass(logic [7:0] first_table, logic [23:0] first_word, string what);
   /*verilator no_inline_task*/
   logic [31:0] passes_before;
   logic [31:0] passes_after;
   longint unsigned started;
   read_scrub_pass(passes_before);
-  u_cpu.reg_write(ScrubPositionReg, {8'h90, first_word});
+  u_cpu.reg_write(ScrubPositionReg, {first_table, first_word});
   u_cpu.reg_write(RegScrubInterval, ScrubIdle);
   started = cycle;
   do begin
@@ -484,7 +484,7 @@ task automatic test_scrub_dead_words();
   if ($test$plusargs("PLANT_LIVE_AS_DEAD")) dead_words[$].live = 0;
 
   for (int pass = 0; pass < 3; pass++) begin
-    scrub_allocator_pass(24'd0, $sformatf("pass %0d", pass));
+    scrub_allocator_pass(8'h90, 24'd0, $sformatf("pass %0d", pass));
     check_dead_pass(pass);
   end
 
@@ -515,6 +515,7 @@ end
 // A release burst while every slot scrubs the block state RAM (design review row 23)
 localparam int BurstLeaves = 48;
 localparam int BurstWords = 1200;
+localparam int BurstRingWords = 160;
 
 longint unsigned burst_list_addr = 0;
 int unsigned burst_list_reads = 0;
@@ -658,14 +659,73 @@ task automatic test_scrub_alloc_burst();
 
   // A second pass over the same words finds nothing
   clear_ecc_counters();
-  scrub_allocator_pass(24'(first_word), "second pass");
+  scrub_allocator_pass(8'h90, 24'(first_word), "second pass");
   expect_register(EccCorrectedReg, '1, 0, "ECC_CORRECTED in the second pass");
   expect_register(EccUncorrectableReg, '1, 0, "ECC_UNCORRECTABLE in the second pass");
 
-  // The released blocks are granted again
-  start_update_traffic(0);
-  update_done(OpAdd, pool_slot(0), byte_route(0, 60, 7, 20'h001C0), 2, 0, "add after the burst",
-              seq);
+  // Page 0 went back to the pool with its last release, so its entries at the head of the level 1
+  // ring are stale, and the next level 1 add drains them one per cycle while every slot scrubs
+  // the same ring positions
+  begin
+    int read_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.read_ptr_q);
+    int write_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.write_ptr_q);
+    int unsigned stale_before = pool_answers_stale;
+    logic [31:0] passes;
+    logic [31:0] corrected;
+    longint unsigned started;
+    clean_rows.delete();
+    progress($sformatf("level 1 ring from %0d to %0d before the drain", read_ptr, write_ptr));
+    check(((write_ptr - read_ptr) & 8191) >= BurstRingWords, $sformatf(
+          "level 1 ring holds %0d entries in RAM, expected at least %0d",
+          (write_ptr - read_ptr) & 8191, BurstRingWords));
+    for (int n = 0; n < BurstRingWords; n++) begin
+      logic [1023:0] clean;
+      logic [1023:0] bad;
+      bit found;
+      plant_scrub_error(alloc_fifo_table(1), (read_ptr + n) % 8192, 1, clean, bad, found);
+      clean_rows.push_back(clean);
+    end
+    clear_ecc_counters();
+    read_scrub_pass(value);
+    u_cpu.reg_write(ScrubPositionReg, {8'(alloc_fifo_table(1)), 24'(read_ptr)});
+    u_cpu.reg_write(RegScrubInterval, ScrubIdle);
+    update_done(OpAdd, pool_slot(0), byte_route(0, 60, 7, 20'h001C0), 2, 0,
+                "add over the stale entries", seq);
+    check(pool_answers_stale > stale_before, "the add after the burst met no stale recycle entry");
+    started = cycle;
+    do begin
+      repeat (2000) @(posedge clk);
+      read_scrub_pass(passes);
+    end while (passes == value && cycle - started < 400_000);
+    u_cpu.reg_write(RegScrubInterval, 32'd0);
+    check(passes == value + 1, $sformatf("SCRUB_PASSES went from %0d to %0d over the ring walk",
+                                         value, passes));
+    repeat (20) @(posedge clk);
+
+    // Each word gives one scrub event, and a pop of a word that still held its error one more
+    u_cpu.reg_read(EccCorrectedReg, corrected);
+    progress($sformatf("%0d corrected events for %0d planted ring words", corrected,
+                       BurstRingWords));
+    check(int'(corrected) >= BurstRingWords && int'(corrected) <= 2 * BurstRingWords, $sformatf(
+          "ECC_CORRECTED %0d after the ring walk, expected %0d to %0d", corrected,
+          BurstRingWords, 2 * BurstRingWords));
+    bad_rows = 0;
+    foreach (clean_rows[n]) begin
+      logic [1023:0] row;
+      bit found;
+      alloc_stats_access(alloc_fifo_table(1), (read_ptr + n) % 8192, 0, row, found);
+      if (row != clean_rows[n]) begin
+        bad_rows++;
+        if (bad_rows <= 5) report_error($sformatf(
+              "level 1 ring position %0d not written back clean", (read_ptr + n) % 8192));
+      end
+    end
+    check(bad_rows == 0, $sformatf("%0d of %0d ring words still hold their error", bad_rows,
+                                   BurstRingWords));
+    clear_ecc_counters();
+    scrub_allocator_pass(8'(alloc_fifo_table(1)), 24'(read_ptr), "second ring pass");
+    expect_register(EccCorrectedReg, '1, 0, "ECC_CORRECTED in the second ring pass");
+  end
   update_lookups(2000, 0, 90);
 endtask
 
