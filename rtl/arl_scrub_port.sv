@@ -5,15 +5,18 @@
 // until a later free slot passes the access point, where it is written back. Any write or new
 // pending entry that touches the held address after the read drops the write-back, so an older
 // word never lands over a newer one. Only one word is held, and a correction found while another
-// one waits for its slot is reported but not written back. An uncorrectable word that the owner
+// one waits for its slot is reported but not written back. Ports of the held tables, whose reads
+// can wait, set WaitForWriteBack and take no read until the last one has been decoded and its
+// write-back has gone, so none of their corrections is lost. An uncorrectable word that the owner
 // marks dead in the read cycle is written back as the cleared word, so it is logged only once.
 module arl_scrub_port #(
-    parameter  int unsigned       Width     = 64,
-    parameter  int unsigned       Depth     = 1024,
-    parameter  logic        [7:0] TableId   = 8'h00,
-    parameter  int unsigned       Touches   = 1,
-    localparam int unsigned       CodeWidth = arl_pkg::ecc_code_width(Width),
-    localparam int unsigned       AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned       Width            = 64,
+    parameter  int unsigned       Depth            = 1024,
+    parameter  logic        [7:0] TableId          = 8'h00,
+    parameter  int unsigned       Touches          = 1,
+    parameter  bit                WaitForWriteBack = 1'b0,
+    localparam int unsigned       CodeWidth        = arl_pkg::ecc_code_width(Width),
+    localparam int unsigned       AddrWidth        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -60,7 +63,10 @@ module arl_scrub_port #(
   logic [AddrWidth-1:0] read_addr_s0;
 
   assign read_addr_s0 = AddrWidth'(access.target.addr);
-  assign read_s0 = access.free && (access.target.table_id == table_id_t'(TableId)) && read_allowed;
+  logic read_busy;
+
+  assign read_s0 = access.free && (access.target.table_id == table_id_t'(TableId)) && read_allowed
+      && !read_busy;
   assign write_s0 = held_valid && access.free && !read_s0 && write_allowed && !touched(
       touch_valid, touch_addr, held_addr
   );
@@ -193,5 +199,7 @@ module arl_scrub_port #(
   end
 
   assign port_mem_wdata = held_code_q;
+
+  assign read_busy = WaitForWriteBack && (read_s1_q || read_s2_q || read_s3_q || held_valid);
 
 endmodule

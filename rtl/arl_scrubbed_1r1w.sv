@@ -41,10 +41,11 @@ module arl_scrubbed_1r1w #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   arl_scrub_port #(
-      .Width  (Width),
-      .Depth  (Depth),
+      .Width(Width),
+      .Depth(Depth),
       .TableId(TableId),
-      .Touches(1)
+      .Touches(1),
+      .WaitForWriteBack(1'b1)
   ) u_scrub_port (
       .clk           (clk),
       .rst_n         (rst_n),

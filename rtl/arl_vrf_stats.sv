@@ -227,7 +227,7 @@ module arl_vrf_stats
     access_slot_t scrub_access;
     logic scrub_dead;
 
-    assign copy_read[copy]  = op_r.valid && (read_copy_r == 1'(copy));
+    assign copy_read[copy] = op_r.valid && (read_copy_r == 1'(copy));
     assign copy_write[copy] = write_valid_w && (write_copy_w == 1'(copy));
     assign copy_busy = copy_read[copy] || copy_write[copy];
 
@@ -236,10 +236,11 @@ module arl_vrf_stats
     assign scrub_dead = scrub_vrf_copy != 1'(copy);
 
     arl_scrub_port #(
-        .Width  (WordWidth),
-        .Depth  (Vrfs),
+        .Width(WordWidth),
+        .Depth(Vrfs),
         .TableId({UnitStats, 4'(MemStatsCopyFirst + 4'(copy))}),
-        .Touches(1)
+        .Touches(1),
+        .WaitForWriteBack(1'b1)
     ) u_scrub_port (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -412,7 +413,9 @@ module arl_vrf_stats
           from_ram_a && ram_corrected_a,
           from_ram_a && ram_uncorrectable_a,
           EccSourceLookup,
-          {UnitStats, 4'(MemStatsCopyFirst + 4'(copy_a))},
+          {
+            UnitStats, 4'(MemStatsCopyFirst + 4'(copy_a))
+          },
           TableWriteAddrWidth'(op_a.vrf)
       );
     end

@@ -3,7 +3,8 @@
 bind arl_scrub_port arl_scrubber_checker #(
     .Depth  (Depth),
     .TableId(TableId),
-    .Touches(Touches)
+    .Touches(Touches),
+    .WaitForWriteBack(WaitForWriteBack)
 ) u_scrubber_checker (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -8,6 +8,7 @@ module arl_scrubber_checker
     parameter int unsigned Depth = 1024,
     parameter logic [7:0] TableId = 8'h00,
     parameter int unsigned Touches = 1,
+    parameter bit WaitForWriteBack = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic                                        clk,
@@ -42,8 +43,14 @@ module arl_scrubber_checker
   write_in_free_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_mem_write |-> access.free && write_allowed && held_valid
-      && !(access.target.table_id == table_id_t'(TableId) && read_allowed))
+      && !(access.target.table_id == table_id_t'(TableId) && read_allowed && !WaitForWriteBack))
   else $error("write-back in a slot that is not free for this memory");
+
+  // A port whose reads can wait keeps every correction, so it reads nothing while a word is held
+  read_waits_for_write_back_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      WaitForWriteBack && port_mem_read |-> !held_valid)
+  else $error("scrub read while a corrected word waits for its write-back");
 
   event_source_a :
   assert property (@(posedge clk) disable iff (!rst_n)
