@@ -81,6 +81,10 @@ module arl_scrubber_checker
     end
   end
 
+  // Test plan cover point: a corrected word is written back
+  plan_scrub_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) port_mem_write);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on BLKSEQ */

@@ -79,4 +79,8 @@ module arl_slot_scheduler_checker
       scheduler_fe_kind
   ) == SlotWriteA);
 
+  // Test plan cover point: a lookup waits because every result credit is out
+  plan_backpressure_zero_credits :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid && (outstanding_q == Credits));
+
 endmodule

@@ -508,4 +508,23 @@ module arl_spare_alloc_checker
       );
   end
 
+  // Test plan cover points
+  logic [SpareLevels-1:0] answer_empty;
+  logic [SpareLevels-1:0] answer_stale;
+
+  for (genvar port = 0; port < SpareLevels; port++) begin : gen_answer
+    assign answer_empty[port] = alloc_walk_response[port].valid
+        && (alloc_walk_response[port].answer == AllocEmpty);
+    assign answer_stale[port] = alloc_walk_response[port].valid
+        && (alloc_walk_response[port].answer == AllocStale);
+  end
+
+  // The pool runs dry after a bound of the pass got its block and before the other bound did
+  plan_pool_empty_between_bounds :
+  cover property (@(posedge clk) disable iff (!rst_n) (pass_grants != 0) && (|answer_empty));
+
+  // A stale recycle FIFO head answers retry
+  plan_stale_fifo_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) |answer_stale);
+
 endmodule

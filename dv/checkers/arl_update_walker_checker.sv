@@ -11,6 +11,7 @@ module arl_update_walker_checker
     input logic           cp_walker_valid,
     input walk_command_t  cp_walker_command,
     input logic           walker_cp_done,
+    input logic [7:0]     walker_cp_status,
     input logic           walker_fe_token_valid,
     input token_request_t walker_fe_token,
     input logic           fe_walker_token_grant,
@@ -116,6 +117,31 @@ module arl_update_walker_checker
   assert property (walker_alloc_grace_end |-> write_granted_q && walker_cp_done);
   no_start_with_drop :
   assert property (!(walker_walk_control.start && walker_walk_control.drop));
+
+  // Route shape of the open command, for the cover points below
+  walk_command_t command_q;
+  logic          command_done;
+  logic          command_default;
+  logic          command_host;
+
+  always_ff @(posedge clk) begin
+    if (cp_walker_valid) command_q <= cp_walker_command;
+  end
+
+  assign command_done = walker_cp_done && (walker_cp_status == arl_ctrl_pkg::CplDone);
+  assign command_default = command_q.length == '0;
+  assign command_host = command_q.length == ((command_q.family == FamilyIpv6) ? LenWidth'(128)
+      : LenWidth'(32));
+
+  // Adds and deletes of /0 and host routes in both families complete done
+  plan_default_route_ipv4 :
+  cover property (command_done && command_default && (command_q.family == FamilyIpv4));
+  plan_default_route_ipv6 :
+  cover property (command_done && command_default && (command_q.family == FamilyIpv6));
+  plan_host_route_ipv4 :
+  cover property (command_done && command_host && (command_q.family == FamilyIpv4));
+  plan_host_route_ipv6 :
+  cover property (command_done && command_host && (command_q.family == FamilyIpv6));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -111,3 +111,17 @@ bind arl_scrub_port arl_scrubber_checker #(
 
 bind arl_update_walker arl_update_walker_checker u_update_walker_checker (.*);
 bind arl_spare_alloc arl_spare_alloc_checker u_spare_alloc_checker (.*);
+
+// Test plan cover points
+bind arl_cmd_exec arl_cmd_exec_checker u_cmd_exec_checker (.*);
+bind arl_spare_node_edit arl_spare_node_edit_checker u_node_edit_checker (.*);
+bind arl_walk_stage arl_walk_stage_cover_checker #(
+    .Level(Level)
+) u_walk_stage_cover_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .token_op  (walker_walk_token.op),
+    .info_valid(walk_info.valid),
+    .info_error(walk_info.error),
+    .info_equal(eq_left[walk_info.branch])
+);
