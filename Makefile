@@ -27,7 +27,11 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: lint elab test mutants unit model sizing cases synth-unit synth formal
+# Extra build flags and run arguments of a unit testbench, set by the coverage run
+UNIT_EXTRA_FLAGS ?=
+UNIT_EXTRA_RUN ?=
+
+.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -44,6 +48,11 @@ test:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) SEED=$(SEED) dv/run_tests.sh
 
+# Line, branch and cover-property coverage of the same runs as make test, in its own folder
+coverage:
+	@mkdir -p $(BUILD)
+	BUILD=$(BUILD) SEED=$(SEED) dv/coverage.sh
+
 # The deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 mutants:
 	@mkdir -p $(BUILD)
@@ -53,11 +62,11 @@ mutants:
 unit:
 	@mkdir -p $(BUILD)
 	@test -n "$(U)" || { echo "usage: make unit U=<unit>"; exit 1; }
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$(U)/files.f --top-module arl_tb_$(U) \
-		-Mdir $(BUILD)/unit_$(U) -o sim >$(BUILD)/unit_$(U).build.log 2>&1 || \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_EXTRA_FLAGS) -f dv/unit/$(U)/files.f \
+		--top-module arl_tb_$(U) -Mdir $(BUILD)/unit_$(U) -o sim >$(BUILD)/unit_$(U).build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit_$(U).build.log; exit 1; }
 	@rm -f $(BUILD)/unit_$(U).log
-	$(BUILD)/unit_$(U)/sim $(SIM_RUN_FLAGS) >$(BUILD)/unit_$(U).log 2>&1; \
+	$(BUILD)/unit_$(U)/sim $(SIM_RUN_FLAGS) $(UNIT_EXTRA_RUN) >$(BUILD)/unit_$(U).log 2>&1; \
 		status=$$?; cat $(BUILD)/unit_$(U).log; \
 		test $$status -eq 0 || { echo "unit $(U): simulation exited with status $$status"; exit 1; }
 	@grep -q "^TEST PASSED" $(BUILD)/unit_$(U).log

@@ -9,6 +9,9 @@ jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-$jobs}
 results=${1:-}
 
+# Extra build flags and one coverage data file per test, both set by dv/coverage.sh
+extra_flags=${EXTRA_FLAGS:-}
+
 # Longest tests first, so the last ones to finish are short
 tests=${TESTS:-"update_pool_empty update_random_skewed update_random_uniform update_churn
   lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
@@ -35,7 +38,7 @@ built=1
 rm -f "$obj/sim"
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -Wno-IMPURE --x-assign unique \
   --x-initial unique -j "$build_jobs" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-  -f dv/tb/files.f --top-module arl_tb_top -Mdir "$obj" -o sim \
+  $extra_flags -f dv/tb/files.f --top-module arl_tb_top -Mdir "$obj" -o sim \
   >"$build/tb_top.build.log" 2>&1 || [ ! -x "$obj/sim" ]; then
   built=0
   tail -20 "$build/tb_top.build.log"
@@ -51,7 +54,8 @@ run_one() {
   rm -f "$build/tb_top_$test.rc"
   if [ "$built" = 1 ]; then
     timeout --kill-after=30 "$limit" "$obj/sim" +TEST="$test" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" >"$log" 2>&1
+      +verilator+seed+"$seed" ${COVERAGE:+"+verilator+coverage+file+$build/tb_top_$test.dat"} \
+      >"$log" 2>&1
     rc=$?
     [ $rc -eq 124 ] || [ $rc -eq 137 ] && echo "TEST FAILED $test: timed out after $limit s" >>"$log"
     echo "TIME $test $((SECONDS - start)) s" >>"$log"

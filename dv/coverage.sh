@@ -1,0 +1,179 @@
+#!/usr/bin/env bash
+# Coverage of the make test runs: line and branch points of rtl/*.sv and the test plan's cover points
+set -u
+cd "$(dirname "$0")/.."
+build=${BUILD:-build}/coverage
+seed=${SEED:-1}
+jobs=${JOBS:-$(nproc)}
+unit_limit=${UNIT_TIMEOUT:-3600}
+exclusions=dv/coverage_exclusions.txt
+mkdir -p "$build/results"
+rm -rf "$build"/results/* "$build"/*.dat "$build/annotated"
+start=$SECONDS
+
+# Points are counted in rtl/ only, and the checkers keep their cover properties, so only the
+# testbench code is left out of the build
+vlt=$build/testbench_off.vlt
+printf '%s\n' '`verilator_config' 'coverage_off -file "dv/tb/*"' 'coverage_off -file "dv/unit/*"' >"$vlt"
+flags="--coverage-line --coverage-user $vlt"
+
+# Top-level build and tests in the background, as in make test, with one data file per test.
+# The counters make the generated C++ much slower to compile, and the build took over an hour of
+# a loaded machine at the -O2 of make test, so this build compiles at -O1 and its slow path at -O0.
+COVERAGE=1 EXTRA_FLAGS="$flags -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" BUILD=$build \
+  SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
+top_pid=$!
+
+run_unit() {
+  local unit=$1 build=$2 seed=$3 limit=$4 flags=$5
+  timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$build" SEED="$seed" \
+    UNIT_JOBS=1 UNIT_EXTRA_FLAGS="$flags" UNIT_EXTRA_RUN="+verilator+coverage+file+$build/unit_$unit.dat" \
+    >"$build/results/unit_$unit.out" 2>&1
+  if [ $? -eq 0 ]; then
+    echo pass >"$build/results/unit_$unit.status"
+  else
+    echo fail >"$build/results/unit_$unit.status"
+  fi
+}
+export -f run_unit
+units=$(ls dv/unit)
+first="spare_level fixed_level cmd_proc spare_alloc"
+{
+  for unit in $first; do
+    [ -d "dv/unit/$unit" ] && echo "$unit"
+  done
+  for unit in $units; do
+    [[ " $first " == *" $unit "* ]] || echo "$unit"
+  done
+} | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"' "'"$flags"'"'
+wait "$top_pid"
+echo "PHASE runs $((SECONDS - start)) s"
+
+# Every run must pass and leave its data file; tests in dv/known_failures.txt may fail but
+# still need their data
+failed=0
+dats=()
+[ -f "$build/results/top_runner.done" ] || { echo "FAIL top-level runner, see $build/top.out"; failed=1; }
+for unit in $units; do
+  [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
+done
+for status in "$build"/results/*.status; do
+  name=$(basename "$status" .status)
+  dat=$build/${name/#top_/tb_top_}.dat
+  if [ "$(cat "$status")" != pass ] && ! grep -q "^$name " dv/known_failures.txt 2>/dev/null; then
+    echo "FAIL $name (log: $build/results/$name.out)"
+    failed=1
+  elif [ ! -s "$dat" ]; then
+    echo "FAIL $name: no coverage data in $dat"
+    failed=1
+  else
+    dats+=("$dat")
+  fi
+done
+[ ${#dats[@]} -gt 0 ] || { echo "FAIL no coverage data"; exit 1; }
+
+# Merge, annotate the misses, then the figure per file and in all
+verilator_coverage --write "$build/merged.dat" "${dats[@]}" || { echo "FAIL merge"; exit 1; }
+verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" \
+  >"$build/annotate.log" 2>&1 || { echo "FAIL annotate, see $build/annotate.log"; exit 1; }
+python3 - "$build/merged.dat" "$exclusions" "$build/uncovered.txt" dv/checkers/*.sv <<'EOF'
+import re
+import sys
+from collections import defaultdict
+
+merged, exclusion_file, uncovered_file, checkers = sys.argv[1], sys.argv[2], sys.argv[3], sys.argv[4:]
+threshold = 90.0
+
+# Source points summed over instances: (file, line, column, type, kind) -> (count, span)
+points = defaultdict(lambda: [0, ""])
+for text in open(merged, encoding="latin-1"):
+    if not text.startswith("C '"):
+        continue
+    key, count = text[3:].rsplit("' ", 1)
+    fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+    path = re.sub(r"^.*/(rtl|dv)/", r"\1/", fields["f"])
+    point = (path, int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+    points[point][0] += int(count)
+    points[point][1] = fields.get("S", fields["l"])
+
+# Exclusions: <file>:<line> <kind> <reason>, each matching at least one point
+excluded = {}
+problems = []
+for number, text in enumerate(open(exclusion_file), 1):
+    text = text.strip()
+    if not text or text.startswith("#"):
+        continue
+    parts = text.split(None, 2)
+    if len(parts) < 3 or ":" not in parts[0]:
+        problems.append(f"{exclusion_file}:{number}: needs <file>:<line> <kind> <reason>")
+        continue
+    path, line = parts[0].rsplit(":", 1)
+    matched = [p for p in points if p[0] == path and p[1] == int(line) and p[4] == parts[1]
+               and p[3] in ("line", "branch")]
+    if not matched:
+        problems.append(f"{exclusion_file}:{number}: matches no point")
+    for point in matched:
+        excluded[point] = parts[2]
+
+# Figure per RTL file
+table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+missed = []
+for point, (count, span) in sorted(points.items()):
+    path, line, column, kind, label = point
+    if kind not in ("line", "branch") or not re.fullmatch(r"rtl/[^/]+\.sv", path):
+        continue
+    if point in excluded:
+        continue
+    table[path][kind][1] += 1
+    if count:
+        table[path][kind][0] += 1
+    else:
+        missed.append(f"{path}:{line} {kind} {label} (lines {span})")
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+total = {"line": [0, 0], "branch": [0, 0]}
+print(f"{'file':36} {'lines':>15} {'branches':>15}")
+for path in sorted(table):
+    row = table[path]
+    for kind in total:
+        total[kind][0] += row[kind][0]
+        total[kind][1] += row[kind][1]
+    print(f"{path:36} " + " ".join(
+        f"{row[k][0]:5}/{row[k][1]:<5} {percent(*row[k]):5.1f}%" for k in ("line", "branch")))
+print(f"{'all':36} " + " ".join(
+    f"{total[k][0]:5}/{total[k][1]:<5} {percent(*total[k]):5.1f}%" for k in ("line", "branch")))
+print(f"{len(excluded)} points excluded by {exclusion_file}")
+with open(uncovered_file, "w") as out:
+    out.write("\n".join(missed) + "\n")
+print(f"{len(missed)} points never hit, listed in {uncovered_file}")
+
+# Test plan cover points: every plan_ label in the checkers must be in the data and hit
+expected = set()
+for path in checkers:
+    expected.update(re.findall(r"^\s*(plan_\w+)\s*:", open(path).read(), re.M))
+hits = defaultdict(int)
+for point, (count, _) in points.items():
+    if point[3] == "user" and point[4].startswith("plan_"):
+        hits[point[4]] += count
+for label in sorted(expected | set(hits)):
+    state = "hit" if hits.get(label, 0) else "MISSED"
+    print(f"cover {label:44} {hits.get(label, 0):10} {state}")
+    if not hits.get(label, 0):
+        problems.append(f"cover point {label} never hit")
+
+for kind in total:
+    if total[kind][1] == 0:
+        problems.append(f"no {kind} points")
+    elif percent(*total[kind]) < threshold:
+        problems.append(f"{kind} coverage {percent(*total[kind]):.1f}% is below {threshold:.0f}%")
+for problem in problems:
+    print(f"FAIL {problem}")
+sys.exit(1 if problems else 0)
+EOF
+report=$?
+echo "PHASE coverage $((SECONDS - start)) s"
+[ "$report" -eq 0 ] && [ "$failed" -eq 0 ]
