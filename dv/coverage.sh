@@ -18,8 +18,8 @@ printf '%s\n' '`verilator_config' 'coverage_off -file "dv/tb/*"' 'coverage_off -
 flags="--coverage-line --coverage-user $vlt"
 
 # Top-level build and tests in the background, as in make test, with one data file per test.
-# The counters make the generated C++ much slower to compile, and the build took over an hour of
-# a loaded machine at the -O2 of make test, so this build compiles at -O1 and its slow path at -O0.
+# With the counters the -O2 build of make test had not finished after 75 minutes on a loaded
+# machine, while -O1 with the slow path at -O0 builds in about 6 minutes there.
 COVERAGE=1 EXTRA_FLAGS="$flags -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" BUILD=$build \
   SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
 top_pid=$!
