@@ -16,7 +16,15 @@ Points
 Verilator places the points while it builds the model, so a generate branch
 that the build does not elaborate has no points at all. A point is counted
 once per source location, and it is hit when any instance in any run reached
-it.
+it. Note that Verilator counts nothing inside a package function that it
+inlines into its callers. The package copy of such a function keeps its points
+at zero, so the five points of ``ecc_event_of``, ``ecc_event_merge`` and
+``access_slot_of`` in ``arl_pkg.sv`` stay in the figure as misses although
+every test runs them.
+
+The top-level testbench is built at -O1 with its slow path at -O0 instead of
+the -O2 of ``make test``, because the counters make the generated C++ far
+slower to compile. The tests and seeds are the same.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +120,7 @@ new one is required as soon as it is written.
      - scrubber port
      - a corrected word is written back
 
-Two cases of the plan are narrower in the tests than in the cover points. The
-commit and the update of ``update_commit_order`` and ``commit_subtree`` target
-the same range, but the cover point sees only that the two commands run back
-to back, because the commit names table addresses and not a range.
+The commit and the update of ``update_commit_order`` target the same range,
+but the cover point sees only that the two commands run back to back, because a
+commit names table addresses and not a range. With seed 1 that test is the only
+one to hit either order.
