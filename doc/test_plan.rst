@@ -33,13 +33,14 @@ slower to compile. The tests and seeds are the same.
    * - Kind
      - Meaning
    * - line
-     - A block of straight-line statements, such as the body of an
-       ``always`` block or of a continuous assignment's process. It is hit
-       when the block runs.
+     - A block of straight-line statements: the body of a process or a
+       function, and the body of each ``case`` item (``default``
+       included). Verilator also reports the arms of some ``if`` chains
+       inside functions as line points. It is hit when the block runs.
    * - branch
      - One arm of an ``if`` (the ``if`` and the ``else`` arm, an absent
-       ``else`` included), one item of a ``case`` (``default`` included) or
-       one side of a ``?:`` operator. It is hit when that arm is taken.
+       ``else`` included) or one side of a ``?:`` operator. It is hit when
+       that arm is taken.
    * - cover
      - A ``cover property`` of a checker. It is hit when its expression holds
        on a clock edge outside reset.
