@@ -607,12 +607,21 @@ cycles for its reports. Two grace banks are there because the next pass can sett
 before the previous pass's grace end. The walker must follow every settle with exactly one
 grace end, in order, and must not settle a third pass while two are in grace.
 
-A release reads the state RAM in its own cycle, compares the word in the next one and answers
-from a register. An accepted release writes the block as not owned and pushes it into the FIFO of
-its level in the compare cycle, and a refused one puts a report out. The release path takes the
-write port, the push and the report port in that cycle, so the list operations wait for it. A
-read of a word that is written in the same cycle takes the written word, so two releases of one
-block in consecutive cycles accept only the first.
+A release reads the state RAM in its own cycle, checks the word in the next one and answers
+from a register, two cycles after it arrived. In the check cycle an accepted release registers
+its push into the FIFO of its level, and a refused one its report. The write of the block as not
+owned follows one cycle later from a register (``release_write_q``), so the push, the write and
+the answer all fall in the same cycle. The write is late on purpose: the state RAM's write enable
+after the decoder and the tag compare did not fit the 1,876 ps clock. The list operations wait
+while a release is in its check cycle or its write cycle.
+
+A read of a word that is written in the same cycle takes the written word. A read in the check
+cycle of a release of the same block would miss the write that is still to come, so when that
+release is accepted the read takes the released word instead (both through ``forward_word_q``).
+Two releases of one block in consecutive cycles therefore accept only the first, and a free
+whose state read falls in either cycle finds the block released. A forwarded read logs no ECC
+event. A scrub read of the word between the release's read and its write loses its write-back
+at the write, as with any owner write.
 
 A settle may follow the last free at once. The accepted frees then move into their grace bank
 when the last state read has returned, and until then they count as blocks in grace. A free that

@@ -3,8 +3,9 @@
 // pass wait in small flop lists until the walker settles or cancels the pass, and settled frees
 // wait in one of two grace banks until their grace end. One list operation runs per cycle: a
 // settle writes the state words and sends the block reports, a cancel or a grace end sends blocks
-// back to their recycle FIFOs. Releases take a fixed two-cycle path through the state RAM. The
-// scrubber reads and writes back state words on the RAM ports in cycles that the owner leaves free.
+// back to their recycle FIFOs. A release reads its state word, checks it in the next cycle, writes
+// it in the cycle after and answers in that cycle too. The scrubber reads and writes back state
+// words on the RAM ports in cycles that the owner leaves free.
 module arl_spare_alloc_blocks
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -104,6 +105,9 @@ module arl_spare_alloc_blocks
   alloc_release_t release_q;
   logic release_accept;
   alloc_release_result_t release_result_q;
+  alloc_release_t release_write_q;
+  logic write_read_hit;
+  logic release_read_hit;
 
   // List engine
   logic engine_stall;
@@ -185,9 +189,13 @@ module arl_spare_alloc_blocks
   assign release_accept = release_q.valid && !read_uncorrectable && read_word.owned
       && (read_word.tag == release_q.tag);
 
-  // One list operation per cycle, except while a release uses the write port, the FIFO push and
-  // the report
-  assign engine_stall = release_q.valid;
+  // A read in the cycle of a release check returns the word from before that release's write,
+  // which only lands in the next cycle. An accepted check forwards the released word instead.
+  assign release_read_hit = ram_read && release_q.valid && (ram_read_block == release_q.block);
+
+  // One list operation per cycle, except while a release holds the FIFO push and the report
+  // (check cycle) or the write port (write cycle)
+  assign engine_stall = release_q.valid || release_write_q.valid;
   assign op_settle_grant = !engine_stall && settle_found;
   assign op_settle_free = !engine_stall && !settle_found && grace_settle_found;
   assign op_drain_grace = !engine_stall && !settle_found && !grace_settle_found
@@ -201,11 +209,13 @@ module arl_spare_alloc_blocks
     ram_write_word = '0;
     report_d = '0;
     push_d = '0;
+    if (release_write_q.valid) begin
+      ram_write = 1'b1;
+      ram_write_block = release_write_q.block;
+      ram_write_word = '{owned: 1'b0, tag: release_write_q.tag};
+    end
     if (release_q.valid) begin
-      ram_write_word = '{owned: 1'b0, tag: release_q.tag};  // the read tag once accepted
       if (release_accept) begin
-        ram_write = 1'b1;
-        ram_write_block = release_q.block;
         push_d = '{valid: 1'b1, block: release_q.block, level: release_q.tag.level};
       end else begin
         report_d = '{
@@ -255,6 +265,7 @@ module arl_spare_alloc_blocks
     if (!rst_n) begin
       release_q <= '0;
       release_result_q <= '0;
+      release_write_q <= '0;
       lookup_pending_q <= 1'b0;
       lookup_index_q <= '0;
       forward_valid_q <= 1'b0;
@@ -262,16 +273,27 @@ module arl_spare_alloc_blocks
     end else begin
       release_q <= cp_alloc_release;
       release_result_q <= '{valid: release_q.valid, accepted: release_accept};
+      release_write_q.valid <= release_accept;
+      if (release_q.valid) begin
+        release_write_q.block <= release_q.block;
+        release_write_q.tag   <= release_q.tag;
+      end
       lookup_pending_q <= lookup_read;
       lookup_index_q <= lookup_index;
-      forward_valid_q <= ram_read && ram_write && (ram_read_block == ram_write_block);
+      forward_valid_q <= write_read_hit || (release_read_hit && release_accept);
       report_q <= report_d;
     end
   end
 
+  // A check that meets a write of its own block has read the released word already and is
+  // refused, so the two forwards never both apply
+  assign write_read_hit = ram_read && ram_write && (ram_read_block == ram_write_block);
+
   always_ff @(posedge clk) begin
-    if (ram_read && ram_write) begin
+    if (write_read_hit) begin
       forward_word_q <= ram_write_word;
+    end else if (release_read_hit) begin
+      forward_word_q <= '{owned: 1'b0, tag: release_q.tag};
     end
   end
 

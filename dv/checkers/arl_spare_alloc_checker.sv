@@ -107,6 +107,13 @@ module arl_spare_alloc_checker
       cp_alloc_release.valid |-> ##2 alloc_cp_release_result.valid)
   else $error("release result not two cycles after the release");
 
+  // A read beside an accepted release check of its block never meets a write of that block as
+  // well, so the state forward register has one word to take
+  release_forward_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_blocks.release_read_hit && u_blocks.release_accept && u_blocks.write_read_hit))
+  else $error("block %0d forwarded from a release check and a write", u_blocks.ram_read_block);
+
   settle_cancel_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(walker_alloc_settle && walker_alloc_cancel));

@@ -1386,6 +1386,164 @@ module arl_tb_spare_alloc;
              scrub_reads);
   endtask
 
+  // Owned blocks of one level, lowest first, each at most once
+  function automatic void owned_of_level(int level, int count, ref int picked[$]);
+    picked.delete();
+    for (int block = 0; block < Blocks && picked.size() < count; block++) begin
+      if (state[block] == Owned && block_level[block] == level) picked.push_back(block);
+    end
+  endfunction
+
+  // A walker free of an owned block with its committed pointer, placed in the current cycle
+  task automatic free_now(int block);
+    /*verilator no_inline_task*/
+    owner_tag_t tag = owner_tag[block];
+    tag.seq = command_seq;
+    walk_alloc_free[tag.level-1] = '{valid: 1'b1, block: SpareBlockWidth'(block), tag: tag};
+    pass_frees.push_back('{block: block, level: tag.level - 1, tag: tag});
+  endtask
+
+  // Directed: releases and frees of one block in neighbouring cycles. Each later operation has
+  // to see the state word that the earlier one leaves, whether that word is still on its way to
+  // the RAM, written in the same cycle or already there.
+  task automatic directed_back_to_back();
+    /*verilator no_inline_task*/
+    int picked[$];
+    int block;
+    owner_tag_t tag;
+    logic [StateCodeWidth-1:0] state_clean;
+    logic [StateCodeWidth-1:0] state_planted;
+    own_blocks(0, 24);
+    quiet();
+    owned_of_level(0, 24, picked);
+    if (picked.size() < 24) begin
+      fail("back to back: too few owned blocks");
+      return;
+    end
+
+    // Same block twice in a row: the first release wins
+    release_block(picked[0], owner_tag[picked[0]]);
+    release_block(picked[0], owner_tag[picked[0]]);
+    quiet();
+
+    // A refused release leaves the word alone for the next one
+    tag = owner_tag[picked[1]];
+    tag.seq = tag.seq + 1;
+    release_block(picked[1], tag);
+    release_block(picked[1], owner_tag[picked[1]]);
+    quiet();
+
+    // One release between two of the same block, and three in a row with the middle refused
+    release_block(picked[2], owner_tag[picked[2]]);
+    release_block(picked[3], owner_tag[picked[3]]);
+    release_block(picked[2], owner_tag[picked[2]]);
+    release_block(picked[4], owner_tag[picked[4]]);
+    release_block(picked[4], owner_tag[picked[4]]);
+    release_block(picked[4], owner_tag[picked[4]]);
+    release_block(picked[5], owner_tag[picked[5]]);
+    quiet();
+
+    // A free that reads the word one cycle before the release writes it, in the write cycle or
+    // after. The free must find the block released.
+    for (int offset = -1; offset <= 2; offset++) begin
+      block = picked[6+offset+1];
+      command_seq++;
+      quiet();
+      if (offset < 0) begin
+        tick();
+        free_now(block);
+        release_block(block, owner_tag[block]);
+      end else begin
+        release_block(block, owner_tag[block]);
+        if (offset > 0) idle(offset);
+        free_now(block);
+      end
+      idle(8);
+      settle();
+      quiet();
+      grace_end();
+      quiet();
+    end
+
+    // A free and a release of two blocks in a row, then a free and a release of one block in
+    // the same cycle behind them
+    command_seq++;
+    quiet();
+    tick();
+    free_now(picked[11]);
+    release_block(picked[12], owner_tag[picked[12]]);
+    free_now(picked[13]);
+    release_block(picked[13], owner_tag[picked[13]]);
+    idle(8);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+
+    // A correctable state word released twice: the second read returns the word from before
+    // the first release's write, and only the first read may log it
+    block = picked[14];
+    state_clean = state_word(block);
+    state_planted = state_clean;
+    state_planted[9] ^= 1'b1;
+    set_state_word(block, state_planted);
+    owner_events.delete();
+    release_block(block, owner_tag[block]);
+    release_block(block, owner_tag[block]);
+    idle(8);
+    if (owner_events.size() != 1 || !event_is(owner_events[0], EccSourceUpdate,
+                                              {UnitAlloc, MemAllocState}, block, 1'b0)) begin
+      fail($sformatf("back to back: %0d owner events for a word released twice",
+                     owner_events.size()));
+    end
+    owner_events.delete();
+    quiet();
+
+    // A scrub read of a correctable word a few cycles before or after its release. Whichever
+    // comes first, the released word stays in the RAM and the scrub writes nothing back over it.
+    for (int offset = -3; offset <= 2; offset++) begin
+      block = picked[18+offset+3];
+      tag = owner_tag[block];
+      state_clean = state_word(block);
+      state_planted = state_clean;
+      state_planted[11] ^= 1'b1;
+      set_state_word(block, state_planted);
+      state_written_back[block] = 1'b0;
+      scrub_events.delete();
+      quiet();
+      while (u_hold.count_q != 0) tick();
+      if (offset < 0) begin
+        tick();
+        tap_alloc_target = '{table_id: table_id_t'({UnitAlloc, MemAllocState}),
+                             addr: TableWriteAddrWidth'(block)};
+        if (offset < -1) idle(-offset - 1);
+        release_block(block, tag);
+      end else begin
+        release_block(block, tag);
+        if (offset > 0) idle(offset);
+        tap_alloc_target = '{table_id: table_id_t'({UnitAlloc, MemAllocState}),
+                             addr: TableWriteAddrWidth'(block)};
+      end
+      idle(12);
+      quiet();
+      encoder_state = '{owned: 1'b0, tag: tag};
+      #1;
+      if (state_written_back[block]) begin
+        fail($sformatf("back to back: scrub write-back over released block %0d (offset %0d)",
+                       block, offset));
+      end
+      if (state_word(block) !== encoder_state_code) begin
+        fail($sformatf("back to back: released word of block %0d lost (offset %0d)", block,
+                       offset));
+      end
+      if (scrub_events.size() > 1) begin
+        fail($sformatf("back to back: %0d scrub events for one read", scrub_events.size()));
+      end
+    end
+    scrub_events.delete();
+    owner_events.delete();
+  endtask
+
   // Reset with a new pool size. The size moves to its value during init, as a register write
   // during init would move it.
   task automatic start_pool(int size);
@@ -1590,6 +1748,8 @@ module arl_tb_spare_alloc;
     check_quiet("regrant");
     directed_release();
     check_quiet("release");
+    directed_back_to_back();
+    check_quiet("back to back");
     background_scrub = 1'b1;
     random_traffic(400);
     check_quiet("random, first round");
