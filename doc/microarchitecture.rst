@@ -734,7 +734,10 @@ Only one word is held per memory. The register takes a new word in the cycle in 
 one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
 every one of them back. A correction that finishes while another word still waits for a free slot
 (because lookups fill the slots in between) is reported and counted but not written back, and the
-next pass finds it again.
+next pass finds it again. The ports of the allocator RAMs and the statistics copies can let a read
+wait in the scrub hold, so they are built with ``WaitForWriteBack`` set and take no read while an
+earlier read is still being decoded or a corrected word is held. None of their corrections is
+lost, at the cost of up to four cycles per read.
 
 The spare pool has three ports per RAM kind, one per spare level, because a page may only be
 accessed at the access point of the level that owns it. Port L reads a word whose page level L
