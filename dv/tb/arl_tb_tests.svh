@@ -888,3 +888,4 @@ end
 `include "arl_tb_tests_alloc.svh"
 `include "arl_tb_tests_ctrl.svh"
 `include "arl_tb_tests_rules.svh"
+`include "arl_tb_tests_parked.svh"
