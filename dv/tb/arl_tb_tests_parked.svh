@@ -78,9 +78,9 @@ function automatic void park_cycle_set(int set, int round, ref int slots[$], ref
     logic family = 1'(leaf % 2);
     int slot = park_cycle_slot(set, leaf);
     slots.push_back(slot);
-    routes.push_back(byte_route(family, 60, 7, 20'(32'h400 + 64 * set + round % 32)));
+    routes.push_back(byte_route(family, 60, 7, 20'(64 + 32 * set + round % 32)));
     slots.push_back(slot);
-    routes.push_back(byte_route(family, 188, 7, 20'(32'h800 + 64 * set + leaf)));
+    routes.push_back(byte_route(family, 188, 7, 20'(128 + 32 * set + leaf)));
   end
 endfunction
 
@@ -101,12 +101,16 @@ task automatic park_traffic(int percent);
   start_traffic(0, percent);
 endtask
 
+// The page's first return, at which its level 2 entries are already in the FIFO, counts as one,
+// so +PARK_LOOPS=254 parks it. The default of four rounds leaves it in the pool, because each
+// round is about 34,000 cycles of 256 updates.
 task automatic test_update_parked_page();
   /*verilator no_inline_task*/
   int loops = 4;
   int percent = 30;
   bit plant = $test$plusargs("PLANT_PARK_EXPECT");
   bit parked;
+  string expected_state;
   list_entry_t list[$];
   logic [7:0] bytes[$];
   int slots[$];
@@ -122,14 +126,16 @@ task automatic test_update_parked_page();
   int level_two_page = -1;
   int page;
   int chain_slot = park_cycle_slot(0, 1);
-  route_t chain_node = make_route(1'b1, 128'h2100 << 112, 16, 20'h00C10);
-  route_t chain_two = make_route(1'b1, 128'h2100_80 << 104, 24, 20'h00C11);
-  route_t chain_three = make_route(1'b1, 128'h2100_8040 << 96, 32, 20'h00C12);
+  route_t chain_node = make_route(1'b1, 128'h2100 << 112, 16, 20'h000C0);
+  route_t chain_two = make_route(1'b1, 128'h2100_80 << 104, 24, 20'h000C1);
+  route_t chain_three = make_route(1'b1, 128'h2100_8040 << 96, 32, 20'h000C2);
   longint unsigned loop_start;
 
   void'($value$plusargs("PARK_LOOPS=%d", loops));
   void'($value$plusargs("PARK_TRAFFIC=%d", percent));
   parked = (1 + loops == ParkReturnLimit) ^ plant;
+  expected_state = "in the pool";
+  if (parked) expected_state = "parked";
   watchdog_cycles = 4_000_000 + longint'(loops) * 120_000;
   pool_bring_up(ParkPoolPages);
 
@@ -140,7 +146,7 @@ task automatic test_update_parked_page();
   for (int set = 0; set < 2; set++) begin
     for (int leaf = 0; leaf < ParkCycleLeaves; leaf++) begin
       directed_leaf(park_cycle_slot(set, leaf), park_cycle_index(set, leaf), bytes, 1,
-                    leaf % 4 == 0 ? 20'(32'h300 + leaf + set) : 0, list);
+                    leaf % 4 == 0 ? 20'(200 + leaf / 4 + 8 * set) : 0, list);
     end
   end
   u_cpu.bulk_load(list, 64, "parked page leaves");
@@ -150,7 +156,7 @@ task automatic test_update_parked_page();
   for (int leaf = 0; leaf < ParkSetupLeaves; leaf++) begin
     for (int child = 0; child < ParkSetupChildren; child++) begin
       node_slots.push_back(park_setup_slot(leaf));
-      node_routes.push_back(park_node_route(child, 20'(32'h500 + child)));
+      node_routes.push_back(park_node_route(child, 20'(child + 1)));
     end
   end
   park_batch(OpAdd, node_slots, node_routes, 1, level_one_page, 4 * ParkSetupLeaves,
@@ -161,7 +167,7 @@ task automatic test_update_parked_page();
   for (int leaf = 0; leaf < ParkSetupLeaves; leaf++) begin
     for (int child = 0; child < ParkSetupChildren; child += 2) begin
       split_slots.push_back(park_setup_slot(leaf));
-      split_routes.push_back(park_split_route(child, 20'(32'h600 + child)));
+      split_routes.push_back(park_split_route(child, 20'(32 + child)));
     end
   end
   park_range(split_slots, split_routes, 0, 64, slots, routes);
@@ -240,9 +246,8 @@ task automatic test_update_parked_page();
   stale_before = pool_answers_stale;
   update_done(OpAdd, chain_slot, chain_three, 1, 0, "level 3 add with one page in the pool", seq);
   park_check_reports(seq, seq + 1, ReportGrant, 3, parked_page, 1, "level 3 grant");
-  $display("[%0d] level 3 add after %0d returns: %0d stale answers, page %0d expected %s", cycle,
-           1 + loops, pool_answers_stale - stale_before, parked_page,
-           parked ? "parked" : "in the pool");
+  $display("[%0d] level 3 add after %0d returns: %0d stale answers, page %0d expected %0s", cycle,
+           1 + loops, pool_answers_stale - stale_before, parked_page, expected_state);
   if (parked) begin
     check(pool_answers_stale - stale_before >= 2, $sformatf(
           "level 3 add met %0d stale answers, expected one for each of the two FIFOs that hold the parked page",
