@@ -889,3 +889,4 @@ end
 `include "arl_tb_tests_ctrl.svh"
 `include "arl_tb_tests_rules.svh"
 `include "arl_tb_tests_quiet.svh"
+`include "arl_tb_tests_parked.svh"
