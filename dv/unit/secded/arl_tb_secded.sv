@@ -17,6 +17,21 @@ module arl_tb_secded;
     errors++;
   endfunction
 
+  // Hsiao column of data bit n of a granule: the n-th byte value of weight 3, counted upwards,
+  // then those of weight 5
+  function automatic logic [7:0] expected_column(int unsigned offset);
+    int unsigned seen = 0;
+    for (int unsigned weight = 3; weight <= 5; weight += 2) begin
+      for (int unsigned value = 0; value < 256; value++) begin
+        if ($countones(value[7:0]) == weight) begin
+          if (seen == offset) return value[7:0];
+          seen++;
+        end
+      end
+    end
+    return 8'hxx;
+  endfunction
+
   for (genvar index = 0; index < Widths; index++) begin : gen_width
     localparam int unsigned DataWidth = DataWidths[index];
     localparam int unsigned CodeWidth = arl_pkg::ecc_code_width(DataWidth);
@@ -78,6 +93,18 @@ module arl_tb_secded;
       #1;
       if (code !== '0) fail($sformatf("W=%0d: zero data does not encode to zero", DataWidth));
       check_clean("zero");
+
+      // Check bits of every one-hot data word against the column list of the code
+      for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
+        data = '0;
+        data[bit_index] = 1'b1;
+        #1;
+        if (code[DataWidth+8*(bit_index/64)+:8] !== expected_column(bit_index % 64)) begin
+          fail($sformatf("W=%0d: data bit %0d encodes to check bits %h, expected %h", DataWidth,
+                         bit_index, code[DataWidth+8*(bit_index/64)+:8],
+                         expected_column(bit_index % 64)));
+        end
+      end
 
       for (int unsigned sample = 0; sample < Samples + 2; sample ++) begin
         // Random, all-ones and random sparse data
