@@ -179,6 +179,7 @@ module arl_tb_axi_manager;
   int unsigned outcomes_seen = 0;
 
   task automatic fail(input string why);
+    /*verilator no_inline_task*/
     failures++;
     if (failures <= 10) $display("error: %s", why);
   endtask

@@ -627,6 +627,8 @@ module arl_tb_cmd_proc;
 
   semaphore bus = new(1);
 
+  // The bus tasks, expect_read and fail stay inlined. Compiled as functions of their own, the bus
+  // tasks change the order in which the processes draw random numbers, and with it the stimulus.
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
     bus.get(1);
     @(negedge clk);
@@ -688,6 +690,7 @@ module arl_tb_cmd_proc;
   longint unsigned list_next = ListArea;
 
   task automatic wait_ring_space();
+    /*verilator no_inline_task*/
     logic [31:0] cons;
     reg_read(RegCmdCons, cons);
     while (cmd_prod - cons >= CmdSize) begin
@@ -702,6 +705,7 @@ module arl_tb_cmd_proc;
 
   // Places a command in the ring and records its completion. The caller writes PROD.
   task automatic push_command(input logic [511:0] entry, input logic [7:0] status);
+    /*verilator no_inline_task*/
     completion_model_t completion;
     wait_ring_space();
     put_entry(CmdBase + 64 * (cmd_prod % CmdSize), entry);
@@ -714,10 +718,12 @@ module arl_tb_cmd_proc;
   endtask
 
   task automatic publish();
+    /*verilator no_inline_task*/
     reg_write(RegCmdProd, cmd_prod);
   endtask
 
   task automatic submit(input logic [511:0] entry, input logic [7:0] status);
+    /*verilator no_inline_task*/
     push_command(entry, status);
     publish();
   endtask
@@ -867,6 +873,7 @@ module arl_tb_cmd_proc;
   // Bulk load of valid entries, with a bad entry at bad_at when it is not negative
   task automatic bulk(input int unsigned count, input int bad_at = -1, input logic defer = 1'b0,
                       input int bad_kind = -1);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     addr = alloc_list(count);
@@ -906,6 +913,7 @@ module arl_tb_cmd_proc;
 
   // The first word of each spare table above the pool pages is written
   task automatic software_page_bulk();
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     addr = alloc_list(3);
@@ -929,6 +937,7 @@ module arl_tb_cmd_proc;
   // Commit of a fixed level's words (or a root entry) at one address
   task automatic commit(input logic root, input int unsigned count,
                         input logic expect_posts = 1'b1);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     write_t writes[$];
@@ -966,6 +975,7 @@ module arl_tb_cmd_proc;
   endfunction
   // Commit of one ECMP group's member count and threshold words, one to three of them
   task automatic group_commit(input int unsigned count);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     write_t writes[$];
@@ -992,6 +1002,7 @@ module arl_tb_cmd_proc;
 
   // ECMP group commit whose targets break one rule
   task automatic bad_group_commit(input int unsigned kind);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     write_t writes[$];
@@ -1025,6 +1036,7 @@ module arl_tb_cmd_proc;
 
   // Commit whose targets break one rule
   task automatic bad_commit(input int unsigned kind);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     write_t writes[$];
@@ -1059,6 +1071,7 @@ module arl_tb_cmd_proc;
 
   task automatic simple(input logic [7:0] opcode, input logic [7:0] status,
                         input logic defer = 1'b0);
+    /*verilator no_inline_task*/
     logic [511:0] entry;
     entry = command(opcode);
     if (opcode == OpAdd || opcode == OpDelete) begin
@@ -1080,6 +1093,7 @@ module arl_tb_cmd_proc;
   // a few grant and free reports when the pass is done.
   task automatic update(input logic [7:0] status, input logic defer = 1'b0,
                         input logic [7:0] opcode = 8'h00);
+    /*verilator no_inline_task*/
     logic [511:0] entry;
     update_plan_t plan;
     entry = command(($urandom % 2 == 0) ? OpAdd : OpDelete);
@@ -1105,6 +1119,7 @@ module arl_tb_cmd_proc;
   // is not negative
   task automatic commit_releasing(input int unsigned releases, input int unsigned refusals,
                                   input int bad_at = -1, input logic targets = 1'b1);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     logic [511:0] entry;
     write_t writes[$];
@@ -1207,6 +1222,7 @@ module arl_tb_cmd_proc;
   end
 
   task automatic wait_drained(input string phase);
+    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle;
     while ((expected_completions.size() != 0 || expected_slots.size() != 0
@@ -1235,6 +1251,7 @@ module arl_tb_cmd_proc;
   endtask
 
   task automatic wait_halted(input string phase);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned start;
     start = cycle;
@@ -1247,6 +1264,7 @@ module arl_tb_cmd_proc;
   endtask
 
   task automatic resume();
+    /*verilator no_inline_task*/
     reg_write(RegErrStatus, 32'hFFFF_FFFF);
     reg_write(RegIrqStatus, 32'h2);
     reg_write(RegCtrl, 32'h3);

@@ -55,6 +55,7 @@ module arl_tb_fifo;
 
     // Outputs against the model, then one random step driven by the model's state
     task automatic step(int unsigned push_weight, int unsigned pop_weight);
+      /*verilator no_inline_task*/
       if (count !== CountWidth'(model.size())) begin
         fail($sformatf("depth %0d: count %0d, model %0d", Depth, count, model.size()));
       end

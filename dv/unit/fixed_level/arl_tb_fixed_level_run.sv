@@ -102,6 +102,7 @@ module arl_tb_fixed_level_run #(
   );
 
   task automatic load_cases();
+    /*verilator no_inline_task*/
     int fd;
     string header;
     cycle_case_t cycle_record;
@@ -134,6 +135,7 @@ module arl_tb_fixed_level_run #(
 
   // Backdoor fault into the behavioral RAM model: one bit, or two bits of one granule
   task automatic inject_fault(cycle_case_t c);
+    /*verilator no_inline_task*/
     case (c.inject_mem)
       2'd0: begin
         u_dut.u_mem.u_node_ram.gen_behavioral.mem[c.inject_addr][c.inject_bit0] ^= 1'b1;
@@ -161,6 +163,7 @@ module arl_tb_fixed_level_run #(
   int unsigned reported;
 
   task automatic fail(string what, int unsigned line);
+    /*verilator no_inline_task*/
     failures++;
     if (reported < 10) begin
       reported++;
@@ -170,6 +173,7 @@ module arl_tb_fixed_level_run #(
   endtask
 
   task automatic check_slot(int unsigned line);
+    /*verilator no_inline_task*/
     cycle_case_t c;
     walk_info_t  walk;
     c = cycles[line];
@@ -191,6 +195,7 @@ module arl_tb_fixed_level_run #(
   endtask
 
   task automatic check_action(int unsigned line);
+    /*verilator no_inline_task*/
     cycle_case_t c;
     c = cycles[line];
     if (next_action.valid !== c.exp_action.valid) begin

@@ -89,6 +89,7 @@ module arl_tb_fixed_level_scrub #(
   // Encodes random data for one memory and returns data and code, both widened to 512 bits
   task automatic clean_word(input int unsigned memory, output logic [511:0] data,
                             output logic [575:0] code);
+    /*verilator no_inline_task*/
     data = {16{$urandom}};
     data &= (512'(1) << data_width(memory)) - 1;
     node_data = data;
@@ -106,6 +107,7 @@ module arl_tb_fixed_level_scrub #(
 
   // Backdoor access to the behavioural arrays
   task automatic poke(input int unsigned memory, input int unsigned addr, input logic [575:0] code);
+    /*verilator no_inline_task*/
     unique case (memory)
       0: u_dut.u_mem.u_node_ram.gen_behavioral.mem[addr] = code;
       1: u_dut.u_mem.u_length_ram.gen_behavioral.mem[addr] = code;
@@ -140,16 +142,19 @@ module arl_tb_fixed_level_scrub #(
   endfunction
 
   task automatic send(input slot_t slot);
+    /*verilator no_inline_task*/
     @(negedge clk);
     prev_slot = slot;
   endtask
 
   task automatic send_free(input int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) send(make_slot(SlotScrub, ScrubTableNone, 0, '0));
   endtask
 
   task automatic post_write(input int unsigned memory, input int unsigned addr,
                             input logic [511:0] data, input logic [3:0] seq);
+    /*verilator no_inline_task*/
     @(negedge clk);
     cp_table_write = '{valid: 1'b1, seq: seq, table_id: table_id_t'({Unit, 4'(memory)}),
                        addr: 24'(addr), data: data};
@@ -183,6 +188,7 @@ module arl_tb_fixed_level_scrub #(
   // One corrected word is scrubbed and written back, one is scrubbed and then rewritten by a
   // table write before the free slot, and one is uncorrectable and left alone
   task automatic scrub_memory(input int unsigned memory, input logic [3:0] seq);
+    /*verilator no_inline_task*/
     logic [511:0] data;
     logic [575:0] code;
     logic [511:0] new_data;

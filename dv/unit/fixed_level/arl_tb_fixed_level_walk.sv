@@ -126,6 +126,7 @@ module arl_tb_fixed_level_walk #(
   );
 
   task automatic load_cases();
+    /*verilator no_inline_task*/
     int fd;
     string header;
     walk_case_t cycle_record;
@@ -158,6 +159,7 @@ module arl_tb_fixed_level_walk #(
 
   // Backdoor fault into the behavioral RAM model: one bit, or two bits of one granule
   task automatic inject_fault(walk_case_t c);
+    /*verilator no_inline_task*/
     case (c.inject_mem)
       2'd0: begin
         u_dut.u_mem.u_node_ram.gen_behavioral.mem[c.inject_addr][c.inject_bit0] ^= 1'b1;
@@ -185,6 +187,7 @@ module arl_tb_fixed_level_walk #(
   int unsigned reported;
 
   task automatic fail(string what, int unsigned line);
+    /*verilator no_inline_task*/
     failures++;
     if (reported < 20) begin
       reported++;
@@ -193,6 +196,7 @@ module arl_tb_fixed_level_walk #(
   endtask
 
   task automatic check_slot(int unsigned line);
+    /*verilator no_inline_task*/
     walk_case_t c;
     c = cycles[line];
     if (next_slot !== c.exp_slot) begin
@@ -202,6 +206,7 @@ module arl_tb_fixed_level_walk #(
   endtask
 
   task automatic check_action(int unsigned line);
+    /*verilator no_inline_task*/
     walk_case_t c;
     c = cycles[line];
     if (next_action.valid !== c.exp_action.valid) begin
@@ -217,6 +222,7 @@ module arl_tb_fixed_level_walk #(
 
   task automatic check_bound(walk_bound_t got, walk_bound_t exp, logic check_node, string name,
                              int unsigned line);
+    /*verilator no_inline_task*/
     walk_bound_t got_masked;
     got_masked = got;
     if (!check_node) got_masked.node = exp.node;

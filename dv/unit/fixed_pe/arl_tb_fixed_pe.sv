@@ -129,6 +129,7 @@ module arl_tb_fixed_pe;
 
   // Case files
   task automatic load_cases();
+    /*verilator no_inline_task*/
     int fd;
     string header;
     node_case_t node_record;
@@ -185,6 +186,7 @@ module arl_tb_fixed_pe;
   int unsigned equal_hits;
 
   task automatic fail(string what, int unsigned index, string engine);
+    /*verilator no_inline_task*/
     failures++;
     if (failures <= 10) begin
       $display("mismatch %s key %0d (%s): node %0d key %032x", what, index, engine,
@@ -196,6 +198,7 @@ module arl_tb_fixed_pe;
   task automatic check_engine(int unsigned index, string engine, bit leaf, slot_t out_slot,
                               logic action_read, logic [ActionAddrWidth-1:0] action_addr,
                               logic [WalkInfoWidth-1:0] walk_word);
+    /*verilator no_inline_task*/
     key_case_t c;
     slot_t expect_slot;
     walk_info_t walk;

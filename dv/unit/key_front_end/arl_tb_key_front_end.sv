@@ -199,6 +199,7 @@ module arl_tb_key_front_end;
 
   // Expected slot at the DUT output, checked against the root table model
   task automatic check_slot(launch_t launch, slot_t slot, ecc_event_t ecc);
+    /*verilator no_inline_task*/
     root_entry_t entry;
     int unsigned address;
     int unsigned damage;
@@ -654,6 +655,7 @@ module arl_tb_key_front_end;
 
   // Flip bits of stored root entries while no slot is in flight
   task automatic corrupt_entries(int unsigned count);
+    /*verilator no_inline_task*/
     for (int unsigned index = 0; index < count; index++) begin
       int unsigned address = {1'($urandom()), 12'($urandom_range(5))};
       int unsigned first = $urandom_range(RootCodeWidth - 1);
@@ -668,6 +670,7 @@ module arl_tb_key_front_end;
   endtask
 
   task automatic quiet(int unsigned cycles);
+    /*verilator no_inline_task*/
     request_percent = 0;
     token_percent = 0;
     write_percent = 0;
@@ -676,6 +679,7 @@ module arl_tb_key_front_end;
   endtask
 
   task automatic apply_reset(int unsigned cycles);
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     all_init_done = 1'b0;
     reset_models();
@@ -684,6 +688,7 @@ module arl_tb_key_front_end;
   endtask
 
   task automatic set_scrub(int unsigned interval);
+    /*verilator no_inline_task*/
     regs_fe_scrub_interval = 8'(interval);
     scrub_interval_seen = interval;
     last_scrub_edge = -1;

@@ -180,6 +180,7 @@ module arl_tb_nh_resolver;
   int unsigned group_commits;
 
   task automatic step(input slot_t slot, input action_result_t action);
+    /*verilator no_inline_task*/
     logic valid;
     result_t result;
     @(negedge clk);
@@ -240,11 +241,13 @@ module arl_tb_nh_resolver;
   endtask
 
   task automatic idle(input int unsigned cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) step('0, '0);
   endtask
 
   // Table writes, posted ahead of their slot, with at most four slots not yet done
   task automatic apply_model_write(input table_write_t write);
+    /*verilator no_inline_task*/
     int unsigned addr;
     addr = int'(write.addr);
     unique case (write.table_id)
@@ -296,6 +299,7 @@ module arl_tb_nh_resolver;
 
   // Posts the writes and launches their slot; lookups may be passed in to fill the wait
   task automatic table_write_slot(input table_write_t writes[$]);
+    /*verilator no_inline_task*/
     slot_t slot;
     while (tw_outstanding >= TwInFlight) idle(1);
     foreach (writes[index]) begin
@@ -316,6 +320,7 @@ module arl_tb_nh_resolver;
 
   task automatic write_one(input logic [3:0] mem, input int unsigned addr,
                            input logic [TableWriteDataWidth-1:0] data);
+    /*verilator no_inline_task*/
     table_write_t writes[$];
     writes.push_back(make_write(mem, addr, data));
     table_write_slot(writes);
@@ -326,6 +331,7 @@ module arl_tb_nh_resolver;
   int unsigned next_hops[$];
 
   task automatic write_group(input int unsigned group, input int unsigned count);
+    /*verilator no_inline_task*/
     table_write_t writes[$];
     logic [1023:0] thresholds;
     int unsigned weights[64];
@@ -433,6 +439,7 @@ module arl_tb_nh_resolver;
   endfunction
 
   task automatic random_lookup();
+    /*verilator no_inline_task*/
     slot_t slot;
     action_result_t action;
     action_t chosen;
@@ -464,6 +471,7 @@ module arl_tb_nh_resolver;
   endtask
 
   task automatic other_slot();
+    /*verilator no_inline_task*/
     slot_t slot;
     slot = lookup_slot(random_action(), 16'($urandom()));
     slot.kind = slot_kind_e'($urandom_range(2, 7));
@@ -474,6 +482,7 @@ module arl_tb_nh_resolver;
 
   // Backdoor faults: one bit gives a corrected read, two bits of one granule an uncorrectable one
   task automatic inject(input int unsigned kind, input int unsigned index, input logic twice);
+    /*verilator no_inline_task*/
     int unsigned first;
     int unsigned second;
     unique case (kind)

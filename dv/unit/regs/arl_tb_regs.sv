@@ -99,6 +99,7 @@ module arl_tb_regs;
   int unsigned resume_pulses = 0;
 
   task automatic fail(input string why);
+    /*verilator no_inline_task*/
     failures++;
     if (failures <= 10) $display("error: %s", why);
   endtask
@@ -106,6 +107,7 @@ module arl_tb_regs;
   // AXI4-Lite accesses: drive at the falling edge, sample ready just before the rising edge
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic [3:0] strobe = 4'hF);
+    /*verilator no_inline_task*/
     @(negedge clk);
     s_axil_awvalid = 1'b1;
     s_axil_awaddr  = addr;
@@ -132,6 +134,7 @@ module arl_tb_regs;
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     @(negedge clk);
     s_axil_arvalid = 1'b1;
     s_axil_araddr  = addr;
@@ -155,6 +158,7 @@ module arl_tb_regs;
 
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
                              input string what);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     reg_read(addr, value);
     if (value !== expected) fail($sformatf("%s: read %h, expected %h", what, value, expected));
@@ -280,6 +284,7 @@ module arl_tb_regs;
   int unsigned total_now;
 
   task automatic set_occupancy(input int unsigned levels[3], input int unsigned pages);
+    /*verilator no_inline_task*/
     @(negedge clk);
     for (int level = 0; level < 3; level++) begin
       alloc_regs_stats.level_blocks[level] = 14'(levels[level]);
@@ -296,6 +301,7 @@ module arl_tb_regs;
   endtask
 
   task automatic check_log(input string what);
+    /*verilator no_inline_task*/
     logic [31:0] info;
     logic [31:0] addr;
     ecc_event_t expected;
@@ -315,6 +321,7 @@ module arl_tb_regs;
 
   task automatic pulse_status(input logic completion, input logic error, input logic [2:0] source,
                               input logic [1:0] resp, input logic [63:0] addr);
+    /*verilator no_inline_task*/
     @(negedge clk);
     cp_regs_status.completion_written = completion;
     cp_regs_status.error = '{valid: error, source: source, resp: resp, addr: addr};

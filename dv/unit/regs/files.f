@@ -1,3 +1,5 @@
+// Every task is compiled as a function of its own, which Verilator reports as impure
+-Wno-IMPURE
 rtl/arl_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_walk_pkg.sv

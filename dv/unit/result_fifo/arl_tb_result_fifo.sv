@@ -101,6 +101,7 @@ module arl_tb_result_fifo;
   end
 
   task automatic phase(int unsigned push, int unsigned ready, int unsigned cycles);
+    /*verilator no_inline_task*/
     push_percent  = push;
     ready_percent = ready;
     repeat (cycles) @(negedge clk);

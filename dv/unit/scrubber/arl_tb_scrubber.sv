@@ -109,6 +109,7 @@ module arl_tb_scrubber;
   int unsigned boundaries_seen;
 
   task automatic check_sequencer_outputs();
+    /*verilator no_inline_task*/
     if (model_gap) begin
       if (scrubber_fe_target.table_id !== table_id_t'(ScrubTableNone)) begin
         fail($sformatf("gap slot names table %h", scrubber_fe_target.table_id));
@@ -130,6 +131,7 @@ module arl_tb_scrubber;
   // One cycle: drive take and seek, check, advance the model at the edge
   task automatic sequencer_cycle(input bit take, input bit seek, input logic [7:0] seek_id,
                                  input int unsigned seek_addr);
+    /*verilator no_inline_task*/
     int unsigned found;
     @(negedge clk);
     fe_scrubber_take = take;
@@ -169,6 +171,7 @@ module arl_tb_scrubber;
   endtask
 
   task automatic run_sequencer();
+    /*verilator no_inline_task*/
     build_walk_model();
     model_table = 0;
     model_addr = 0;
@@ -268,6 +271,7 @@ module arl_tb_scrubber;
   endfunction
 
   task automatic new_clean_word(input int unsigned addr);
+    /*verilator no_inline_task*/
     encoder_data = {$urandom, $urandom, $urandom, $urandom};
     #1;
     clean[addr] = encoder_code;
@@ -312,6 +316,7 @@ module arl_tb_scrubber;
   bit stream_mode;
 
   task automatic run_port(input int unsigned cycles);
+    /*verilator no_inline_task*/
     access_slot_t next_access;
     int unsigned kind;
     int unsigned touch_word;

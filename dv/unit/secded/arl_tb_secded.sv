@@ -61,6 +61,7 @@ module arl_tb_secded;
     endfunction
 
     task automatic check_clean(string what);
+      /*verilator no_inline_task*/
       #1;
       if (code[DataWidth-1:0] !== data)
         fail($sformatf("W=%0d %s: data field not systematic", DataWidth, what));

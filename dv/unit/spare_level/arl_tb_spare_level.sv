@@ -319,6 +319,7 @@ module arl_tb_spare_level;
   int unsigned step_done = 0;
 
   task automatic step(input slot_t slot, input action_result_t action);
+    /*verilator no_inline_task*/
     step_slot = slot;
     step_action = action;
     step_asked++;
@@ -335,6 +336,7 @@ module arl_tb_spare_level;
   end
 
   task automatic step_engine(input slot_t slot, input action_result_t action);
+    /*verilator no_inline_task*/
     slot_t model_slot;
     action_result_t model_action_out;
     cycle++;
@@ -415,11 +417,13 @@ module arl_tb_spare_level;
   endtask
 
   task automatic idle(input int unsigned cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) step('0, '0);
   endtask
 
   // Table writes: post the write, then launch its slot, with at most four in flight
   task automatic apply_model_write(input table_write_t write);
+    /*verilator no_inline_task*/
     unique case (write.table_id)
       {
         UnitSpare, MemSpareNode
@@ -438,6 +442,7 @@ module arl_tb_spare_level;
   endtask
 
   task automatic table_write_slot(input table_write_t writes[$]);
+    /*verilator no_inline_task*/
     slot_t slot;
     while (tw_launch.size() == TwInFlight && cycle < tw_launch[0] + ChainLatency + 1) begin
       idle(1);
@@ -473,18 +478,21 @@ module arl_tb_spare_level;
   endfunction
 
   task automatic write_owner(input int unsigned page, input int unsigned level);
+    /*verilator no_inline_task*/
     table_write_t writes[$];
     writes.push_back(make_write(MemSpareOwner, page, TableWriteDataWidth'({1'b1, 2'(level)})));
     table_write_slot(writes);
   endtask
 
   task automatic write_node(input int unsigned node, input spare_node_t word);
+    /*verilator no_inline_task*/
     table_write_t writes[$];
     writes.push_back(make_write(MemSpareNode, node, TableWriteDataWidth'(word)));
     table_write_slot(writes);
   endtask
 
   task automatic write_action(input int unsigned addr, input logic [ActionWidth-1:0] action);
+    /*verilator no_inline_task*/
     table_write_t writes[$];
     writes.push_back(make_write(MemSpareAction, addr, TableWriteDataWidth'(action)));
     table_write_slot(writes);
@@ -592,6 +600,7 @@ module arl_tb_spare_level;
   endfunction
 
   task automatic build_tree(input logic family, input int unsigned root_count);
+    /*verilator no_inline_task*/
     tree_t tree;
     spare_node_t root_word;
     logic [128:0] top;
@@ -690,6 +699,7 @@ module arl_tb_spare_level;
   endfunction
 
   task automatic random_lookup();
+    /*verilator no_inline_task*/
     tree_t tree;
     logic [127:0] key;
     tree = trees[$urandom_range(0, trees.size()-1)];
@@ -703,6 +713,7 @@ module arl_tb_spare_level;
 
   // Other slot kinds and starting points
   task automatic odd_slot();
+    /*verilator no_inline_task*/
     slot_t slot;
     tree_t tree;
     tree = trees[$urandom_range(0, trees.size()-1)];
@@ -724,6 +735,7 @@ module arl_tb_spare_level;
   // Backdoor faults in the page RAMs
   task automatic flip_node_bits(input int unsigned node, input int unsigned first,
                                 input int unsigned second);
+    /*verilator no_inline_task*/
     int unsigned row;
     row = node % SparePageNodes;
     unique case (node / SparePageNodes)
@@ -748,6 +760,7 @@ module arl_tb_spare_level;
 
   task automatic flip_action_bits(input int unsigned addr, input int unsigned first,
                                   input int unsigned second);
+    /*verilator no_inline_task*/
     int unsigned row;
     row = addr % SparePageActions;
     unique case (addr / SparePageActions)
@@ -804,6 +817,7 @@ module arl_tb_spare_level;
   int unsigned swap_nodes[2];
 
   task automatic swap_lookup(input int unsigned level);
+    /*verilator no_inline_task*/
     int unsigned family;
     logic [127:0] key;
     family = $urandom_range(0, 1);
@@ -816,6 +830,7 @@ module arl_tb_spare_level;
   // lookups ahead of it may read any level.
   task automatic owner_change(input int unsigned page, input int unsigned level,
                               input int unsigned window);
+    /*verilator no_inline_task*/
     table_write_t write;
     slot_t slot;
     while (tw_launch.size() == TwInFlight && cycle < tw_launch[0] + ChainLatency + 1) begin
@@ -873,6 +888,7 @@ module arl_tb_spare_level;
 
   task automatic poke_node(input int unsigned page, input int unsigned row,
                            input logic [SpareNodeCodeWidth-1:0] code);
+    /*verilator no_inline_task*/
     unique case (page)
       PageLevel1: u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row] = code;
       PageLevel2: u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row] = code;
@@ -893,6 +909,7 @@ module arl_tb_spare_level;
 
   task automatic poke_action(input int unsigned page, input int unsigned row,
                              input logic [SpareActionCodeWidth-1:0] code);
+    /*verilator no_inline_task*/
     unique case (page)
       PageLevel1: u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row] = code;
       PageLevel2: u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row] = code;
@@ -912,6 +929,7 @@ module arl_tb_spare_level;
   endfunction
 
   task automatic scrub_and_settle(input logic [7:0] table_id, input int unsigned addr);
+    /*verilator no_inline_task*/
     step(scrub_slot(table_id, addr), '0);
     repeat (ChainLatency + 8) step(scrub_slot(ScrubTableNone, 0), '0);
   endtask
@@ -926,6 +944,7 @@ module arl_tb_spare_level;
   end
 
   task automatic scrub_phase();
+    /*verilator no_inline_task*/
     int unsigned pages[4];
     pages = '{PageLevel1, PageLevel2, PageLevel3, PageUnowned};
     scrub_connect = 1'b1;

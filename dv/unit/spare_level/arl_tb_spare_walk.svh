@@ -622,6 +622,7 @@
   action_result_t phase_action[int unsigned];
 
   task automatic send_phase(input walk_token_t token, input logic commit);
+    /*verilator no_inline_task*/
     foreach (phase_slot[index]) begin
       if (phase_slot[index].kind == SlotWriteA && commit) apply_commit(token);
       step(phase_slot[index], phase_action.exists(index) ? phase_action[index] : '0);
@@ -709,6 +710,7 @@
                            input int unsigned root, input logic commit,
                            input int unsigned behind_root,
                            input logic [1:0] slot_error = '0, input logic [1:0] action_error = '0);
+    /*verilator no_inline_task*/
     slot_t slot;
     slot_t token_slot[2];
     action_result_t token_action[2];
@@ -1044,6 +1046,7 @@
 
   task automatic flip_action_bits_walk(input int unsigned addr, input int unsigned first,
                                        input int unsigned second);
+    /*verilator no_inline_task*/
     int unsigned row;
     row = addr % SparePageActions;
     if (addr / SparePageActions != WalkPage1) fail("action flip outside the walk's level 1 page");
@@ -1054,6 +1057,7 @@
 
   task automatic flip_node_bits_walk(input int unsigned node, input int unsigned first,
                                      input int unsigned second);
+    /*verilator no_inline_task*/
     int unsigned row;
     row = node % SparePageNodes;
     if (node / SparePageNodes != WalkPage1) fail("flip outside the walk's level 1 page");
@@ -1441,6 +1445,7 @@
   endfunction
 
   task automatic walk_tests();
+    /*verilator no_inline_task*/
     walk_passes = 0;
     walk_commits = 0;
     walk_inserts = 0;

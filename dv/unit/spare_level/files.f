@@ -1,3 +1,5 @@
+// Every task is compiled as a function of its own, which Verilator reports as impure
+-Wno-IMPURE
 // Unoptimized C++ builds in less than half the CPU time, and the run still takes under a minute
 -MAKEFLAGS OPT_FAST=-O0
 -MAKEFLAGS OPT_SLOW=-O0

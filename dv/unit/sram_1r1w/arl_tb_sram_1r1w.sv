@@ -123,6 +123,7 @@ module arl_tb_sram_1r1w;
   end
 
   task automatic clear_and_time();
+    /*verilator no_inline_task*/
     int unsigned cycles;
     @(negedge clk);
     clear_start = 1'b1;
@@ -143,6 +144,7 @@ module arl_tb_sram_1r1w;
   endtask
 
   task automatic sweep();
+    /*verilator no_inline_task*/
     for (int unsigned address = 0; address < Depth; address++) begin
       rd_req  = 1'b1;
       rd_addr = AddrWidth'(address);
@@ -164,6 +166,7 @@ module arl_tb_sram_1r1w;
   // Random reads and writes, a third of them to the address being read, with an optional
   // one-cycle reset at reset_cycle
   task automatic random_traffic(int unsigned cycles, int reset_cycle = -1);
+    /*verilator no_inline_task*/
     logic [Width-1:0] expected;
     logic expected_valid;
     expected_valid = 1'b0;
@@ -200,6 +203,7 @@ module arl_tb_sram_1r1w;
   // Without clear_start for more than one tile depth, clear_done stays low and every word keeps
   // its value. A snapshot read first takes the current contents as the reference.
   task automatic hold_without_clear(input logic take_snapshot);
+    /*verilator no_inline_task*/
     if (take_snapshot) begin
       for (int unsigned address = 0; address < Depth; address++) begin
         rd_req  = 1'b1;

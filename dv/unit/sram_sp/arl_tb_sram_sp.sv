@@ -137,6 +137,7 @@ module arl_tb_sram_sp;
   end
 
   task automatic idle_inputs();
+    /*verilator no_inline_task*/
     small_req = 1'b0;
     small_write = 1'b0;
     small_addr = '0;
@@ -151,6 +152,7 @@ module arl_tb_sram_sp;
 
   // Clear both arrays, writing into the small one while it clears, and time the clear
   task automatic clear_both();
+    /*verilator no_inline_task*/
     int unsigned cycles;
     @(negedge clk);
     small_clear_start = 1'b1;
@@ -182,6 +184,7 @@ module arl_tb_sram_sp;
 
   // Read every small word and a sample of big words, expecting the model contents
   task automatic sweep(int unsigned big_samples);
+    /*verilator no_inline_task*/
     for (int unsigned address = 0; address < SmallDepth; address++) begin
       small_req   = 1'b1;
       small_write = 1'b0;
@@ -209,6 +212,7 @@ module arl_tb_sram_sp;
   // Random traffic on both arrays against the models, with an optional one-cycle reset at
   // reset_cycle
   task automatic random_traffic(int unsigned cycles, int reset_cycle = -1);
+    /*verilator no_inline_task*/
     logic [SmallWidth-1:0] small_expected;
     logic [BigWidth-1:0] big_expected;
     logic small_expected_valid;
@@ -264,6 +268,7 @@ module arl_tb_sram_sp;
   // Without clear_start for more than one big tile depth, clear_done stays low and every word
   // keeps its value. A snapshot read first takes the current contents as the reference.
   task automatic hold_without_clear(input logic take_snapshot);
+    /*verilator no_inline_task*/
     int unsigned big_addresses[$];
     for (int unsigned sample = 0; sample < 200; sample ++) begin
       int unsigned address;

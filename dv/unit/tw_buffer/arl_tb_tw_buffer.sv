@@ -58,6 +58,7 @@ module arl_tb_tw_buffer;
 
   // One cycle: check the head, then post a random write (own id or another) and maybe pop
   task automatic step();
+    /*verilator no_inline_task*/
     entry_t entry;
     logic   own;
     if (head_valid !== (model.size() != 0)) fail("head_valid does not match the model");

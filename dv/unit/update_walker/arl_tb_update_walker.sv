@@ -86,6 +86,7 @@ module arl_tb_update_walker;
   int unsigned failures = 0;
 
   task automatic fail(input string why);
+    /*verilator no_inline_task*/
     failures++;
     if (failures <= 20) $display("error at cycle %0d: %s", cycle, why);
   endtask
@@ -263,6 +264,7 @@ module arl_tb_update_walker;
   task automatic run_pass(input walk_command_t command, input bounds_t bounds,
                           input walk_status_t planned, input walk_status_t late,
                           input logic [3:0] token_errors, output outcome_e verdict);
+    /*verilator no_inline_task*/
     int unsigned start_cycle;
     int unsigned grant_delay;
     int unsigned planned_stage[5];
@@ -378,6 +380,7 @@ module arl_tb_update_walker;
 
   task automatic run_command(input walk_command_t command, input int unsigned retries,
                              input outcome_e final_outcome);
+    /*verilator no_inline_task*/
     bounds_t bounds;
     outcome_e verdict;
     int unsigned accept_cycle;

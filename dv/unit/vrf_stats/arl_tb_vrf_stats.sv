@@ -129,6 +129,7 @@ module arl_tb_vrf_stats;
   // One cycle: check the snapshot port, drive the tap and a request, and advance the model
   task automatic step(input slot_t slot, input logic request, input int unsigned request_vrf,
                       input logic request_clear);
+    /*verilator no_inline_task*/
     logic lookup;
     logic default_hit;
     logic take;
@@ -274,6 +275,7 @@ module arl_tb_vrf_stats;
   endfunction
 
   task automatic idle(input int unsigned cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) step('0, 1'b0, 0, 1'b0);
   endtask
 
@@ -283,6 +285,7 @@ module arl_tb_vrf_stats;
   task automatic traffic(input int unsigned cycles, input int unsigned vrf_low,
                          input int unsigned vrf_high, input int unsigned lookup_percent,
                          input int unsigned request_percent, input int unsigned clear_percent);
+    /*verilator no_inline_task*/
     for (int unsigned index = 0; index < cycles; index++) begin
       slot_t slot;
       logic request;
@@ -301,12 +304,14 @@ module arl_tb_vrf_stats;
   endtask
 
   task automatic drain();
+    /*verilator no_inline_task*/
     while (pending) idle(1);
     idle(SnapshotLatency + 2);
   endtask
 
   // Snapshot of one VRF with no traffic
   task automatic snapshot(input int unsigned vrf, input logic clear);
+    /*verilator no_inline_task*/
     drain();
     step('0, 1'b1, vrf, clear);
     drain();
@@ -314,6 +319,7 @@ module arl_tb_vrf_stats;
 
   // Backdoor flip of one or two bits of the VRF's current word
   task automatic inject(input int unsigned vrf, input logic twice);
+    /*verilator no_inline_task*/
     int unsigned first;
     first = $urandom_range(0, 62);
     if (u_dut.copy_current_q[vrf]) begin
@@ -334,6 +340,7 @@ module arl_tb_vrf_stats;
 
   task automatic set_copy_word(input int unsigned copy, input int unsigned vrf,
                                input logic [CodeWidth-1:0] word);
+    /*verilator no_inline_task*/
     if (copy == 0) u_dut.g_copy[0].u_counter_ram.gen_behavioral.mem[vrf] = word;
     else u_dut.g_copy[1].u_counter_ram.gen_behavioral.mem[vrf] = word;
   endtask
@@ -379,6 +386,7 @@ module arl_tb_vrf_stats;
   plant_t plants[$];
 
   task automatic plant(input int unsigned copy, input int unsigned vrf, input logic twice);
+    /*verilator no_inline_task*/
     plant_t item;
     int unsigned first;
     first = $urandom_range(0, 62);
@@ -405,6 +413,7 @@ module arl_tb_vrf_stats;
   // sends them. Returns once the walk has named every word of both copies.
   task automatic scrub_walk(input int unsigned interval, input int unsigned vrf_low,
                             input int unsigned vrf_high, input int unsigned request_percent);
+    /*verilator no_inline_task*/
     int unsigned position;
     bit gap;
     int unsigned slot_index;
@@ -436,6 +445,7 @@ module arl_tb_vrf_stats;
   // Planted errors in VRFs outside the traffic, a full walk at full lookup rate, then every
   // traffic VRF against the model
   task automatic scrub_case_walk();
+    /*verilator no_inline_task*/
     int unsigned interval;
     int unsigned lookups_before;
     ecc_event_t residual[$];
@@ -545,6 +555,7 @@ module arl_tb_vrf_stats;
   // read, and the first lookup of the VRF behind it writes that copy before the corrected word
   // could go back.
   task automatic scrub_case_touch();
+    /*verilator no_inline_task*/
     int unsigned dropped;
     dropped = 0;
     for (int unsigned round = 0; round < 16; round++) begin
@@ -585,6 +596,7 @@ module arl_tb_vrf_stats;
   // snapshot after a free slot that no snapshot took is served at once. Even rounds start right
   // after a free slot, so the second request always comes before the next one.
   task automatic snapshot_case_three();
+    /*verilator no_inline_task*/
     int unsigned interval;
     int unsigned third_waited;
     interval = 16;
@@ -650,6 +662,7 @@ module arl_tb_vrf_stats;
   endtask
 
   task automatic wait_init();
+    /*verilator no_inline_task*/
     while (!init_done) begin
       @(negedge clk);
       cycle++;
