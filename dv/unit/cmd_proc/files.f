@@ -1,5 +1,9 @@
 // Every task is compiled as a function of its own, which Verilator reports as impure
 -Wno-IMPURE
+// Unoptimized C++ builds in about three quarters of the CPU time, and the run still takes seconds
+-MAKEFLAGS OPT_FAST=-O0
+-MAKEFLAGS OPT_SLOW=-O0
+-MAKEFLAGS OPT_GLOBAL=-O0
 rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_ctrl_pkg.sv
