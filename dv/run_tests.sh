@@ -35,7 +35,7 @@ run_unit() {
 }
 export -f run_unit
 units=$(ls dv/unit)
-first="spare_level fixed_level cmd_proc spare_alloc"
+first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
 {
   for unit in $first; do
     [ -d "dv/unit/$unit" ] && echo "$unit"

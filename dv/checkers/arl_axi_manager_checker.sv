@@ -85,15 +85,22 @@ module arl_axi_manager_checker
   int unsigned writes_open;
   logic [7:0] ar_len_queue[16][$];
   int unsigned r_beat[16];
-  logic w_expect_last;
-  logic w_have_burst;
-  logic r_expect_last;
+
+  // Kept as signals of their own so that the assertions sample these bits every cycle instead of
+  // copies of every burst queue
+  logic w_expect_last  /*verilator public_flat_rd*/;
+  logic w_have_burst  /*verilator public_flat_rd*/;
+  logic r_expect_last  /*verilator public_flat_rd*/;
+  logic r_known_id  /*verilator public_flat_rd*/;
+  logic ar_id_two_open  /*verilator public_flat_rd*/;
 
   always_comb begin
     w_have_burst = (aw_len_queue.size() != 0);
     w_expect_last = w_have_burst && (w_beat == int'(aw_len_queue[0]));
     r_expect_last = (ar_len_queue[m_axi_rid].size() != 0)
         && (r_beat[m_axi_rid] == int'(ar_len_queue[m_axi_rid][0]));
+    r_known_id = ar_len_queue[m_axi_rid].size() != 0;
+    ar_id_two_open = ar_len_queue[m_axi_arid].size() >= 2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,7 +143,7 @@ module arl_axi_manager_checker
   b_after_w :
   assert property (m_axi_bvalid |-> writes_open != 0);
   r_known :
-  assert property (m_axi_rvalid |-> ar_len_queue[m_axi_rid].size() != 0);
+  assert property (m_axi_rvalid |-> r_known_id);
   r_last :
   assert property (m_axi_rvalid |-> m_axi_rlast == r_expect_last);
 
@@ -165,7 +172,7 @@ module arl_axi_manager_checker
 
   // Several reads in flight at once must be seen
   cover_reads_overlap :
-  cover property (m_axi_arvalid && m_axi_arready && ar_len_queue[m_axi_arid].size() >= 2);
+  cover property (m_axi_arvalid && m_axi_arready && ar_id_two_open);
 
   logic unused_ok;
   assign unused_ok = ^{MaxOutstanding};

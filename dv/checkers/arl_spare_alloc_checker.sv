@@ -235,9 +235,11 @@ module arl_spare_alloc_checker
   int unsigned grace_list[$];
   logic [1:0] settle_group;
   logic [1:0] end_group;
-  logic handed_twice;
-  logic entered_early;
-  logic freed_while_owned;
+  // Kept as signals of their own so that the assertions sample three bits every cycle instead of
+  // copies of the whole phase and tag arrays
+  logic handed_twice  /*verilator public_flat_rd*/;
+  logic entered_early  /*verilator public_flat_rd*/;
+  logic freed_while_owned  /*verilator public_flat_rd*/;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
