@@ -1,3 +1,6 @@
+// Every task of the shared testbench is compiled as a function of its own, which Verilator
+// reports as impure
+-Wno-IMPURE
 +define+ARL_ASAP7_MACROS
 rtl/arl_pkg.sv
 dv/unit/sram_sp_macro/arl_asap7_macro_models.sv
