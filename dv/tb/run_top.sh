@@ -31,10 +31,13 @@ mkdir -p "$obj"
 # calls a non-inlined task that touches module variables IMPURE, and the waiver is safe here
 # because the tasks run only from initial blocks: the build was checked against the inlined one
 # and printed the same log, cycle for cycle.
+#
+# The generated C++ is compiled at -O1, which takes half the CPU time of -O2 (about 330 s
+# against 650 s) while the tests run within a few percent of the -O2 speed.
 built=1
 rm -f "$obj/sim"
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -Wno-IMPURE --x-assign unique \
-  --x-initial unique -j "$build_jobs" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+  --x-initial unique -j "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
   -f dv/tb/files.f --top-module arl_tb_top -Mdir "$obj" -o sim \
   >"$build/tb_top.build.log" 2>&1 || [ ! -x "$obj/sim" ]; then
   built=0
