@@ -153,6 +153,7 @@ module arl_tb_scrubber;
   endfunction
 
   task automatic check_sequencer_outputs();
+    /*verilator no_inline_task*/
     if (model_gap || model_blocked()) begin
       if (scrubber_fe_target.table_id !== table_id_t'(ScrubTableNone)) begin
         fail($sformatf("gap or blocked slot names table %h", scrubber_fe_target.table_id));
@@ -187,6 +188,7 @@ module arl_tb_scrubber;
   // One cycle: drive take, seek and the units, check, advance the models at the edge
   task automatic sequencer_cycle(input bit take, input bit seek, input logic [7:0] seek_id,
                                  input int unsigned seek_addr);
+    /*verilator no_inline_task*/
     int unsigned found;
     bit blocked;
     bit unit_take;
@@ -308,6 +310,7 @@ module arl_tb_scrubber;
   endtask
 
   task automatic run_sequencer();
+    /*verilator no_inline_task*/
     int unsigned blocked_before;
     build_walk_model();
     model_table = 0;
@@ -442,6 +445,7 @@ module arl_tb_scrubber;
   endfunction
 
   task automatic new_clean_word(input int unsigned addr);
+    /*verilator no_inline_task*/
     encoder_data = {$urandom, $urandom, $urandom, $urandom};
     #1;
     clean[addr] = encoder_code;
@@ -490,6 +494,7 @@ module arl_tb_scrubber;
   bit stream_mode;
 
   task automatic run_port(input int unsigned cycles);
+    /*verilator no_inline_task*/
     access_slot_t next_access;
     int unsigned kind;
     int unsigned touch_word;
