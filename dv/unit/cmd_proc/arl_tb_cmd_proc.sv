@@ -1273,6 +1273,7 @@ module arl_tb_cmd_proc;
   // Commands behind a failed add, delete, bulk load or commit: each completes skipped, posts
   // nothing and reaches neither the walker nor the allocator. A resume at idle then ends skipping.
   task automatic skipped_tail(input string what);
+    /*verilator no_inline_task*/
     logic [511:0] entry;
     simple(OpFence, CplSkipped, 1'b1);
     entry = command(OpCommit);
@@ -1305,6 +1306,7 @@ module arl_tb_cmd_proc;
 
   // Ring entry that fails the checks of its opcode
   task automatic bad_entry(input logic [7:0] opcode, input int unsigned kind);
+    /*verilator no_inline_task*/
     logic [511:0] entry;
     entry = command(opcode);
     if (opcode == OpBulkLoad) begin
@@ -1415,6 +1417,7 @@ module arl_tb_cmd_proc;
   end
 
   task automatic wait_quiet(input string what);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned start;
     start = cycle;

@@ -288,6 +288,7 @@ module arl_tb_scrubber;
   // ready for a share of the cycles and busy in bursts
   task automatic held_pass(input int unsigned ready_percent, input int unsigned take_percent,
                            input bit bursts);
+    /*verilator no_inline_task*/
     int unsigned start_passes;
     int unsigned cycles;
     unit_ready_percent = ready_percent;

@@ -606,6 +606,7 @@ module arl_tb_vrf_stats;
   // One scrub pass over a few words: each named once, at full lookup rate on other VRFs. The
   // hold expects walk order, so each word goes alone once the hold is empty.
   task automatic scrub_words(input int unsigned copies[$], input int unsigned vrfs[$]);
+    /*verilator no_inline_task*/
     foreach (vrfs[index]) begin
       while (u_hold.count_q != 0) step(lookup_slot($urandom_range(0, 1023)), 1'b0, 0, 1'b0);
       step(scrub_slot(copy_table(copies[index]), vrfs[index]), 1'b0, 0, 1'b0);
@@ -621,6 +622,7 @@ module arl_tb_vrf_stats;
   // is cleared. The same word in the copy that holds the counts is live and gives an event on
   // every pass.
   task automatic scrub_case_dead();
+    /*verilator no_inline_task*/
     int unsigned copies[$];
     int unsigned vrfs[$];
     int unsigned events[$];
