@@ -413,15 +413,43 @@ module arl_spare_mem
   logic [SparePages-1:0] page_action_read;
   logic [SparePages-1:0] page_action_write;
 
+  // Rows and words that each level offers to the pages
+  logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_read_row;
+  logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_write_row;
+  logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] level_node_write_code;
+  logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_scrub_row;
+  logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_read_row;
+  logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_write_row;
+  logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] level_action_write_code;
+  logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_scrub_row;
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_level_rows
+    assign level_node_read_row[level] = level_mem_node_req[level].node[SpareRowWidth-1:0];
+    assign level_node_write_row[level] = node_write[level].node[SpareRowWidth-1:0];
+    assign level_node_write_code[level] = node_write[level].code;
+    assign level_node_scrub_row[level] = scrub_node_addr[level][SpareRowWidth-1:0];
+    assign level_action_read_row[level] =
+        level_mem_action_req[level].addr[SpareActionRowWidth-1:0];
+    assign level_action_write_row[level] = action_write[level].addr[SpareActionRowWidth-1:0];
+    assign level_action_write_code[level] = action_write[level].code;
+    assign level_action_scrub_row[level] = scrub_action_addr[level][SpareActionRowWidth-1:0];
+  end
+
   for (genvar page = 0; page < SparePages; page++) begin : gen_page
     logic owned;
     logic [LevelIndexWidth-1:0] reader;
     logic [LevelIndexWidth-1:0] node_writer;
     logic [LevelIndexWidth-1:0] action_writer;
-    logic [SpareRowWidth-1:0] node_row;
-    logic [SpareActionRowWidth-1:0] action_row;
     logic node_scrub;
     logic action_scrub;
+    logic node_ram_req;
+    logic node_ram_write;
+    logic [SpareRowWidth-1:0] node_ram_row;
+    logic [SpareNodeCodeWidth-1:0] node_ram_wdata;
+    logic action_ram_req;
+    logic action_ram_write;
+    logic [SpareActionRowWidth-1:0] action_ram_row;
+    logic [SpareActionCodeWidth-1:0] action_ram_wdata;
 
     assign owned = owner_q[page].valid && (owner_q[page].level != '0);
     assign reader = owned ? owner_q[page].level - LevelIndexWidth'(1) : '0;
@@ -457,13 +485,38 @@ module arl_spare_mem
     assign action_scrub = (scrub_action_read[reader] || scrub_action_write[reader])
         && (scrub_action_addr[reader][SpareActionAddrWidth-1-:SparePageWidth] == page);
 
-    assign node_row = page_node_write[page] ? node_write[node_writer].node[SpareRowWidth-1:0]
-        : node_scrub ? scrub_node_addr[reader][SpareRowWidth-1:0]
-        : level_mem_node_req[reader].node[SpareRowWidth-1:0];
-    assign action_row = page_action_write[page]
-        ? action_write[action_writer].addr[SpareActionRowWidth-1:0]
-        : action_scrub ? scrub_action_addr[reader][SpareActionRowWidth-1:0]
-        : level_mem_action_req[reader].addr[SpareActionRowWidth-1:0];
+    // The wide selects sit in a module of their own, which synthesis maps once for all pages
+    arl_spare_page_port u_port (
+        .reader                  (reader),
+        .node_read               (page_node_read[page]),
+        .node_write              (page_node_write[page]),
+        .node_writer             (node_writer),
+        .node_scrub              (node_scrub),
+        .level_node_read_row     (level_node_read_row),
+        .level_node_write_row    (level_node_write_row),
+        .level_node_write_code   (level_node_write_code),
+        .level_node_scrub_write  (scrub_node_write),
+        .level_node_scrub_row    (level_node_scrub_row),
+        .level_node_scrub_wdata  (scrub_node_wdata),
+        .node_ram_req            (node_ram_req),
+        .node_ram_write          (node_ram_write),
+        .node_ram_row            (node_ram_row),
+        .node_ram_wdata          (node_ram_wdata),
+        .action_read             (page_action_read[page]),
+        .action_write            (page_action_write[page]),
+        .action_writer           (action_writer),
+        .action_scrub            (action_scrub),
+        .level_action_read_row   (level_action_read_row),
+        .level_action_write_row  (level_action_write_row),
+        .level_action_write_code (level_action_write_code),
+        .level_action_scrub_write(scrub_action_write),
+        .level_action_scrub_row  (level_action_scrub_row),
+        .level_action_scrub_wdata(scrub_action_wdata),
+        .action_ram_req          (action_ram_req),
+        .action_ram_write        (action_ram_write),
+        .action_ram_row          (action_ram_row),
+        .action_ram_wdata        (action_ram_wdata)
+    );
 
     arl_sram_sp #(
         .Width    (SpareNodeCodeWidth),
@@ -472,11 +525,10 @@ module arl_spare_mem
     ) u_node_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_node_read[page] || page_node_write[page] || node_scrub),
-        .write      (page_node_write[page] || (node_scrub && scrub_node_write[reader])),
-        .addr       (node_row),
-        .wdata      (page_node_write[page] ? node_write[node_writer].code
-            : scrub_node_wdata[reader]),
+        .req        (node_ram_req),
+        .write      (node_ram_write),
+        .addr       (node_ram_row),
+        .wdata      (node_ram_wdata),
         .rdata      (page_node_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_node_clear_done[page])
@@ -488,11 +540,10 @@ module arl_spare_mem
     ) u_action_ram (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (page_action_read[page] || page_action_write[page] || action_scrub),
-        .write      (page_action_write[page] || (action_scrub && scrub_action_write[reader])),
-        .addr       (action_row),
-        .wdata      (page_action_write[page] ? action_write[action_writer].code
-            : scrub_action_wdata[reader]),
+        .req        (action_ram_req),
+        .write      (action_ram_write),
+        .addr       (action_ram_row),
+        .wdata      (action_ram_wdata),
         .rdata      (page_action_rdata[page]),
         .clear_start(clear_start),
         .clear_done (page_action_clear_done[page])
@@ -514,6 +565,11 @@ module arl_spare_mem
 
   localparam int unsigned ScrubTouches = 3 * SpareLevels;
 
+  // One-hot page select of the page return muxes
+  function automatic logic [SparePages-1:0] page_select(input logic [SparePageWidth-1:0] page);
+    return SparePages'(1) << page;
+  endfunction
+
   ecc_event_t [SpareLevels-1:0] node_scrub_event;
   ecc_event_t [SpareLevels-1:0] action_scrub_event;
 
@@ -525,8 +581,10 @@ module arl_spare_mem
     logic [SpareNodeWidth-1:0] node_held_addr;
     logic [SpareActionAddrWidth-1:0] action_held_addr;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [SparePageWidth-1:0] node_rdata_page_q;
-    logic [SparePageWidth-1:0] action_rdata_page_q;
+    logic [SparePages-1:0] node_rdata_select_q;
+    logic [SparePages-1:0] action_rdata_select_q;
+    logic [SpareNodeCodeWidth-1:0] node_rdata;
+    logic [SpareActionCodeWidth-1:0] action_rdata;
     logic [ScrubTouches-1:0] node_touch_valid;
     logic [ScrubTouches-1:0][SpareNodeWidth-1:0] node_touch_addr;
     logic [ScrubTouches-1:0] action_touch_valid;
@@ -572,12 +630,30 @@ module arl_spare_mem
 
     always_ff @(posedge clk) begin
       if (scrub_node_read[level]) begin
-        node_rdata_page_q <= scrub_node_addr[level][SpareNodeWidth-1-:SparePageWidth];
+        node_rdata_select_q <=
+            page_select(scrub_node_addr[level][SpareNodeWidth-1-:SparePageWidth]);
       end
       if (scrub_action_read[level]) begin
-        action_rdata_page_q <= scrub_action_addr[level][SpareActionAddrWidth-1-:SparePageWidth];
+        action_rdata_select_q <=
+            page_select(scrub_action_addr[level][SpareActionAddrWidth-1-:SparePageWidth]);
       end
     end
+
+    arl_spare_page_mux #(
+        .Width(SpareNodeCodeWidth)
+    ) u_node_mux (
+        .select    (node_rdata_select_q),
+        .page_rdata(page_node_rdata),
+        .rdata     (node_rdata)
+    );
+
+    arl_spare_page_mux #(
+        .Width(SpareActionCodeWidth)
+    ) u_action_mux (
+        .select    (action_rdata_select_q),
+        .page_rdata(page_action_rdata),
+        .rdata     (action_rdata)
+    );
 
     /* verilator lint_off PINCONNECTEMPTY */
     arl_scrub_port #(
@@ -597,7 +673,7 @@ module arl_spare_mem
         .port_mem_write(scrub_node_write[level]),
         .port_mem_addr (scrub_node_addr[level]),
         .port_mem_wdata(scrub_node_wdata[level]),
-        .mem_port_rdata(page_node_rdata[node_rdata_page_q]),
+        .mem_port_rdata(node_rdata),
         .held_valid    (),
         .held_addr     (node_held_addr),
         .scrub_event   (node_scrub_event[level])
@@ -620,7 +696,7 @@ module arl_spare_mem
         .port_mem_write(scrub_action_write[level]),
         .port_mem_addr (scrub_action_addr[level]),
         .port_mem_wdata(scrub_action_wdata[level]),
-        .mem_port_rdata(page_action_rdata[action_rdata_page_q]),
+        .mem_port_rdata(action_rdata),
         .held_valid    (),
         .held_addr     (action_held_addr),
         .scrub_event   (action_scrub_event[level])
@@ -644,7 +720,8 @@ module arl_spare_mem
     logic node_owner_ok_s0;
     logic node_read_s1;
     logic node_owner_ok_s1;
-    logic [SparePageWidth-1:0] node_page_s1;
+    logic [SparePages-1:0] node_page_select_s1;
+    logic [SpareNodeCodeWidth-1:0] node_code_s1;
     logic node_read_s2;
     logic node_owner_ok_s2;
     logic [SpareNodeCodeWidth-1:0] node_code_s2;
@@ -672,12 +749,20 @@ module arl_spare_mem
 
     always_ff @(posedge clk) begin
       if (level_mem_node_req[level].valid) begin
-        node_page_s1 <= node_page_s0;
+        node_page_select_s1 <= page_select(node_page_s0);
       end
       if (node_read_s1) begin
-        node_code_s2 <= page_node_rdata[node_page_s1];
+        node_code_s2 <= node_code_s1;
       end
     end
+
+    arl_spare_page_mux #(
+        .Width(SpareNodeCodeWidth)
+    ) u_node_mux (
+        .select    (node_page_select_s1),
+        .page_rdata(page_node_rdata),
+        .rdata     (node_code_s1)
+    );
 
     // Node: correction
     arl_secded_dec #(
@@ -749,7 +834,8 @@ module arl_spare_mem
     logic action_owner_ok_s5;
     logic action_read_s6;
     logic action_owner_ok_s6;
-    logic [SparePageWidth-1:0] action_page_s6;
+    logic [SparePages-1:0] action_page_select_s6;
+    logic [SpareActionCodeWidth-1:0] action_code_s6;
     logic [ActionWidth-1:0] action_data_s6;
     logic action_dec_corrected_s6;
     logic action_dec_uncorrectable_s6;
@@ -771,15 +857,23 @@ module arl_spare_mem
 
     always_ff @(posedge clk) begin
       if (level_mem_action_req[level].valid) begin
-        action_page_s6 <= action_page_s5;
+        action_page_select_s6 <= page_select(action_page_s5);
       end
     end
+
+    arl_spare_page_mux #(
+        .Width(SpareActionCodeWidth)
+    ) u_action_mux (
+        .select    (action_page_select_s6),
+        .page_rdata(page_action_rdata),
+        .rdata     (action_code_s6)
+    );
 
     // Action: correction, straight to the level
     arl_secded_dec #(
         .DataWidth(ActionWidth)
     ) u_action_dec (
-        .code         (page_action_rdata[action_page_s6]),
+        .code         (action_code_s6),
         .data         (action_data_s6),
         .corrected    (action_dec_corrected_s6),
         .uncorrectable(action_dec_uncorrectable_s6)

@@ -23,6 +23,8 @@ rtl/arl_walk_stage_leaf.sv
 rtl/arl_walk_stage.sv
 rtl/arl_fixed_level.sv
 rtl/arl_spare_pe.sv
+rtl/arl_spare_page_port.sv
+rtl/arl_spare_page_mux.sv
 rtl/arl_spare_mem.sv
 rtl/arl_spare_node_edit.sv
 rtl/arl_spare_walk.sv

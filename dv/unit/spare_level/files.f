@@ -13,6 +13,8 @@ rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_spare_pe.sv
 rtl/arl_spare_level.sv
+rtl/arl_spare_page_port.sv
+rtl/arl_spare_page_mux.sv
 rtl/arl_spare_mem.sv
 rtl/arl_spare_node_edit.sv
 rtl/arl_spare_walk.sv
