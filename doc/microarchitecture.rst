@@ -167,7 +167,9 @@ Module                       Contents
                              ``arl_spare_node_edit``)
 ``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
                              spare levels, per-level queues of spare table writes, per-level
-                             pending entries A and B of the update token
+                             pending entries A and B of the update token, with
+                             ``arl_spare_page_port`` (access select of one page) and
+                             ``arl_spare_page_mux`` (page return mux)
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
@@ -802,6 +804,14 @@ The spare pool is 64 pages of 1,024 nodes, each page its own set of macros for n
 three spare levels can read in the same cycle without meeting on a macro. The crossbar returns
 each page's data to its owner level through a 64-way mux, which is why a spare level spends two
 of its five cycles on the read.
+
+The page return mux (``arl_spare_page_mux``) is an AND-OR tree. Its one-hot page select is
+decoded from the request's page bits and registered with the request, so the mux adds no decode
+to the cycle after the macro. The row, write data and enables of each page are chosen in
+``arl_spare_page_port``, which is the same module for all 64 pages because the spare memory
+decodes the page hits outside it. We split these out for synthesis. In a hierarchical run ABC
+maps every kept module on its own, so the pages reach it as many small jobs, where the same
+logic written inline in ``arl_spare_mem`` made one module too large for its speed script.
 
 ECC granules
 ------------
