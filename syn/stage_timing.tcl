@@ -1,105 +1,29 @@
 # Worst setup path into each pipeline stage of a synthesized unit, data pins only
 
-# Output-port timing groups in the cell libraries are known and harmless
-suppress_msg 1212
-
-foreach lib $::env(ARL_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(ARL_NETLIST)
-link_design $::env(ARL_TOP)
-read_sdc -echo $::env(ARL_SDC)
-
-# Stop on any data port the constraint file missed. The reset is a false path and gets a
-# zero delay here only so that the check can be strict.
-set_input_delay 0 -clock clk [get_ports rst_n]
-if {![check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints]} {
-  error "constraints do not cover every port"
-}
-puts "Constraint check passed"
+source [file join [file dirname [info script]] timing_common.tcl]
+load_design
 
 # Registers group by the stage suffix in their names, and by their own name without one
 proc stage_of {name} {
   if {[regexp {_(s[0-9]+)(?![0-9])} $name -> stage]} {
     return $stage
   }
-  regsub {^\\} $name {} name
   regexp {^[^\[\.\$ ]+} $name base
   return $base
-}
-
-# Logic cells on a path, between the launching and the capturing register or port
-proc path_cells {path_end} {
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set pin [get_full_name [get_property $point pin]]
-    set cell [expr {[string first / $pin] < 0 ? $pin : [file dirname $pin]}]
-    if {[lsearch -exact $cells $cell] < 0} {
-      lappend cells $cell
-    }
-  }
-  return [expr {[llength $cells] - 2}]
-}
-
-# Slowest single stage of a path and the number of loads on the net it drives. Synthesis does not
-# buffer the nets into macro pins, so a stage of several hundred ps marks a net that placement
-# will buffer rather than logic depth.
-proc worst_stage {path_end} {
-  set worst 0.0
-  set worst_pin {}
-  set previous {}
-  foreach point [get_property $path_end points] {
-    set arrival [get_property $point arrival]
-    if {$previous ne {} && $arrival - $previous > $worst} {
-      set worst [expr {$arrival - $previous}]
-      set worst_pin [get_property $point pin]
-    }
-    set previous $arrival
-  }
-  set loads 0
-  if {$worst_pin ne {}} {
-    set loads [expr {[llength [get_pins -of_objects [get_nets -of_objects $worst_pin]]] - 1}]
-  }
-  return [list $worst $loads]
-}
-
-# One line per group on stdout, and the full path in the detail report
-proc summarize {label args} {
-  set path_ends {}
-  if {[lsearch -exact $args {}] < 0} {
-    set path_ends [find_timing_paths -path_delay max {*}$args]
-  }
-  if {[llength $path_ends] == 0} {
-    puts [format "%-28s %s" $label "no path"]
-    return
-  }
-  set path_end [lindex $path_ends 0]
-  set slack [get_property $path_end slack]
-  set start [get_full_name [get_property $path_end startpoint]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  lassign [worst_stage $path_end] stage loads
-  puts [format "%-28s %8.1f %5d %6.1f %6d  %s -> %s" $label $slack [path_cells $path_end] $stage \
-    $loads $start $end]
-  set detail [open $::env(ARL_DETAIL) a]
-  puts $detail "==== [string trim $label]"
-  close $detail
-  report_checks -path_delay max {*}$args -format full -digits 1 >> $::env(ARL_DETAIL)
 }
 
 set groups [dict create]
 set data_pins {}
 foreach cell [all_registers -cells] {
   set pin [get_pins -of_objects $cell -filter "lib_pin_name == D"]
-  dict lappend groups [stage_of [get_full_name $cell]] $pin
+  dict lappend groups [stage_of [flat_name $cell]] $pin
   lappend data_pins $pin
 }
 set inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 set launch [all_registers -clock_pins]
 
 file delete -force $::env(ARL_DETAIL)
-puts ""
-puts [format "%-28s %8s %5s %6s %6s  %s" "Endpoint group" "Slack" "Cells" "Stage" "Loads" \
-  "Worst path"]
+print_header
 foreach stage [lsort -dictionary [dict keys $groups]] {
   set pins [dict get $groups $stage]
   summarize "$stage ([llength $pins] D pins)" -to $pins

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Synthesize one unit with the ASAP7 flow and time it per pipeline stage at the slow corner
 # usage: syn/synth_unit.sh <module> <build dir> [Parameter=Value ...]
+# ARL_SYNTH_HIERARCHICAL=1 keeps the hierarchy of the larger modules and ARL_ABC_AREA=1 maps with
+# the area script, as make synth does.
 set -euo pipefail
 
 if [ $# -lt 2 ]; then
@@ -20,7 +22,9 @@ for assignment in "$@"; do
 done
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit"
-  WORK_HOME="$work" NUM_CORES=2 VERILOG_TOP_PARAMS="${params[*]:-}")
+  WORK_HOME="$work" NUM_CORES=2 SYNTH_HIERARCHICAL="${ARL_SYNTH_HIERARCHICAL:-0}"
+  ABC_AREA="${ARL_ABC_AREA:-0}"
+  VERILOG_TOP_PARAMS="${params[*]:-}")
 
 # The flow does not track parameters, so every run synthesizes afresh
 cd "$root"
