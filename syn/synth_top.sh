@@ -14,10 +14,11 @@ work=$(realpath "$1")
 root=$(realpath "$(dirname "$0")/..")
 timeout_minutes=${ARL_SYNTH_TIMEOUT:-90}
 
-# The speed script of ABC runs for hours on the flattened block, so the whole block is mapped
-# with the flow's area script. Its paths come out slower than those of make synth-unit.
+# ABC runs for hours on the flattened block, so we keep the hierarchy of every module above the
+# platform's minimum size and ABC maps each of them on its own. The area script keeps the run
+# within the time limit, and its paths come out slower than those of make synth-unit.
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT=arl_top
-  WORK_HOME="$work" NUM_CORES=2 ABC_AREA=1)
+  WORK_HOME="$work" NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=1)
 
 cd "$root"
 results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
