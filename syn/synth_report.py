@@ -13,17 +13,22 @@ def read_stat(path):
     total = None
     area = None
     with open(path) as stat:
-        for line in stat:
-            match = CELL_LINE.match(line)
-            if match:
-                count, cell_area, name = int(match[1]), float(match[2]), match[3]
-                if name == "cells":
-                    if total is None:
-                        total = (count, cell_area)
-                elif total is not None and name not in cells:
-                    cells[name] = (count, cell_area)
-            if area is None and "Chip area" in line:
-                area = float(line.split()[-1])
+        lines = stat.readlines()
+    # A hierarchical netlist ends with the totals of the whole design, submodules included
+    hierarchy = [index for index, line in enumerate(lines) if "=== design hierarchy ===" in line]
+    if hierarchy:
+        lines = lines[hierarchy[-1]:]
+    for line in lines:
+        match = CELL_LINE.match(line)
+        if match:
+            count, cell_area, name = int(match[1]), float(match[2]), match[3]
+            if name == "cells":
+                if total is None:
+                    total = (count, cell_area)
+            elif total is not None and name not in cells:
+                cells[name] = (count, cell_area)
+        if area is None and "Chip area" in line:
+            area = float(line.split()[-1])
     return total, area, cells
 
 
