@@ -15,8 +15,8 @@ root=$(realpath "$(dirname "$0")/..")
 timeout_minutes=${ARL_SYNTH_TIMEOUT:-90}
 
 # ABC runs for hours on the flattened block, so we keep the hierarchy of every module above the
-# platform's minimum size and ABC maps each of them on its own. The area script keeps the run
-# within the time limit, and its paths come out slower than those of make synth-unit.
+# platform's minimum size and ABC maps each of them on its own, with the area script. Its paths
+# come out slower than those of make synth-unit.
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT=arl_top
   WORK_HOME="$work" NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=1)
 
