@@ -180,7 +180,7 @@ yet.
      - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
      - low
      - A release list may also name a pool block whose parent is a software node that a bulk load has rewritten, once software has read that bulk load's completion with done. A bulk load still ahead in the ring is not enough, because it can stop part way with bad command. No hardware change is needed: the allocator accepts a release on the owned flag and the whole tag, and the command processor checks only that a level 2 or 3 parent is a node number below 65,536, so neither compares the parent with the pool.
-     - The spare_alloc unit test grants a level 2 block under node 63,500 (page 62, outside a five-page pool), releases it with its tag, which must be accepted, and must be granted it again by the next level 2 request. Planned: top-level test update_software_parent_release, a pool block granted under a full software node, the node rewritten by a bulk load, then a release-only commit of the block, which must be accepted, after which the block is granted again.
+     - The spare_alloc unit test grants a level 2 block under node 63,500 (page 62, outside a five-page pool), releases it with its tag, which must be accepted, and must be granted it again by the next level 2 request. Top-level test update_software_parent_release: a pool block granted under a full software node, a rewrite of the node that stops part way with its release queued behind it (which completes skipped), then the full rewrite and a release-only commit of the block, which is accepted, after which the block is granted again.
    * - 25
      - The interface specifies rst_n as an asynchronous reset that the block releases through its own synchronizer, so rst_n may rise anywhere in a clock cycle. As the ARESETn of both AXI ports it must be deasserted synchronously with clk, as the AXI protocol requires. When rst_n rises 20 ps before an edge, the flops of the interconnect and of the host memory can leave reset one edge apart from each other and from the block, and the interconnect's own state after reset is then undefined.
      - low
