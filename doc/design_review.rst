@@ -190,5 +190,5 @@ yet.
    * - 26
      - The lookup port is idle with SCRUB_INTERVAL[8] set, so every cycle is a scrub slot and the scrubber names a word in every second one. The walk reaches word 0 of table 0x90, and the allocator leaves both RAM ports free. The state RAM's scrub port is built with ``WaitForWriteBack``, so after each read it takes no other until the word has been decoded, and it takes one read in every four cycles. Reads reach the hold twice as fast as they are taken, 32 are outstanding 80 cycles after the walk enters the table, and from then on the scrubber names no table in every other read slot. Each of the 40,960 words of tables 0x90 to 0xA1 then costs four scrub slots instead of two, so a pass takes about 14,626,816 slots and not the 14,544,896 that the interface gives. The interface's sentence that a block with free RAM ports is never held back and the microarchitecture's round-trip argument (26 reads in 51 cycles, so 32 never hold a quiet block back) count only the launch rate. The scrubber unit test cannot see it, because its units take every read at once. A bench of arl_scrubber, arl_scrub_hold and arl_vrf_stats behind a 48-cycle slot chain with no lookups, run for this review and not kept, counted the pass 32,813 cycles after a seek to word 0 of table 0xA0, for 8,192 reads, and arl_scrubbed_1r1w of table 0x90 on the same chain took 32,815 cycles for its 8,192 words. The pass was counted 127 cycles after the last read of 0xA1 was launched, where the interface says a few tens of cycles.
      - low
-     - Open. The interface and the microarchitecture give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
+     - The interface and the microarchitecture now give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
      - Planned: the scrubber unit test with unit models that take at most one read in four cycles, checking the cycles per held word. Top-level test scrub_held_rate, a seek to word 0 of table 0x90 with SCRUB_INTERVAL[8] set and no lookups, and the cycles to the next SCRUB_PASSES increment checked against four per held word (163,840) plus the round trip.

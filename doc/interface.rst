@@ -500,8 +500,10 @@ Order   Tables                           Words
 ======= ================================ ========================================
 
 Every scrub read takes two scrub slots, one for the read and one that leaves the memories free
-for a write-back, so a pass of the shipped build takes 14,544,896 scrub slots (27 ms at 533 MHz
-with every slot given to the scrubber).
+for a write-back. A word of tables 0x90 to 0xA1 takes four slots when scrub slots come in every
+cycle, because the port of such a table takes no read until the previous one is decoded and its
+write-back has gone. A pass of the shipped build therefore takes 14,626,816 scrub slots (27 ms at
+533 MHz) with every slot given to the scrubber.
 
 The allocator RAMs and the statistics copies are not on the lookup path. They are read when the
 scrub slot naming them enters the resolver, as soon as their owner leaves the RAM port free. Such
@@ -509,16 +511,14 @@ reads wait in a queue in front of the two units, so the scrubber keeps at most 3
 0x90 to 0xA1 that their unit has not yet taken. When 32 are outstanding, a scrub slot that would
 read one of these tables names no table instead, and the scrubber stays at the word until a read has
 been taken. Bursts of releases, FIFO pops or counts therefore lengthen the pass, and every word is
-still read once in it. The 32 reads cover the round trip from the launch of a scrub slot to the
-report that its read was taken, so a block with free RAM ports is never held back and the pass keeps
-the length given above. After a write of SCRUB_POSITION the scrubber names no word of tables 0x90 to
+still read once in it. After a write of SCRUB_POSITION the scrubber names no word of tables 0x90 to
 0xA1 until every read of these tables that it launched before the write has been taken. The
 statistics copies are read and written back only in cycles that no lookup count and no snapshot
 needs, so scrubbing never delays or loses a count. The statistics section below gives the pass time
 of the copies under full traffic.
 
 SCRUB_PASSES counts the completed passes and wraps at 2^32. A pass is counted when the read of the
-last word of table 0xA1 (address 0xFFF) has been taken, which is a few tens of cycles after its
+last word of table 0xA1 (address 0xFFF) has been taken, which is up to about 130 cycles after its
 scrub slot was launched. SCRUB_POSITION holds the table id in [31:24] and the word address in [23:0]
 of the next word the scrubber names. A write moves the scrubber there, after the byte strobes are
 applied to the current value. A table id that is not in the order above leaves the position

@@ -763,8 +763,11 @@ taken, and at ScrubHeldReads (32) it launches scrub slots that name no table and
 After a write of SCRUB_POSITION it names no word of these tables until every earlier read has
 been taken, so the queue never has to jump. The credit comes back two cycles after the read:
 one to register the report in the hold, one for the scrubber's count. The round trip from launch
-to the credit is about 51 cycles, which at one read in every two slots is 26 reads, so 32 never
-holds a quiet block back. The scrubber unit testbench checks this with a 48-cycle slot chain.
+to the credit is about 51 cycles. Because the held-table ports take a read only every fourth
+cycle (``WaitForWriteBack``), a scrubber that launches one of their reads in every second cycle
+reaches the 32 after about 80 cycles and is then held to one read per four slots, so these tables
+take four slots per word. The scrubber unit testbench checks the credit loop with a 48-cycle slot
+chain.
 The hold reports a pass to the scrubber when the read of word 4,095 of table 0xA1 is taken, and
 SCRUB_PASSES counts it then. Their RAMs are:
 
