@@ -38,16 +38,19 @@ one committed word.
 - Spare block allocator: 64 pages of 1K nodes shared by the three spare levels, blocks of eight,
   a recycle FIFO per level, page return to a shared pool, owner tags with the granting command's
   sequence number, tentative grants settled at the verdict, and frees held until every lookup that
-  could reach them has left. SPARE_POOL_SIZE, written during init, leaves the top pages to
-  software for subtrees of its own.
+  could reach them has left. SPARE_POOL_SIZE, written before the block is enabled, leaves the
+  top pages to software for subtrees of its own, and a page parked by its generation count is
+  reclaimed on demand.
 - Command ring over a 128-bit AXI4 manager: add, delete, bulk load, commit (hitless, one
   table-write slot, with a checked release list), fence, completion ring with block reports, and
-  interrupt; AXI4-Lite registers.
+  interrupt; AXI4-Lite registers. STATUS.quiet tells software when the block can be reset alone
+  on a shared interconnect.
 - Next hop, drop, trap and ECMP actions: 4,096 groups of up to 64 weighted members chosen by the
   flow hash, 65,536 next-hop records, group count and thresholds changed together by one commit.
 - SECDED on every SRAM word (8 check bits per 64-bit granule), correctable errors corrected,
   counted and logged with table and address, uncorrectable ones flag the lookup result or abort
-  the update, and a scrubber that writes corrected words back in idle and reserved slots.
+  the update, and a scrubber that writes corrected words back in idle and reserved slots and
+  clears uncorrectable words that hold no live data.
 - Per-VRF 64-bit lookup and default-hit counters kept at full lookup rate and read as coherent
   snapshots, and spare occupancy with high-water marks.
 - A Python trie builder and sizing run, SystemVerilog unit and top-level testbenches with a
@@ -84,7 +87,7 @@ resolver tables come on top (see the known issues).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | target | what it does |
@@ -92,8 +95,9 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
 | `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line; tests in `dv/known_failures.txt` are reported but do not fail the run |
+| `make coverage` | the runs of `make test` again on builds with Verilator's line and user coverage; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see Formal below) |
-| `make mutants` | the 50 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
+| `make mutants` | the 56 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
 | `make unit U=<unit>` | one unit testbench |
 | `make model` | the Murphi models of the update protocol (needs the `rumur` package), outside CI |
 | `make sizing` | the SRAM sizing run, outside CI |
@@ -104,14 +108,17 @@ make lint elab test formal mutants
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
 (standard library only), and ccache, which `.ci/run` installs when it is missing.
 
-The top-level testbench is built once at -O2 and its tests run side by side, one per core, while
-the unit testbenches build at a lower priority. Every task of the top-level testbench opens with
-`/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of copying it
-into each caller, and new tests keep that form (see the head of `dv/tb/arl_tb_tests.svh`). That cut
-the generated C++ from 146 MB to 66 MB, and the -O2 build now costs about the CPU time the old -O0
-build did while it simulates about 20 times faster. In a fresh-clone run of `.ci/run` on an
-8-core machine the 49 tests took 1,135 s of run time together, the longest (`reset_mid_traffic`)
-67 s.
+The top-level testbench is built once at -O1 and its tests run side by side, one per core, while
+the unit testbenches build at a lower priority. Every task of the top-level and unit testbenches
+opens with `/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of
+copying it into each caller, and new tests keep that form (see the head of
+`dv/tb/arl_tb_tests.svh`). The command processor's four register bus tasks are the exception,
+because the pragma there changes the order of its random draws. The -O1 build takes about half
+the compile time of -O2 (333 s against 651 s of CPU) and ran two tests within 7 % of the -O2
+speed; the whole suite was not compared. A profile of the top-level simulation finds about 85 % of
+the time in the design and its checkers, spread over Verilator's evaluation functions, and 9 % in
+Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no option
+to drop.
 
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so most mutants compile again
@@ -145,7 +152,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | every path timed by unit meets 1876 ps after buffering, least slack 93.7 ps (whole of level 3), except the allocator's ECC event output, which misses its unit-port budget by 178.8 ps; synthesis only; the whole block and the spare page mux are not timed (see Timing) | `make synth-unit`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
@@ -161,8 +168,13 @@ over two action slots, ECC abort in mid-walk and on token action reads, correcta
 uncorrectable errors in every kind of SRAM (allocator RAMs and statistics copies included), the
 scrubber under traffic and during updates, per-VRF counters at full rate, ECMP changes under
 traffic, result backpressure, resets in mid-traffic and in mid bulk load with accesses in the
-first cycle after them, AXI error responses on fetch, completion writes and commit lists with the
-resume rule, malformed commands and the skipping rule.
+first cycle after them, a reset of the block alone once STATUS.quiet is set while the host memory
+and a second manager on it keep running, AXI error responses on fetch, completion writes and
+commit lists with the resume rule, malformed commands and the skipping rule after failed bulk
+loads and commits, the pool size taken at the first enable, releases of pool blocks under
+rewritten software nodes, a page kept from the pool by its generation count, the clearing of
+uncorrectable words that hold no live data, and scrub reads of the allocator RAMs during release
+bursts and stale drains.
 
 ### Timing
 
@@ -182,18 +194,27 @@ period as input or output delay, which is pessimistic for ports inside `arl_top`
 | unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 564.3 ps | 415.4 ps |
 | action address into the 1,854 level 5 action macros | same | -58615.9 ps (unbuffered) | 99.3 ps |
 | spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 899.4 ps | 179.7 ps |
-| allocator decision cycle | `arl_spare_alloc` | 384.8 ps | 267.6 ps |
-| allocator release check and state write-back | `arl_spare_alloc` | ends on macro pins | 162.2 ps |
+| allocator decision cycle | `arl_spare_alloc` | 165.5 ps | 375.0 ps |
+| allocator release check, then the state write a cycle later | same | 457.9 ps | 322.3 ps |
+| allocator recycle FIFOs (worst of three) | same | 534.6 ps | 88.5 ps |
+| allocator outputs (ECC event registered) | same | 111.5 ps | 67.8 ps |
+| spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | 756 ps or more | 1378.8 ps or more |
+| spare action page read (page mux, SECDED, to the level) | same | not reported | 50.7 ps or more |
+| spare write slot request to a page macro enable | same | not reported | -701.6 ps (40 % port budget) |
+| spare table-write buffer to a page's tile select | same | -543.3 ps | not reported |
 | resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 499.5 ps | 399.9 ps |
 | compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 384 ps and 343 ps | not run |
 | level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 341 ps | not run |
 
-Measured by `make synth-unit UNIT=<module> [PARAMS=...]`. The allocator used to write the state
-word of an accepted release with the tag it had just decoded, which put the decoder and the
-encoder in one cycle (-137.5 ps buffered). An accepted release has read back exactly its own tag,
-so the write now takes the tag from the release register. `make synth` synthesizes the whole
-block at full size (11,103 macros, 788 Mbit) and times every unit instance the same two ways,
-but it has not finished on the build machine (see the known issues).
+Measured by `make synth-unit UNIT=<module> [PARAMS=...]`, the spare memory with
+`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1`, because ABC's speed script does not finish on its
+flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of a 40-minute run:
+1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The page mux is an AND-OR tree with a
+registered one-hot select (`arl_spare_page_mux`). The allocator's release check used to write the
+state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
+a cycle later, with a forward for a read of the same block. `make synth` synthesizes the whole
+block at full size (11,103 macros, 788 Mbit) and times every unit instance the same two ways, but
+it has not finished on the build machine (see the known issues).
 
 ### Formal
 
@@ -225,34 +246,49 @@ end, the fixed and spare levels and the resolver.
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
 weakness found by a probe, a review or by reasoning.
 
-- Coverage (90 % of the RTL's lines and branches, with the test plan's cover points) is not set
-  up: there is no `make coverage` target and no figure.
+- `make synth` does not finish at full size on the build machine, after two attempts. The flat run
+  did not finish ABC's speed script on the spare memory in over two hours. The hierarchical run
+  (`SYNTH_HIERARCHICAL=1` with the area script) was stopped after 54 minutes still in Yosys's
+  optimization, because `read_slang` makes a module of every instance (725), so identical RAM
+  wrappers are optimized and mapped once per instance. The whole-block cell count, area and
+  per-unit slack inside `arl_top` are therefore unknown. The next step would be to synthesize
+  each unique module once and stitch the netlists. `make pnr` does not exist.
+- The spare memory, synthesized alone at full size with hierarchy and the area script
+  (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), meets
+  1876 ps on its page read paths but not on its write paths. A write slot's request port to a
+  page macro's enable misses by 701.6 ps buffered (56 cells, with the 40 % port budget, so about
+  0 ps when a flop drives the port inside `arl_top`, an estimate), the same port to the scrub
+  page-select register by 227.4 ps, and the node scrub ports' write-back by up to 41.9 ps. The
+  table-write path from the node buffer's read pointer through the owner lookup to a page's tile
+  select misses by 543.3 ps as synthesized, with one unbuffered 405 ps stage, and was not timed
+  buffered. These paths were not fixed.
+- The result FIFO keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which
+  `syn/config.mk` raises.
+- SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
+  estimate. The leaves' spare pointers are the first candidate to shrink.
+- CI time is above both aims, after two attempts. CI_FIGURES
+- Coverage misses 21 points (see `build/coverage/uncovered.txt` after `make coverage`): commit
+  targets naming a memory that their unit does not have, the executor's own table-write budget
+  clamp, a commit waiting for budget before its first target, a completion request still waiting
+  after its last data beat, TW_BUDGET written with 0 or above its maximum, saturated ECC counters,
+  an error-log clear in the cycle of a new event, a grant in the cycle a block of the same page is
+  pushed, a software owner write meeting an allocator owner change, a software node write routed
+  to a level that owns its page, a scrub of an owned spare page, and a new child block for the high
+  bound's node in the same pass. Verilator counts nothing inside package functions that it
+  inlines, so five points of `arl_pkg.sv` stay at zero although every test runs them. The point
+  in `arl_spare_mem.sv` for a software node write to an owned page is not explained: test
+  `update_software_spare_page` writes an owner before its nodes, so it should be reached.
 - The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
   proved), and the harness assumes four timing rules of the walker that the allocator itself does
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
-  finds owned blocks pushed to a FIFO or accepted for release. The result FIFO has no proof.
-- CI time is above the ten-minute aim for lint, elab and test. In a fresh-clone run of `.ci/run`
-  on an 8-core machine that was also running a mutant run of two units, lint took 39 s, elab
-  53 s, test 623 s, formal 176 s and mutants 663 s, 26 minutes in all, so lint, elab and test
-  together took 11.9 minutes. The test phase ends with the unit testbench builds (command
-  processor, fixed and spare levels), which start beside the top-level build. On a 2-core machine
-  the test phase is estimated at about 25 minutes.
-- Open rows of the design review (`doc/design_review.rst`): a parked page can fail an add
-  (row 18); SPARE_POOL_SIZE can be written only during init, and a bulk load or commit that fails
-  its checks does not start skipping, so the commands behind it run (rows 19 and 20); a reset of
-  one engine alone needs the interconnects reset with it (row 21); an uncorrectable word that
-  nothing rewrites is logged again on every scrub pass (row 22); a dropped allocator scrub read
-  is counted as read (row 23); a pool block under a rewritten software node cannot be released
-  (row 24); the release of rst_n on a clock edge is not stated (row 25).
-- `make synth` has not finished at full size on the build machine: the spare memory unit did not
-  finish its ABC mapping in over two hours, so the whole-block cell count, area and per-unit
-  timing, and the spare page mux, are not known. The allocator's ECC event leaves
-  combinationally from the state RAM's decoder and the recycle FIFOs and misses its unit-port
-  budget by 178.8 ps (buffered); whether it fails inside `arl_top` is not known. The result FIFO
-  keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which `syn/config.mk`
-  raises. `make pnr` does not exist.
-- SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
-  estimate. The leaves' spare pointers are the first candidate to shrink.
+  finds owned blocks pushed to a FIFO or accepted for release. A cover of a parked page was not
+  reached within 26 steps. The result FIFO has no proof.
+- `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
+  takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
+  granted. The default run, in `make test`, returns the page to the pool five times and does not
+  park it. The spare allocator unit test parks a page in every run.
+- Design review row 26: with every slot a scrub slot, the words of tables 0x90 to 0xA1 take four
+  scrub slots each, which the documents now state. No test measures that rate.
 - In `update_measure_retries` only one stale-entry retry falls in the measured window, because
   a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
   ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
@@ -263,12 +299,11 @@ weakness found by a probe, a review or by reasoning.
   refuses the release or ignores the free that read it, which keeps the block and its page out of
   use until reset. The scrubber reads these RAMs, so a word is lost only after two upsets within
   one pass.
-- The scrubber holds one corrected word per memory, so a correction found while another waits for
-  a free slot is written back only on a later pass. A pass takes 14.5 M scrub slots (27 ms at
-  533 MHz). With SCRUB_INTERVAL at 0 and a lookup in every slot, nothing of the statistics is
-  scrubbed, and a statistics snapshot that finds a parked lookup waits for the first slot that is
-  not a lookup. The page-waiting logic of the allocator (2,880 flops and 192 14-bit comparators on
-  the pop path) has not been timed.
+- The scrub port of a memory on the lookup path holds one corrected word, so a correction found
+  while another waits for a free slot is written back only on a later pass. A pass takes 14.6 M
+  scrub slots (27 ms at 533 MHz). With SCRUB_INTERVAL at 0 and a lookup in every slot, nothing of
+  the statistics is scrubbed, and a statistics snapshot that finds a parked lookup waits for the
+  first slot that is not a lookup.
 - A page-owner change written by a table write is seen early by lookups up to 14 slots ahead of
   its slot at spare levels 2 and 3. Software must follow the interface's owner rule (change the
   owner of a software page only after reading the completion of the command that removed its last
@@ -276,12 +311,17 @@ weakness found by a probe, a review or by reasoning.
   the rule on purpose saw 11 lookups return error.
 - The top-level ECC tests plant errors in the behavioural arrays of the RAM wrappers, so they run
   on the simulation build only.
-- The optimized top-level build compiles every testbench task as a function of its own with
-  `-Wno-IMPURE`, a combination that Verilator calls unsupported. It was compared against the
-  former inlined -O0 build on two tests (equal cycle and lookup counts), not on the whole suite.
+- The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`,
+  a combination that Verilator calls unsupported. The unit testbenches that got the same change
+  printed the same logs as before, while the top-level build was compared with the former inlined
+  build on two tests only (equal cycle and lookup counts).
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers therefore start at the second edge, and with some seeds `res_valid` is random before
   the first edge.
+- The command processor unit test fails with seed 3 on its bulk-load starvation check (5 cycles
+  against a limit of 4); 52 other seeds pass, and `make test` runs seed 1. Not investigated.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
-  `r_known` assertion after the test's second reset; it was not reproduced or investigated.
+  `r_known` assertion after the test's second reset. The testbench's host memory model has since
+  been fixed: it could serve a later burst of one read ID first, or pick an index past the end of
+  its queue, which would give that stop. It was not reproduced.
