@@ -55,13 +55,16 @@ Exclusions
 ----------
 
 ``dv/coverage_exclusions.txt`` lists points that can never be reached in this
-build, one per line as ``<file>:<line> <kind> <reason>``, where the kind is
-the point's type as the annotated source shows it (``block``, ``if``,
-``else``, ``case``, ``cond_then``, ``cond_else``). Typical cases are the
-``else`` of a branch that holds only an assertion and the ``default`` of a
-case whose items cover every value. Code that the tests merely do not reach
-is never excluded. An entry that matches no point fails the run, so the list
-cannot go stale silently.
+build, one per line with four tab-separated fields: the file, the kind, the
+source line and the reason. The kind is the point's type as the annotated
+source shows it (``block``, ``if``, ``else``, ``case``, ``cond_then``,
+``cond_else``), or ``function`` for every point of a function that only
+computes parameters. The source line is the text of the point's line without
+its indentation and must occur exactly once in the file, so an entry follows
+its line when code above it moves. Typical cases are the ``default`` of a
+case whose items cover every value and a constant function. Code that the
+tests merely do not reach is never excluded. An entry whose line is gone or
+that matches no point fails the run, so the list cannot go stale silently.
 
 Cover points
 ------------

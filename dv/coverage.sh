@@ -96,24 +96,43 @@ for text in open(merged, encoding="latin-1"):
     points[point][0] += int(count)
     points[point][1] = fields.get("S", fields["l"])
 
-# Exclusions: <file>:<line> <kind> <reason>, each matching at least one point
+# Exclusions: <file> <kind> <source line> <reason>, tab-separated. The source line is the line's
+# text without indentation and must occur exactly once in the file, so an exclusion follows its
+# line when the code above it moves, and is reported when the line changes or goes. The kind
+# function takes every point of the function that the line opens.
 excluded = {}
 problems = []
+sources = {}
 for number, text in enumerate(open(exclusion_file), 1):
-    text = text.strip()
-    if not text or text.startswith("#"):
+    text = text.rstrip("\n")
+    if not text.strip() or text.startswith("#"):
         continue
-    parts = text.split(None, 2)
-    if len(parts) < 3 or ":" not in parts[0]:
-        problems.append(f"{exclusion_file}:{number}: needs <file>:<line> <kind> <reason>")
+    parts = text.split("\t")
+    if len(parts) != 4 or not all(part.strip() for part in parts):
+        problems.append(f"{exclusion_file}:{number}: needs <file> <kind> <source line> <reason>")
         continue
-    path, line = parts[0].rsplit(":", 1)
-    matched = [p for p in points if p[0] == path and p[1] == int(line) and p[4] == parts[1]
-               and p[3] in ("line", "branch")]
+    path, kind, source, reason = parts
+    if path not in sources:
+        try:
+            sources[path] = [line.strip() for line in open(path)]
+        except OSError:
+            problems.append(f"{exclusion_file}:{number}: no file {path}")
+            continue
+    lines = [index + 1 for index, line in enumerate(sources[path]) if line == source.strip()]
+    if len(lines) != 1:
+        problems.append(f"{exclusion_file}:{number}: source line found {len(lines)} times")
+        continue
+    last = lines[0]
+    if kind == "function":
+        # every point of a constant function, from its header to its endfunction
+        while last < len(sources[path]) and not sources[path][last - 1].startswith("endfunction"):
+            last += 1
+    matched = [p for p in points if p[0] == path and lines[0] <= p[1] <= last
+               and (kind == "function" or p[4] == kind) and p[3] in ("line", "branch")]
     if not matched:
         problems.append(f"{exclusion_file}:{number}: matches no point")
     for point in matched:
-        excluded[point] = parts[2]
+        excluded[point] = reason
 
 # Figure per RTL file
 table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
