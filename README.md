@@ -153,6 +153,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
+| coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
@@ -267,17 +268,16 @@ weakness found by a probe, a review or by reasoning.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
 - CI time is above both aims, after two attempts. CI_FIGURES
-- Coverage misses 21 points (see `build/coverage/uncovered.txt` after `make coverage`): commit
-  targets naming a memory that their unit does not have, the executor's own table-write budget
-  clamp, a commit waiting for budget before its first target, a completion request still waiting
-  after its last data beat, TW_BUDGET written with 0 or above its maximum, saturated ECC counters,
-  an error-log clear in the cycle of a new event, a grant in the cycle a block of the same page is
-  pushed, a software owner write meeting an allocator owner change, a software node write routed
-  to a level that owns its page, a scrub of an owned spare page, and a new child block for the high
-  bound's node in the same pass. Verilator counts nothing inside package functions that it
-  inlines, so five points of `arl_pkg.sv` stay at zero although every test runs them. The point
-  in `arl_spare_mem.sv` for a software node write to an owned page is not explained: test
-  `update_software_spare_page` writes an owner before its nodes, so it should be reached.
+- Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
+  table write naming a memory that its unit does not have, the executor's own table-write budget
+  clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
+  above its maximum, saturated ECC counters, an error-log clear in the cycle of a new event, a
+  grant in the cycle a block of the same page is pushed, a software owner write meeting an
+  allocator owner change, a software node write routed to a level that owns its page, and a scrub
+  of an owned spare page. Verilator counts nothing inside package functions that it inlines, so
+  five points of `arl_pkg.sv` stay at zero although every test runs them. The point in
+  `arl_spare_mem.sv` for a software node write to an owned page is not explained, because test
+  `update_software_spare_page` writes an owner before its nodes and should reach it.
 - The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
   proved), and the harness assumes four timing rules of the walker that the allocator itself does
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
