@@ -267,7 +267,12 @@ weakness found by a probe, a review or by reasoning.
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- CI time is above both aims, after two attempts. CI_FIGURES
+- CI time is above both aims, after two attempts. Pinned to two cores (`taskset -c 0,1`,
+  `JOBS=2`) in a fresh clone with an empty compiler cache, on a machine shared with other runs,
+  lint took 25 s, elab 47 s and test 1,012 s (1,601 s of CPU, down from 1,875 s), so lint, elab
+  and test took about 18 minutes there and about 14.5 minutes are estimated for an idle two-core
+  machine, against the ten-minute aim. Most of the top-level simulation time is the design itself
+  and its checkers. The figures of the whole run are in the measured results.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
