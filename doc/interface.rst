@@ -914,8 +914,8 @@ Skipping rule
 
 When an add, delete, bulk load or commit completes with any status other than done,
 STATUS.skipping is set, and every later command (fence included) completes with skipped and is
-not executed. A fence or an unknown opcode that completes with bad command does not start
-skipping. The reason for the rule is given in `Skipping after a failed update`_.
+not executed. An unknown opcode that completes with bad command does not start skipping, and a
+fence has no check that it can fail. The reason for the rule is given in `Skipping after a failed update`_.
 
 Skipping ends when CTRL.resume is written while STATUS.idle is set, that is when every command
 that software wrote has completed. The block samples STATUS.idle in the cycle after the CTRL
