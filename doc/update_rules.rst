@@ -294,7 +294,8 @@ The page generation is 8 bits wide. An entry would be taken for current after
 its page had gone back to the pool 256 times while the entry waited, so the
 allocator keeps that from happening. For every page it knows whether any FIFO
 entry names the page, and it counts the pool returns since that was last not
-the case. A page that has been returned 255 times in that span stays in the
+the case, the return right after the push of the first waiting entry
+included. A page that has been returned 255 times in that span stays in the
 pool and is not handed to any level until the last such entry has left its
 FIFO. A parked page counts as a pool page in SPARE_FREE_PAGES.
 
