@@ -2,11 +2,12 @@
 # Miter of the original and the mutant block lists with shared inputs. Both state RAMs are
 # replaced by one free read port and clear flag, so the proof covers every RAM content and init
 # time. Storage without reset starts equal in both copies. Every output and every other register
-# is compared, and a done flag may differ only while its free-list entry is empty. The scrub slot
+# is compared, the scrub port's held word too, and a done flag may differ only while its free-list
+# entry is empty. The scrub slot
 # is a shared free input.
 [options]
 mode prove
-depth 3
+depth 6
 
 [engines]
 smtbmc bitwuzla
@@ -142,6 +143,13 @@ module arl_miter
     assert (u_gold.clear_started_q == u_gate.clear_started_q);
     assert (u_gold.release_q == u_gate.release_q);
     assert (u_gold.release_result_q == u_gate.release_result_q);
+    assert (u_gold.release_write_q == u_gate.release_write_q);
+    assert (u_gold.u_state.u_scrub_port.held_valid == u_gate.u_state.u_scrub_port.held_valid);
+    if (u_gold.u_state.u_scrub_port.held_valid) begin
+      assert (u_gold.u_state.u_scrub_port.held_addr == u_gate.u_state.u_scrub_port.held_addr);
+      assert (u_gold.u_state.u_scrub_port.held_code_q
+          == u_gate.u_state.u_scrub_port.held_code_q);
+    end
     assert (u_gold.lookup_pending_q == u_gate.lookup_pending_q);
     assert (u_gold.lookup_index_q == u_gate.lookup_index_q);
     assert (u_gold.forward_valid_q == u_gate.forward_valid_q);
