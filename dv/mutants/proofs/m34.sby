@@ -3,8 +3,7 @@
 # replaced by one free read port and clear flag, so the proof covers every RAM content and init
 # time. Storage without reset starts equal in both copies. Every output and every other register
 # is compared, the scrub port's held word too, and a done flag may differ only while its free-list
-# entry is empty. The scrub slot
-# is a shared free input.
+# entry is empty. The scrub slot is a shared free input.
 [options]
 mode prove
 depth 6
