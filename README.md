@@ -155,7 +155,8 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 43 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
+| CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -221,7 +222,7 @@ it has not finished on the build machine (see the known issues).
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
 mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In a fresh-clone run of `.ci/run` it took 176 s. The proofs read the RTL with
+run. In a fresh-clone run of `.ci/run` it took 153 s. The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
 generation to 2 bits and the command sequence number to 4 bits, and changes nothing else.
 
@@ -267,12 +268,14 @@ weakness found by a probe, a review or by reasoning.
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- CI time is above both aims, after two attempts. Pinned to two cores (`taskset -c 0,1`,
+- CI time is above the ten-minute aim on the two-core CI machine, after two attempts. On 8 cores
+  lint, elab and test take 6.1 minutes and the whole run 27 minutes. Pinned to two cores (`taskset -c 0,1`,
   `JOBS=2`) in a fresh clone with an empty compiler cache, on a machine shared with other runs,
   lint took 25 s, elab 47 s and test 1,012 s (1,601 s of CPU, down from 1,875 s), so lint, elab
   and test took about 18 minutes there and about 14.5 minutes are estimated for an idle two-core
-  machine, against the ten-minute aim. Most of the top-level simulation time is the design itself
-  and its checkers. The figures of the whole run are in the measured results.
+  machine, against the ten-minute aim, and the whole run with coverage, formal and mutants is
+  estimated well past half an hour there. Most of the top-level simulation time is the design
+  itself and its checkers. The figures of the 8-core run are in the measured results.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
