@@ -17,36 +17,13 @@ vlt=$build/testbench_off.vlt
 printf '%s\n' '`verilator_config' 'coverage_off -file "dv/tb/*"' 'coverage_off -file "dv/unit/*"' >"$vlt"
 flags="--coverage-line --coverage-user $vlt"
 
-# Top-level build and tests in the background, as in make test, with one data file per test.
-# With the counters the -O2 build of make test had not finished after 75 minutes on a loaded
-# machine, while -O1 with the slow path at -O0 builds in about 6 minutes there.
-COVERAGE=1 EXTRA_FLAGS="$flags -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" BUILD=$build \
-  SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
-top_pid=$!
-
-run_unit() {
-  local unit=$1 build=$2 seed=$3 limit=$4 flags=$5
-  timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$build" SEED="$seed" \
-    UNIT_JOBS=1 UNIT_EXTRA_FLAGS="$flags" UNIT_EXTRA_RUN="+verilator+coverage+file+$build/unit_$unit.dat" \
-    >"$build/results/unit_$unit.out" 2>&1
-  if [ $? -eq 0 ]; then
-    echo pass >"$build/results/unit_$unit.status"
-  else
-    echo fail >"$build/results/unit_$unit.status"
-  fi
-}
-export -f run_unit
+# The runs of make test on instrumented builds, with one data file per test. With the counters
+# the -O2 build of make test had not finished after 75 minutes on a loaded machine, while -O1 with
+# the slow path at -O0 builds in about 6 minutes there. The tally of the runs is checked below.
+COVERAGE=1 EXTRA_FLAGS="$flags -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" \
+  UNIT_COVERAGE_FLAGS="$flags" BUILD=$build SEED=$seed JOBS=$jobs UNIT_TIMEOUT=$unit_limit \
+  dv/run_tests.sh >"$build/runs.log" 2>&1
 units=$(ls dv/unit)
-first="spare_level fixed_level cmd_proc spare_alloc"
-{
-  for unit in $first; do
-    [ -d "dv/unit/$unit" ] && echo "$unit"
-  done
-  for unit in $units; do
-    [[ " $first " == *" $unit "* ]] || echo "$unit"
-  done
-} | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"' "'"$flags"'"'
-wait "$top_pid"
 echo "PHASE runs $((SECONDS - start)) s"
 
 # Every run must pass and leave its data file; tests in dv/known_failures.txt may fail but
