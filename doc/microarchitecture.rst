@@ -699,6 +699,12 @@ idle, so no new request can appear while quiet is set. An AR or AW needs at leas
 after the enable rises, so quiet is always clear in the cycle before one is valid.
 A completion write that failed keeps quiet clear until a resume lets the writer retry it.
 
+A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
+after reset before it fetches. The ring's restart is held while the ring is not running, and the
+list and release limits stay at zero until the executor opens their window with a restart. The
+command processor's checker asserts this for all three queues, and the equivalence proof of
+mutant m24 assumes it.
+
 Scrubber
 --------
 

@@ -33,6 +33,14 @@ module arl_cmd_proc_checker
     input logic                           exec_complete_push,
     input logic                           complete_exec_space,
 
+    // Prefetch windows
+    input logic                      ring_run,
+    input logic                      ring_restart,
+    input logic                      list_restart,
+    input logic [RingIndexWidth-1:0] list_limit,
+    input logic                      release_restart,
+    input logic [RingIndexWidth-1:0] release_limit,
+
     // Walker, release list and allocator
     input logic                                               cp_walker_valid,
     input logic                                               walker_cp_done,
@@ -135,6 +143,31 @@ module arl_cmd_proc_checker
   assert property (int'(release_entry_count) <= ReleaseDepth);
   release_pop_valid :
   assert property (release_entry_pop |-> release_entry_valid);
+
+  // A prefetch queue sees a restart after reset before it may fetch, because its address
+  // register is loaded only by a restart
+  logic ring_opened_q;
+  logic list_opened_q;
+  logic release_opened_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_opened_q    <= 1'b0;
+      list_opened_q    <= 1'b0;
+      release_opened_q <= 1'b0;
+    end else begin
+      if (ring_restart) ring_opened_q <= 1'b1;
+      if (list_restart) list_opened_q <= 1'b1;
+      if (release_restart) release_opened_q <= 1'b1;
+    end
+  end
+
+  ring_opens_with_restart :
+  assert property (ring_opened_q || ring_restart || !ring_run || (regs_cp_config.cmd_prod == '0));
+  list_opens_with_restart :
+  assert property (list_opened_q || list_restart || (list_limit == '0));
+  release_opens_with_restart :
+  assert property (release_opened_q || release_restart || (release_limit == '0));
 
   // An update starts with room for its completion and its reports, and owns the slots until its
   // verdict
