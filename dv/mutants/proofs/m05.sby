@@ -1,10 +1,12 @@
 # m05: reset value of the WLAST register in arl_axi_manager set to one.
-# Miter of the original and the mutant manager with shared inputs. Every output is compared except
-# WLAST, which is compared while WVALID is high, where AXI4 gives it a meaning. Storage without
-# reset starts equal in both copies. The WLAST register may differ only while WVALID is low.
+# Miter of the original and the mutant manager with shared inputs, with the parameters of
+# arl_cmd_proc. Every output is compared except WLAST, which is compared while WVALID is high,
+# where AXI4 gives it a meaning. Storage without reset starts equal in both copies. Every register
+# is compared, the WLAST register only while WVALID is high. An R ID that was never issued reads
+# past the end of the burst records. That read is tied to zero in both copies alike.
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -12,6 +14,9 @@ smtbmc bitwuzla
 [script]
 read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_axi_manager.sv mutant.sv miter.sv
 prep -top arl_miter
+memory_map
+setundef -undriven -zero
+opt_clean
 
 [files]
 rtl/arl_pkg.sv
@@ -20,38 +25,45 @@ rtl/arl_axi_manager.sv
 mutant.sv
 
 [file miter.sv]
+`define SAME(path) (u_gold.path == u_gate.path)
+
 module arl_miter
   import arl_ctrl_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic            [              1:0] client_axi_rd_req_valid,
-    input host_request_t   [              1:0] client_axi_rd_req,
-    input logic                                client_axi_wr_req_valid,
-    input host_request_t                       client_axi_wr_req,
-    input logic                                client_axi_wr_data_valid,
-    input logic            [HostDataWidth-1:0] client_axi_wr_data,
-    input logic                                m_axi_awready,
-    input logic                                m_axi_wready,
-    input logic            [              3:0] m_axi_bid,
-    input logic            [              1:0] m_axi_bresp,
-    input logic                                m_axi_bvalid,
-    input logic                                m_axi_arready,
-    input logic            [              3:0] m_axi_rid,
-    input logic            [HostDataWidth-1:0] m_axi_rdata,
-    input logic            [              1:0] m_axi_rresp,
-    input logic                                m_axi_rlast,
-    input logic                                m_axi_rvalid
+#(
+    parameter int unsigned ReadClients    = 3,
+    parameter int unsigned MaxBurstBeats  = 16,
+    parameter int unsigned MaxOutstanding = 8
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic            [    ReadClients-1:0]   client_axi_rd_req_valid,
+    input host_request_t   [    ReadClients-1:0]   client_axi_rd_req,
+    input logic                                    client_axi_wr_req_valid,
+    input host_request_t                           client_axi_wr_req,
+    input logic                                    client_axi_wr_data_valid,
+    input logic            [  HostDataWidth-1:0]   client_axi_wr_data,
+    input logic                                    m_axi_awready,
+    input logic                                    m_axi_wready,
+    input logic            [                3:0]   m_axi_bid,
+    input logic            [                1:0]   m_axi_bresp,
+    input logic                                    m_axi_bvalid,
+    input logic                                    m_axi_arready,
+    input logic            [                3:0]   m_axi_rid,
+    input logic            [  HostDataWidth-1:0]   m_axi_rdata,
+    input logic            [                1:0]   m_axi_rresp,
+    input logic                                    m_axi_rlast,
+    input logic                                    m_axi_rvalid
 );
 
   typedef struct packed {
-    logic [1:0]               axi_client_rd_req_ready;
-    logic [1:0]               axi_client_rd_beat_valid;
+    logic [ReadClients-1:0]   axi_client_rd_req_ready;
+    logic [ReadClients-1:0]   axi_client_rd_beat_valid;
     host_read_beat_t          axi_client_rd_beat;
     logic                     axi_client_wr_req_ready;
     logic                     axi_client_wr_data_ready;
     logic                     axi_client_wr_done_valid;
     host_write_done_t         axi_client_wr_done;
+    logic                     axi_client_quiet;
     logic [3:0]               m_axi_awid;
     logic [HostAddrWidth-1:0] m_axi_awaddr;
     logic [7:0]               m_axi_awlen;
@@ -75,11 +87,16 @@ module arl_miter
   outputs_t gold;
   outputs_t gate;
 
-  arl_axi_manager u_gold (
-      .clk, .rst_n, .client_axi_rd_req_valid, .client_axi_rd_req, .client_axi_wr_req_valid,
-      .client_axi_wr_req, .client_axi_wr_data_valid, .client_axi_wr_data, .m_axi_awready,
-      .m_axi_wready, .m_axi_bid, .m_axi_bresp, .m_axi_bvalid, .m_axi_arready, .m_axi_rid,
-      .m_axi_rdata, .m_axi_rresp, .m_axi_rlast, .m_axi_rvalid,
+  arl_axi_manager #(
+      .ReadClients   (ReadClients),
+      .MaxBurstBeats (MaxBurstBeats),
+      .MaxOutstanding(MaxOutstanding)
+  ) u_gold (
+      .clk, .rst_n, .client_axi_rd_req_valid, .client_axi_wr_req_valid, .client_axi_wr_req,
+      .client_axi_wr_data_valid, .client_axi_wr_data, .m_axi_awready, .m_axi_wready, .m_axi_bid,
+      .m_axi_bresp, .m_axi_bvalid, .m_axi_arready, .m_axi_rid, .m_axi_rdata, .m_axi_rresp,
+      .m_axi_rlast, .m_axi_rvalid,
+      .client_axi_rd_req,
       .axi_client_rd_req_ready (gold.axi_client_rd_req_ready),
       .axi_client_rd_beat_valid(gold.axi_client_rd_beat_valid),
       .axi_client_rd_beat      (gold.axi_client_rd_beat),
@@ -87,6 +104,7 @@ module arl_miter
       .axi_client_wr_data_ready(gold.axi_client_wr_data_ready),
       .axi_client_wr_done_valid(gold.axi_client_wr_done_valid),
       .axi_client_wr_done      (gold.axi_client_wr_done),
+      .axi_client_quiet        (gold.axi_client_quiet),
       .m_axi_awid              (gold.m_axi_awid),
       .m_axi_awaddr            (gold.m_axi_awaddr),
       .m_axi_awlen             (gold.m_axi_awlen),
@@ -107,11 +125,16 @@ module arl_miter
       .m_axi_rready            (gold.m_axi_rready)
   );
 
-  arl_axi_manager_mutant u_gate (
-      .clk, .rst_n, .client_axi_rd_req_valid, .client_axi_rd_req, .client_axi_wr_req_valid,
-      .client_axi_wr_req, .client_axi_wr_data_valid, .client_axi_wr_data, .m_axi_awready,
-      .m_axi_wready, .m_axi_bid, .m_axi_bresp, .m_axi_bvalid, .m_axi_arready, .m_axi_rid,
-      .m_axi_rdata, .m_axi_rresp, .m_axi_rlast, .m_axi_rvalid,
+  arl_axi_manager_mutant #(
+      .ReadClients   (ReadClients),
+      .MaxBurstBeats (MaxBurstBeats),
+      .MaxOutstanding(MaxOutstanding)
+  ) u_gate (
+      .clk, .rst_n, .client_axi_rd_req_valid, .client_axi_wr_req_valid, .client_axi_wr_req,
+      .client_axi_wr_data_valid, .client_axi_wr_data, .m_axi_awready, .m_axi_wready, .m_axi_bid,
+      .m_axi_bresp, .m_axi_bvalid, .m_axi_arready, .m_axi_rid, .m_axi_rdata, .m_axi_rresp,
+      .m_axi_rlast, .m_axi_rvalid,
+      .client_axi_rd_req,
       .axi_client_rd_req_ready (gate.axi_client_rd_req_ready),
       .axi_client_rd_beat_valid(gate.axi_client_rd_beat_valid),
       .axi_client_rd_beat      (gate.axi_client_rd_beat),
@@ -119,6 +142,7 @@ module arl_miter
       .axi_client_wr_data_ready(gate.axi_client_wr_data_ready),
       .axi_client_wr_done_valid(gate.axi_client_wr_done_valid),
       .axi_client_wr_done      (gate.axi_client_wr_done),
+      .axi_client_quiet        (gate.axi_client_quiet),
       .m_axi_awid              (gate.m_axi_awid),
       .m_axi_awaddr            (gate.m_axi_awaddr),
       .m_axi_awlen             (gate.m_axi_awlen),
@@ -139,19 +163,20 @@ module arl_miter
       .m_axi_rready            (gate.m_axi_rready)
   );
 
-  // Start in reset, with equal power-up contents of the storage without reset
+  // Start in reset
   logic first_q = 1'b1;
   always_ff @(posedge clk) first_q <= 1'b0;
+  always_comb if (first_q) assume (!rst_n);
+
+  // Equal power-up contents of the storage without reset
   always_comb begin
     if (first_q) begin
-      assume (!rst_n);
-      assume (u_gold.beat_q == u_gate.beat_q);
-      assume (u_gold.w_data_q == u_gate.w_data_q);
-      for (int i = 0; i < 8; i++) begin
-        assume (u_gold.rd_burst_addr_q[0][i] == u_gate.rd_burst_addr_q[0][i]);
-        assume (u_gold.rd_burst_addr_q[1][i] == u_gate.rd_burst_addr_q[1][i]);
-        assume (u_gold.b_record_q[i] == u_gate.b_record_q[i]);
-        assume (u_gold.w_len_q[i] == u_gate.w_len_q[i]);
+      assume (`SAME(beat_q));
+      assume (`SAME(w_data_q));
+      for (int i = 0; i < MaxOutstanding; i++) begin
+        for (int c = 0; c < ReadClients; c++) assume (`SAME(rd_burst_addr_q[c][i]));
+        assume (`SAME(b_record_q[i]));
+        assume (`SAME(w_len_q[i]));
       end
     end
   end
@@ -167,49 +192,46 @@ module arl_miter
   end
   always_comb assert (gold_masked == gate_masked);
 
-  // State of both copies
+  // Registers, the one the mutant changes only with its valid
   always_comb begin
-    assert (u_gold.rd_active_q == u_gate.rd_active_q);
-    assert (u_gold.rd_addr_q == u_gate.rd_addr_q);
-    assert (u_gold.rd_beats_q == u_gate.rd_beats_q);
-    assert (u_gold.rd_count_q == u_gate.rd_count_q);
-    assert (u_gold.rd_push_ptr_q == u_gate.rd_push_ptr_q);
-    assert (u_gold.rd_pop_ptr_q == u_gate.rd_pop_ptr_q);
-    assert (u_gold.rd_beat_offset_q == u_gate.rd_beat_offset_q);
-    assert (u_gold.ar_valid_q == u_gate.ar_valid_q);
-    assert (u_gold.ar_client_q == u_gate.ar_client_q);
-    assert (u_gold.ar_addr_q == u_gate.ar_addr_q);
-    assert (u_gold.ar_len_q == u_gate.ar_len_q);
-    assert (u_gold.rr_next_q == u_gate.rr_next_q);
-    assert (u_gold.beat_valid_q == u_gate.beat_valid_q);
-    assert (u_gold.beat_q == u_gate.beat_q);
-    assert (u_gold.wr_active_q == u_gate.wr_active_q);
-    assert (u_gold.wr_addr_q == u_gate.wr_addr_q);
-    assert (u_gold.wr_beats_q == u_gate.wr_beats_q);
-    assert (u_gold.aw_valid_q == u_gate.aw_valid_q);
-    assert (u_gold.aw_addr_q == u_gate.aw_addr_q);
-    assert (u_gold.aw_len_q == u_gate.aw_len_q);
-    assert (u_gold.b_count_q == u_gate.b_count_q);
-    assert (u_gold.b_push_ptr_q == u_gate.b_push_ptr_q);
-    assert (u_gold.b_pop_ptr_q == u_gate.b_pop_ptr_q);
-    assert (u_gold.w_count_q == u_gate.w_count_q);
-    assert (u_gold.w_push_ptr_q == u_gate.w_push_ptr_q);
-    assert (u_gold.w_pop_ptr_q == u_gate.w_pop_ptr_q);
-    assert (u_gold.w_beat_q == u_gate.w_beat_q);
-    assert (u_gold.w_valid_q == u_gate.w_valid_q);
-    assert (u_gold.w_data_q == u_gate.w_data_q);
-    assert (u_gold.done_valid_q == u_gate.done_valid_q);
-    assert (u_gold.done_q == u_gate.done_q);
-    assert (u_gold.outcome_q == u_gate.outcome_q);
-    for (int i = 0; i < 8; i++) begin
-      assert (u_gold.rd_burst_addr_q[0][i] == u_gate.rd_burst_addr_q[0][i]);
-      assert (u_gold.rd_burst_addr_q[1][i] == u_gate.rd_burst_addr_q[1][i]);
-      assert (u_gold.b_record_q[i] == u_gate.b_record_q[i]);
-      assert (u_gold.w_len_q[i] == u_gate.w_len_q[i]);
+    assert (`SAME(rd_active_q));
+    assert (`SAME(rd_addr_q));
+    assert (`SAME(rd_beats_q));
+    assert (`SAME(rd_count_q));
+    assert (`SAME(rd_push_ptr_q));
+    assert (`SAME(rd_pop_ptr_q));
+    assert (`SAME(rd_beat_offset_q));
+    assert (`SAME(ar_valid_q));
+    assert (`SAME(ar_client_q));
+    assert (`SAME(ar_addr_q));
+    assert (`SAME(ar_len_q));
+    assert (`SAME(rr_next_q));
+    assert (`SAME(beat_valid_q));
+    assert (`SAME(beat_q));
+    assert (`SAME(wr_active_q));
+    assert (`SAME(wr_addr_q));
+    assert (`SAME(wr_beats_q));
+    assert (`SAME(aw_valid_q));
+    assert (`SAME(aw_addr_q));
+    assert (`SAME(aw_len_q));
+    assert (`SAME(b_count_q));
+    assert (`SAME(b_push_ptr_q));
+    assert (`SAME(b_pop_ptr_q));
+    assert (`SAME(w_count_q));
+    assert (`SAME(w_push_ptr_q));
+    assert (`SAME(w_pop_ptr_q));
+    assert (`SAME(w_beat_q));
+    assert (`SAME(w_valid_q));
+    if (u_gold.w_valid_q) assert (`SAME(w_last_q));
+    assert (`SAME(w_data_q));
+    assert (`SAME(done_valid_q));
+    assert (`SAME(done_q));
+    assert (`SAME(outcome_q));
+    for (int i = 0; i < MaxOutstanding; i++) begin
+      for (int c = 0; c < ReadClients; c++) assert (`SAME(rd_burst_addr_q[c][i]));
+      assert (`SAME(b_record_q[i]));
+      assert (`SAME(w_len_q[i]));
     end
   end
-
-  // The register the mutant changes
-  always_comb if (u_gold.w_valid_q) assert (u_gold.w_last_q == u_gate.w_last_q);
 
 endmodule
