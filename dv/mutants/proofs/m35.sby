@@ -7,7 +7,7 @@
 # PE can produce. That x is tied to zero in both copies alike, so the copies stay comparable.
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -28,7 +28,9 @@ rtl/arl_spare_walk.sv
 mutant.sv
 
 [file miter.sv]
-`define SAME(path) (u_gold.path == u_gate.path)
+`define SAME_REGISTER(path) \
+  if (first_q) assume (u_gold.path == u_gate.path); \
+  assert (u_gold.path == u_gate.path);
 
 module arl_miter
   import arl_pkg::*;
@@ -66,7 +68,6 @@ module arl_miter
   for (genvar level = 1; level <= SpareLevels; level++) begin : gen_level
     outputs_t gold;
     outputs_t gate;
-    logic state_equal;
 
     arl_spare_walk #(
         .SpareLevel(level)
@@ -96,132 +97,136 @@ module arl_miter
         .walk_mem_pending  (gate.walk_mem_pending)
     );
 
-    // Every register of both copies
-    assign state_equal =
-        `SAME(active_q) &&
-        `SAME(amend_seen_q) &&
-        `SAME(armed_q) &&
-        `SAME(block_a_q) &&
-        `SAME(entry_a_q) &&
-        `SAME(entry_b_q) &&
-        `SAME(free_a_q) &&
-        `SAME(free_b_q) &&
-        `SAME(free_block_a_q) &&
-        `SAME(free_block_b_q) &&
-        `SAME(granted_a_q) &&
-        `SAME(high_info_q) &&
-        `SAME(high_word_q) &&
-        `SAME(judge_j0) &&
-        `SAME(load_a_q) &&
-        `SAME(load_b_q) &&
-        `SAME(low_info_q) &&
-        `SAME(low_word_q) &&
-        `SAME(need_block_b_q) &&
-        `SAME(prev_bound_q) &&
-        `SAME(requested_q) &&
-        `SAME(result_q) &&
-        `SAME(shared_q) &&
-        `SAME(stage_q) &&
-        // Node edit of entry A
-        `SAME(u_edit_a.action_slot_e3) &&
-        `SAME(u_edit_a.action_valid_e3) &&
-        `SAME(u_edit_a.bound_e1) &&
-        `SAME(u_edit_a.bound_e2) &&
-        `SAME(u_edit_a.bound_e3) &&
-        `SAME(u_edit_a.counted_e1) &&
-        `SAME(u_edit_a.down_create_e1) &&
-        `SAME(u_edit_a.down_create_e2) &&
-        `SAME(u_edit_a.down_create_e3) &&
-        `SAME(u_edit_a.down_read_e1) &&
-        `SAME(u_edit_a.down_read_e2) &&
-        `SAME(u_edit_a.down_read_e3) &&
-        `SAME(u_edit_a.edit_walk_action_slot_e4) &&
-        `SAME(u_edit_a.edit_walk_action_valid_e4) &&
-        `SAME(u_edit_a.edit_walk_bad_e1) &&
-        `SAME(u_edit_a.edit_walk_changed_e4) &&
-        `SAME(u_edit_a.edit_walk_emptied_e4) &&
-        `SAME(u_edit_a.edit_walk_image_e4) &&
-        `SAME(u_edit_a.edit_walk_need_block_e1) &&
-        `SAME(u_edit_a.edit_walk_rebuild_e1) &&
-        `SAME(u_edit_a.edit_walk_result_e4) &&
-        `SAME(u_edit_a.edit_walk_valid_e4) &&
-        `SAME(u_edit_a.equal_here_e1) &&
-        `SAME(u_edit_a.found_here_e2) &&
-        `SAME(u_edit_a.found_here_e3) &&
-        `SAME(u_edit_a.high_branch_e2) &&
-        `SAME(u_edit_a.high_branch_e3) &&
-        `SAME(u_edit_a.image_e1) &&
-        `SAME(u_edit_a.image_e2) &&
-        `SAME(u_edit_a.image_e3) &&
-        `SAME(u_edit_a.insert_e1) &&
-        `SAME(u_edit_a.insert_e2) &&
-        `SAME(u_edit_a.insert_e3) &&
-        `SAME(u_edit_a.low_branch_e2) &&
-        `SAME(u_edit_a.low_branch_e3) &&
-        `SAME(u_edit_a.original_e2) &&
-        `SAME(u_edit_a.original_e3) &&
-        `SAME(u_edit_a.remembered_e3) &&
-        `SAME(u_edit_a.removal_e1) &&
-        `SAME(u_edit_a.removal_e2) &&
-        `SAME(u_edit_a.removal_e3) &&
-        `SAME(u_edit_a.set_end_e2) &&
-        `SAME(u_edit_a.set_first_e2) &&
-        `SAME(u_edit_a.valid_e1) &&
-        `SAME(u_edit_a.valid_e2) &&
-        `SAME(u_edit_a.valid_e3) &&
-        // Node edit of entry B
-        `SAME(u_edit_b.action_slot_e3) &&
-        `SAME(u_edit_b.action_valid_e3) &&
-        `SAME(u_edit_b.bound_e1) &&
-        `SAME(u_edit_b.bound_e2) &&
-        `SAME(u_edit_b.bound_e3) &&
-        `SAME(u_edit_b.counted_e1) &&
-        `SAME(u_edit_b.down_create_e1) &&
-        `SAME(u_edit_b.down_create_e2) &&
-        `SAME(u_edit_b.down_create_e3) &&
-        `SAME(u_edit_b.down_read_e1) &&
-        `SAME(u_edit_b.down_read_e2) &&
-        `SAME(u_edit_b.down_read_e3) &&
-        `SAME(u_edit_b.edit_walk_action_slot_e4) &&
-        `SAME(u_edit_b.edit_walk_action_valid_e4) &&
-        `SAME(u_edit_b.edit_walk_bad_e1) &&
-        `SAME(u_edit_b.edit_walk_changed_e4) &&
-        `SAME(u_edit_b.edit_walk_emptied_e4) &&
-        `SAME(u_edit_b.edit_walk_image_e4) &&
-        `SAME(u_edit_b.edit_walk_need_block_e1) &&
-        `SAME(u_edit_b.edit_walk_rebuild_e1) &&
-        `SAME(u_edit_b.edit_walk_result_e4) &&
-        `SAME(u_edit_b.edit_walk_valid_e4) &&
-        `SAME(u_edit_b.equal_here_e1) &&
-        `SAME(u_edit_b.found_here_e2) &&
-        `SAME(u_edit_b.found_here_e3) &&
-        `SAME(u_edit_b.high_branch_e2) &&
-        `SAME(u_edit_b.high_branch_e3) &&
-        `SAME(u_edit_b.image_e1) &&
-        `SAME(u_edit_b.image_e2) &&
-        `SAME(u_edit_b.image_e3) &&
-        `SAME(u_edit_b.insert_e1) &&
-        `SAME(u_edit_b.insert_e2) &&
-        `SAME(u_edit_b.insert_e3) &&
-        `SAME(u_edit_b.low_branch_e2) &&
-        `SAME(u_edit_b.low_branch_e3) &&
-        `SAME(u_edit_b.original_e2) &&
-        `SAME(u_edit_b.original_e3) &&
-        `SAME(u_edit_b.remembered_e3) &&
-        `SAME(u_edit_b.removal_e1) &&
-        `SAME(u_edit_b.removal_e2) &&
-        `SAME(u_edit_b.removal_e3) &&
-        `SAME(u_edit_b.set_end_e2) &&
-        `SAME(u_edit_b.set_first_e2) &&
-        `SAME(u_edit_b.valid_e1) &&
-        `SAME(u_edit_b.valid_e2) &&
-        `SAME(u_edit_b.valid_e3);
-
-    // Equal power-up contents, then equal ports and state in every cycle
+    // Ports
     always_comb begin
-      if (first_q) assume (state_equal);
-      assert (gold == gate);
-      assert (state_equal);
+      assert (gold.next_walk_bound == gate.next_walk_bound);
+      assert (gold.walk_status == gate.walk_status);
+      assert (gold.walk_alloc_request == gate.walk_alloc_request);
+      assert (gold.walk_alloc_free == gate.walk_alloc_free);
+      assert (gold.prev_walk_amend == gate.prev_walk_amend);
+      assert (gold.walk_mem_pending == gate.walk_mem_pending);
+    end
+
+    // Every register of both copies, equal at power-up and then in every cycle
+    always_comb begin
+      `SAME_REGISTER(active_q)
+      `SAME_REGISTER(amend_seen_q)
+      `SAME_REGISTER(armed_q)
+      `SAME_REGISTER(block_a_q)
+      `SAME_REGISTER(entry_a_q)
+      `SAME_REGISTER(entry_b_q)
+      `SAME_REGISTER(free_a_q)
+      `SAME_REGISTER(free_b_q)
+      `SAME_REGISTER(free_block_a_q)
+      `SAME_REGISTER(free_block_b_q)
+      `SAME_REGISTER(granted_a_q)
+      `SAME_REGISTER(high_info_q)
+      `SAME_REGISTER(high_word_q)
+      `SAME_REGISTER(judge_j0)
+      `SAME_REGISTER(load_a_q)
+      `SAME_REGISTER(load_b_q)
+      `SAME_REGISTER(low_info_q)
+      `SAME_REGISTER(low_word_q)
+      `SAME_REGISTER(need_block_b_q)
+      `SAME_REGISTER(prev_bound_q)
+      `SAME_REGISTER(requested_q)
+      `SAME_REGISTER(result_q)
+      `SAME_REGISTER(shared_q)
+      `SAME_REGISTER(stage_q)
+      // Node edit of entry A
+      `SAME_REGISTER(u_edit_a.action_slot_e3)
+      `SAME_REGISTER(u_edit_a.action_valid_e3)
+      `SAME_REGISTER(u_edit_a.bound_e1)
+      `SAME_REGISTER(u_edit_a.bound_e2)
+      `SAME_REGISTER(u_edit_a.bound_e3)
+      `SAME_REGISTER(u_edit_a.counted_e1)
+      `SAME_REGISTER(u_edit_a.down_create_e1)
+      `SAME_REGISTER(u_edit_a.down_create_e2)
+      `SAME_REGISTER(u_edit_a.down_create_e3)
+      `SAME_REGISTER(u_edit_a.down_read_e1)
+      `SAME_REGISTER(u_edit_a.down_read_e2)
+      `SAME_REGISTER(u_edit_a.down_read_e3)
+      `SAME_REGISTER(u_edit_a.edit_walk_action_slot_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_action_valid_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_bad_e1)
+      `SAME_REGISTER(u_edit_a.edit_walk_changed_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_emptied_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_image_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_need_block_e1)
+      `SAME_REGISTER(u_edit_a.edit_walk_rebuild_e1)
+      `SAME_REGISTER(u_edit_a.edit_walk_result_e4)
+      `SAME_REGISTER(u_edit_a.edit_walk_valid_e4)
+      `SAME_REGISTER(u_edit_a.equal_here_e1)
+      `SAME_REGISTER(u_edit_a.found_here_e2)
+      `SAME_REGISTER(u_edit_a.found_here_e3)
+      `SAME_REGISTER(u_edit_a.high_branch_e2)
+      `SAME_REGISTER(u_edit_a.high_branch_e3)
+      `SAME_REGISTER(u_edit_a.image_e1)
+      `SAME_REGISTER(u_edit_a.image_e2)
+      `SAME_REGISTER(u_edit_a.image_e3)
+      `SAME_REGISTER(u_edit_a.insert_e1)
+      `SAME_REGISTER(u_edit_a.insert_e2)
+      `SAME_REGISTER(u_edit_a.insert_e3)
+      `SAME_REGISTER(u_edit_a.low_branch_e2)
+      `SAME_REGISTER(u_edit_a.low_branch_e3)
+      `SAME_REGISTER(u_edit_a.original_e2)
+      `SAME_REGISTER(u_edit_a.original_e3)
+      `SAME_REGISTER(u_edit_a.remembered_e3)
+      `SAME_REGISTER(u_edit_a.removal_e1)
+      `SAME_REGISTER(u_edit_a.removal_e2)
+      `SAME_REGISTER(u_edit_a.removal_e3)
+      `SAME_REGISTER(u_edit_a.set_end_e2)
+      `SAME_REGISTER(u_edit_a.set_first_e2)
+      `SAME_REGISTER(u_edit_a.valid_e1)
+      `SAME_REGISTER(u_edit_a.valid_e2)
+      `SAME_REGISTER(u_edit_a.valid_e3)
+      // Node edit of entry B
+      `SAME_REGISTER(u_edit_b.action_slot_e3)
+      `SAME_REGISTER(u_edit_b.action_valid_e3)
+      `SAME_REGISTER(u_edit_b.bound_e1)
+      `SAME_REGISTER(u_edit_b.bound_e2)
+      `SAME_REGISTER(u_edit_b.bound_e3)
+      `SAME_REGISTER(u_edit_b.counted_e1)
+      `SAME_REGISTER(u_edit_b.down_create_e1)
+      `SAME_REGISTER(u_edit_b.down_create_e2)
+      `SAME_REGISTER(u_edit_b.down_create_e3)
+      `SAME_REGISTER(u_edit_b.down_read_e1)
+      `SAME_REGISTER(u_edit_b.down_read_e2)
+      `SAME_REGISTER(u_edit_b.down_read_e3)
+      `SAME_REGISTER(u_edit_b.edit_walk_action_slot_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_action_valid_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_bad_e1)
+      `SAME_REGISTER(u_edit_b.edit_walk_changed_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_emptied_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_image_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_need_block_e1)
+      `SAME_REGISTER(u_edit_b.edit_walk_rebuild_e1)
+      `SAME_REGISTER(u_edit_b.edit_walk_result_e4)
+      `SAME_REGISTER(u_edit_b.edit_walk_valid_e4)
+      `SAME_REGISTER(u_edit_b.equal_here_e1)
+      `SAME_REGISTER(u_edit_b.found_here_e2)
+      `SAME_REGISTER(u_edit_b.found_here_e3)
+      `SAME_REGISTER(u_edit_b.high_branch_e2)
+      `SAME_REGISTER(u_edit_b.high_branch_e3)
+      `SAME_REGISTER(u_edit_b.image_e1)
+      `SAME_REGISTER(u_edit_b.image_e2)
+      `SAME_REGISTER(u_edit_b.image_e3)
+      `SAME_REGISTER(u_edit_b.insert_e1)
+      `SAME_REGISTER(u_edit_b.insert_e2)
+      `SAME_REGISTER(u_edit_b.insert_e3)
+      `SAME_REGISTER(u_edit_b.low_branch_e2)
+      `SAME_REGISTER(u_edit_b.low_branch_e3)
+      `SAME_REGISTER(u_edit_b.original_e2)
+      `SAME_REGISTER(u_edit_b.original_e3)
+      `SAME_REGISTER(u_edit_b.remembered_e3)
+      `SAME_REGISTER(u_edit_b.removal_e1)
+      `SAME_REGISTER(u_edit_b.removal_e2)
+      `SAME_REGISTER(u_edit_b.removal_e3)
+      `SAME_REGISTER(u_edit_b.set_end_e2)
+      `SAME_REGISTER(u_edit_b.set_first_e2)
+      `SAME_REGISTER(u_edit_b.valid_e1)
+      `SAME_REGISTER(u_edit_b.valid_e2)
+      `SAME_REGISTER(u_edit_b.valid_e3)
     end
   end
 
