@@ -243,6 +243,46 @@ counts. Its cover task shows a block leaving grace for its FIFO at step 21. The 
 run in simulation as concurrent assertions in the checkers of the spare allocator, the key front
 end, the fixed and spare levels and the resolver.
 
+### Mutants
+
+`make mutants` runs `dv/mutants/run.sh`, which applies each row of `dv/mutants/mutants.tsv` to its
+own copy of the tree and runs the row's unit test there. Seven rows survive their unit test
+because the fault does not change what the block does, and each of them is settled by an
+equivalence proof, `dv/mutants/proofs/<id>.sby`. A proof builds the original and the mutated
+module side by side on shared free inputs, starts both in reset with equal contents in the storage
+that has no reset, and shows by k-induction that their outputs and registers agree in every
+cycle, except where the table says otherwise.
+
+| mutant | fault | compared | depth |
+|---|---|---|---|
+| m03 | front end loads its root entry register in every cycle | front end with one free read port for both root RAMs, the root register only where stage 4 reads it | 4 |
+| m05 | WLAST register resets to one | AXI manager as `arl_cmd_proc` sets it up, WLAST only while WVALID is high | 1 |
+| m12 | fetch request payload resets to all ones | the three prefetch queues of `arl_cmd_proc`, the payload only while its valid is high, and two AXI managers whose client requests differ only while their valid is low | 1 |
+| m24 | fetch address resets to all ones | the three prefetch queues, with every queue restarted after reset before it fetches (see below), the address once a restart has loaded it | 1 |
+| m34 | free-list done flags reset to ones | block lists with one free read port for both state RAMs, a done flag only while its entry holds a free | 6 |
+| m35 | default of the spare memory loads set to ones | spare walk stage at spare levels 1 to 3 | 1 |
+| m45 | stage 4 finish taken as an OR | spare walk stage at spare levels 1 to 3, with lane A's valid pipeline equal to `stage_q` | 1 |
+
+The m12 proof covers `arl_cmd_proc` in two parts. The requests of the prefetch queues feed only
+the AXI manager, so queues that agree wherever a request is valid and a manager that ignores a
+request while its valid is low give the same command processor. The m24 proof assumes the rule
+that a prefetch queue sees a restart after reset before it may fetch, which
+`arl_cmd_proc_checker` asserts in every unit and top-level test (see `doc/microarchitecture.rst`,
+Command side). The proof does not read the executor, so the rule itself is not proved.
+
+Run times of the proofs, as SymbiYosys reports its process time for one job (`sby -j 1`), were
+measured on the build machine while other runs shared it (load about 30 on 8 cores):
+
+| mutant | before | after |
+|---|---|---|
+| m03 | 21 s | unchanged |
+| m05 | 32 s (depth 3) | 18 s |
+| m12 | 726 s (depth 3, 2,040 s of wall time) | 113 s |
+| m24 | 501 s (depth 3, 1,294 s of wall time) | 88 s |
+| m34 | 56 s | unchanged |
+| m35 | 112 s (depth 2) | 96 s |
+| m45 | 109 s (depth 2) | 102 s |
+
 ## Known issues
 
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
@@ -333,3 +373,14 @@ weakness found by a probe, a review or by reasoning.
   `r_known` assertion after the test's second reset. The testbench's host memory model has since
   been fixed: it could serve a later burst of one read ID first, or pick an index past the end of
   its queue, which would give that stop. It was not reproduced.
+- The equivalence proof of mutant m24 assumes that every prefetch queue sees a restart after
+  reset before it fetches. That rule of the executor is asserted in simulation by the command
+  processor's checker but not proved, so m24 is settled only for executors that keep it.
+- The proofs of m12 and m24 take about 113 s and 88 s of process time on one core, and those of m35
+  and m45 about 100 s, a tenth of the 1200 s time-out but well above the other three. The list
+  queue, with its 6 entries of 5 beats and three peeked headers, takes most of the m12 and m24 time,
+  and a list queue miter without its entry storage ran in about a third of the time.
+- The AXI manager loads the beat address of every R beat from the burst records of the client
+  that the R ID names, so an R ID above the last client (3 with three clients) reads past the end
+  of the records. The beat is not valid for any client then, so nothing takes it, but the address
+  register gets an undefined value.
