@@ -131,7 +131,7 @@ module arl_fetch_pair
     if (!rst_n) opened_q <= 1'b0;
     else if (restart) opened_q <= 1'b1;
   end
-  always_comb assume (opened_q || restart || !run || (limit_index == '0));
+  always_comb assume (!rst_n || opened_q || restart || !run || (limit_index == '0));
 
   // Ports
   always_comb begin
