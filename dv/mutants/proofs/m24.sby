@@ -187,7 +187,7 @@ module arl_miter
     input logic            [ HostAddrWidth-1:0]   restart_base,
     input logic            [RingIndexWidth-1:0]   restart_index,
     input logic            [RingIndexWidth-1:0]   restart_mask,
-    input logic            [RingIndexWidth-1:0]   limit_index,
+    input logic [2:0]      [RingIndexWidth-1:0]   limit_index,
     input logic            [                 2:0] axi_fetch_req_ready,
     input logic            [                 2:0] axi_fetch_beat_valid,
     input host_read_beat_t                        axi_fetch_beat,
@@ -199,14 +199,15 @@ module arl_miter
   always_ff @(posedge clk) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_n);
 
-  // Queues with the parameters of arl_cmd_proc
+  // Queues with the parameters of arl_cmd_proc. The rule constrains a queue's limit, so every
+  // queue has a limit of its own.
   arl_fetch_pair #(
       .EntryBeats (CommandBeats),
       .Depth      (4),
       .PeekEntries(1)
   ) u_ring (
-      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .limit_index,
-      .axi_fetch_beat,
+      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .axi_fetch_beat,
+      .limit_index         (limit_index[0]),
       .run                 (run[0]),
       .restart             (restart[0]),
       .axi_fetch_req_ready (axi_fetch_req_ready[0]),
@@ -219,8 +220,8 @@ module arl_miter
       .Depth      (6),
       .PeekEntries(MaxCommitTargets)
   ) u_list (
-      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .limit_index,
-      .axi_fetch_beat,
+      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .axi_fetch_beat,
+      .limit_index         (limit_index[1]),
       .run                 (run[1]),
       .restart             (restart[1]),
       .axi_fetch_req_ready (axi_fetch_req_ready[1]),
@@ -233,8 +234,8 @@ module arl_miter
       .Depth      (8),
       .PeekEntries(1)
   ) u_release (
-      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .limit_index,
-      .axi_fetch_beat,
+      .clk, .rst_n, .first(first_q), .restart_base, .restart_index, .restart_mask, .axi_fetch_beat,
+      .limit_index         (limit_index[2]),
       .run                 (run[2]),
       .restart             (restart[2]),
       .axi_fetch_req_ready (axi_fetch_req_ready[2]),

@@ -278,7 +278,7 @@ measured on the build machine while other runs shared it (load about 30 on 8 cor
 | m03 | 21 s | unchanged |
 | m05 | 32 s (depth 3) | 18 s |
 | m12 | 726 s (depth 3, 2,040 s of wall time) | 113 s |
-| m24 | 501 s (depth 3, 1,294 s of wall time) | 79 s |
+| m24 | 501 s (depth 3, 1,294 s of wall time) | 63 s |
 | m34 | 56 s | unchanged |
 | m35 | 112 s (depth 2) | 96 s |
 | m45 | 109 s (depth 2) | 102 s |
@@ -376,10 +376,10 @@ weakness found by a probe, a review or by reasoning.
 - The equivalence proof of mutant m24 assumes that every prefetch queue sees a restart after
   reset before it fetches. That rule of the executor is asserted in simulation by the command
   processor's checker but not proved, so m24 is settled only for executors that keep it.
-- The proofs of m12 and m24 take about 113 s and 79 s of process time on one core, and those of m35
-  and m45 about 100 s, a tenth of the 1200 s time-out but well above the other three. The list
-  queue, with its 6 entries of 5 beats and three peeked headers, takes most of the m12 and m24 time,
-  and a list queue miter without its entry storage ran in about a third of the time.
+- The proofs of m12, m35 and m45 still take 96 to 113 s of process time on one core, and that of m24
+  63 s, against at most 56 s for the other three. The list queue, with its 6 entries of 5 beats and
+  three peeked headers, takes most of the m12 and m24 time, and a list queue miter without its entry
+  storage ran in about a third of the time.
 - The AXI manager loads the beat address of every R beat from the burst records of the client
   that the R ID names, so an R ID above the last client (3 with three clients) reads past the end
   of the records. The beat is not valid for any client then, so nothing takes it, but the address
