@@ -2,7 +2,7 @@
 # Miter of the original and the mutant manager with shared inputs, with the parameters of
 # arl_cmd_proc. Every output is compared except WLAST, which is compared while WVALID is high,
 # where AXI4 gives it a meaning. Storage without reset starts equal in both copies. Every register
-# is compared, the WLAST register only while WVALID is high. An R ID that was never issued reads
+# is compared, the WLAST register only while WVALID is high. An R ID that names no client reads
 # past the end of the burst records. That read is tied to zero in both copies alike.
 [options]
 mode prove

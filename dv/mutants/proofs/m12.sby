@@ -6,7 +6,7 @@
 # the client requests, which may differ wherever their valid is low, and every output must match.
 # The requests feed nothing but the manager, so the mutated command processor behaves exactly as
 # the original. Storage without reset starts equal in both copies, and every register is compared.
-# An index past the end of an array (an R ID that was never issued, for one) gives an undefined
+# An index past the end of an array (an R ID that names no client, for one) gives an undefined
 # value, which is tied to zero in both copies alike.
 [options]
 mode prove
