@@ -380,7 +380,7 @@ weakness found by a probe, a review or by reasoning.
   63 s, against at most 56 s for the other three. The list queue, with its 6 entries of 5 beats and
   three peeked headers, takes most of the m12 and m24 time, and a list queue miter without its entry
   storage ran in about a third of the time.
-- The AXI manager loads the beat address of every R beat from the burst records of the client
-  that the R ID names, so an R ID above the last client (3 with three clients) reads past the end
-  of the records. The beat is not valid for any client then, so nothing takes it, but the address
-  register gets an undefined value.
+- The AXI manager loads the beat address of every R beat from the burst records of the client that
+  the low bits of the R ID name, so an R ID whose low bits name no client (3 with three clients)
+  reads past the end of the records. The beat is not valid for any client then, so nothing takes it,
+  but the address register gets an undefined value.
