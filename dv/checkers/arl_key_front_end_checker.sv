@@ -2,21 +2,22 @@
 module arl_key_front_end_checker
   import arl_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           all_init_done,
-    input logic           init_done,
-    input slot_kind_e     scheduler_fe_kind,
-    input logic           req_valid,
-    input logic           req_ready,
-    input logic [TagWidth-1:0] req_tag,
-    input logic           fe_walker_token_grant,
-    input logic           fe_walker_write_grant,
-    input logic           fe_cp_tw_grant,
-    input logic [TableWriteSeqWidth-1:0] cp_fe_tw_seq,
-    input slot_t          next_slot,
-    input action_result_t next_action,
-    input ecc_event_t     ecc_event
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    all_init_done,
+    input logic                                    init_done,
+    input slot_kind_e                              scheduler_fe_kind,
+    input logic                                    req_valid,
+    input logic                                    req_ready,
+    input logic           [          TagWidth-1:0] req_tag,
+    input logic                                    fifo_fe_credit_return,
+    input logic                                    fe_walker_token_grant,
+    input logic                                    fe_walker_write_grant,
+    input logic                                    fe_cp_tw_grant,
+    input logic           [TableWriteSeqWidth-1:0] cp_fe_tw_seq,
+    input slot_t                                   next_slot,
+    input action_result_t                          next_action,
+    input ecc_event_t                              ecc_event
 );
 
   // Reset. The first edge of a simulation samples flops that the reset has not reached yet.
@@ -77,6 +78,35 @@ module arl_key_front_end_checker
   ) && (next_slot.kind != SlotTableWrite || next_slot.seq == $past(
       cp_fe_tw_seq, FrontEndLatency
   )));
+
+  // Result credits: a lookup takes one and a credit return gives it back, the scheduler's count
+  // follows, and req_ready is low while every credit is out
+  localparam int unsigned CreditWidth = $clog2(ResultFifoDepth + 1);
+
+  int outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + 32'(req_valid && req_ready) - 32'(fifo_fe_credit_return);
+    end
+  end
+
+  credit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding >= 0 && outstanding <= ResultFifoDepth)
+  else $error("%0d lookups hold a result credit", outstanding);
+
+  credit_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_scheduler.credits_q == CreditWidth'(ResultFifoDepth - outstanding))
+  else $error("scheduler has %0d credits with %0d out", u_scheduler.credits_q, outstanding);
+
+  credits_out_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding == ResultFifoDepth |-> !req_ready)
+  else $error("req_ready with every result credit out");
 
   // Outputs known, no action from the front end
   outputs_known_a :
