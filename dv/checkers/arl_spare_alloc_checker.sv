@@ -27,6 +27,8 @@ module arl_spare_alloc_checker
     input logic                  [    SpareLevels-1:0]                     draining_q,
     input logic                  [    SpareLevels-1:0]                     fifo_head_stale,
     input recycle_entry_t        [    SpareLevels-1:0]                     fifo_head,
+    input logic                  [    SpareLevels-1:0]                     fifo_head_error,
+    input recycle_entry_t                                                  push_entry,
     input logic                  [    SpareLevels-1:0][FifoCountWidth-1:0] fifo_count,
     input logic                  [     SparePages-1:0]                     page_owned_q,
     input logic                  [     SparePages-1:0][ PageLiveWidth-1:0] page_live_q,
@@ -204,6 +206,148 @@ module arl_spare_alloc_checker
     else $error("level %0d FIFO moved a head that is stale, missing or beside a push", level + 1);
   end
 
+  // FIFO shape: the head buffer, the read in flight and the ring add up to the count
+  localparam int unsigned FifoPtrWidth = $clog2(SpareBlocks);
+
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] shape_count;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] shape_ram_count;
+  logic [SpareLevels-1:0][1:0] shape_head_count;
+  logic [SpareLevels-1:0] shape_read_pending;
+  logic [SpareLevels-1:0][FifoPtrWidth-1:0] shape_write_ptr;
+  logic [SpareLevels-1:0][FifoPtrWidth-1:0] shape_read_ptr;
+
+  assign shape_count = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.count_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.count_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.count_q
+  };
+  assign shape_ram_count = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.ram_count_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.ram_count_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.ram_count_q
+  };
+  assign shape_head_count = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.head_count_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.head_count_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.head_count_q
+  };
+  assign shape_read_pending = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.read_pending_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.read_pending_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.read_pending_q
+  };
+  assign shape_write_ptr = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.write_ptr_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.write_ptr_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.write_ptr_q
+  };
+  assign shape_read_ptr = {
+    arl_spare_alloc.gen_fifo[2].u_fifo.read_ptr_q,
+    arl_spare_alloc.gen_fifo[1].u_fifo.read_ptr_q,
+    arl_spare_alloc.gen_fifo[0].u_fifo.read_ptr_q
+  };
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_fifo_shape
+    fifo_shape_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(shape_count[level]) == 32'(shape_head_count[level]) + 32'(shape_read_pending[level])
+        + 32'(shape_ram_count[level])
+        && 32'(shape_head_count[level]) + 32'(shape_read_pending[level]) <= 3
+        && FifoPtrWidth'(shape_write_ptr[level] - shape_read_ptr[level])
+        == FifoPtrWidth'(shape_ram_count[level]))
+    else $error("level %0d FIFO count does not match its head, read and ring", level + 1);
+  end
+
+  // Block state pipeline: a lookup in flight belongs to a listed, issued free, and an accepted
+  // release writes and pushes its own block
+  lookup_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_blocks.lookup_pending_q |-> 32'(u_blocks.lookup_index_q) < ListEntries
+      && u_blocks.free_valid_q[u_blocks.lookup_index_q]
+      && u_blocks.free_issued_q[u_blocks.lookup_index_q]
+      && !u_blocks.free_done_q[u_blocks.lookup_index_q]
+      && u_blocks.read_block_q == u_blocks.free_block_q[u_blocks.lookup_index_q])
+  else
+    $error(
+        "state lookup in flight for free entry %0d, which is not waiting for it",
+        u_blocks.lookup_index_q
+    );
+
+  release_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_blocks.release_write_q.valid |-> blocks_fifo_push.valid
+      && blocks_fifo_push.block == u_blocks.release_write_q.block
+      && alloc_cp_release_result.valid && alloc_cp_release_result.accepted
+      && u_blocks.release_write_q.block == release_d2_q.block)
+  else $error("release write of block %0d without its push", u_blocks.release_write_q.block);
+
+  grace_banks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_blocks.grace_groups_q) == grace_groups
+      && u_blocks.settle_bank_q == (u_blocks.end_bank_q ^ u_blocks.grace_groups_q[0]))
+  else $error("grace banks out of step with %0d settled passes", grace_groups);
+
+  // Recycle FIFO contents. A model of every FIFO gives its count, its head and the pages with an
+  // entry waiting, and no FIFO takes a block that it already holds. Entries that read back
+  // uncorrectable are not compared.
+`ifndef FORMAL
+  recycle_entry_t fifo_model[SpareLevels][$];
+  int unsigned fifo_page_entries[SpareLevels][SparePages];
+  int unsigned fifo_block_entries[SpareLevels][SpareBlocks];
+  logic fifo_twice_q;
+  logic fifo_model_wrong;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_twice_q <= 1'b0;
+      for (int level = 0; level < SpareLevels; level++) begin
+        fifo_model[level].delete();
+        for (int page = 0; page < SparePages; page++) fifo_page_entries[level][page] = 0;
+        for (int block = 0; block < SpareBlocks; block++) fifo_block_entries[level][block] = 0;
+      end
+    end else begin
+      for (int level = 0; level < SpareLevels; level++) begin
+        if (fifo_pop[level] && fifo_head_valid[level] && fifo_model[level].size() != 0) begin
+          recycle_entry_t gone;
+          gone = fifo_model[level].pop_front();
+          fifo_page_entries[level][block_page(gone.block)]--;
+          fifo_block_entries[level][gone.block]--;
+        end
+        if (fifo_push[level]) begin
+          if (fifo_block_entries[level][push_entry.block] != 0) fifo_twice_q <= 1'b1;
+          fifo_model[level].push_back(push_entry);
+          fifo_page_entries[level][block_page(push_entry.block)]++;
+          fifo_block_entries[level][push_entry.block]++;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_model_wrong = 1'b0;
+    for (int level = 0; level < SpareLevels; level++) begin
+      if (32'(fifo_count[level]) != fifo_model[level].size()) fifo_model_wrong = 1'b1;
+      if (fifo_head_valid[level] && !fifo_head_error[level]
+          && (fifo_model[level].size() == 0 || fifo_head[level] != fifo_model[level][0])) begin
+        fifo_model_wrong = 1'b1;
+      end
+      for (int page = 0; page < SparePages; page++) begin
+        if (page_waiting_q[page][level] != (fifo_page_entries[level][page] != 0)) begin
+          fifo_model_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  fifo_model_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_model_wrong)
+  else $error("a recycle FIFO's count, head or waiting pages differ from its entries");
+
+  fifo_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_twice_q)
+  else $error("a recycle FIFO took a block that it already held");
+`endif
+
   // Parked pages: a parked page has an entry waiting, no request is answered empty while one is
   // in the pool, and a reclaim ends once each entry ahead of the page's last one has moved
   parked_empty_a :
@@ -212,8 +356,7 @@ module arl_spare_alloc_checker
   else $error("request answered empty while pages %h are parked", page_parked);
 
   reclaim_ends_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reclaim_q |-> ##[0:2*SpareBlocks] !reclaim_q)
+  assert property (@(posedge clk) disable iff (!rst_n) reclaim_q |-> ##[0:2*SpareBlocks] !reclaim_q)
   else $error("reclaim of a parked page did not end");
 
   for (genvar page = 0; page < SparePages; page++) begin : gen_parked
@@ -237,7 +380,9 @@ module arl_spare_alloc_checker
 
   grant_in_pool_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> (SparePageWidth + 1)'(block_page(grant_block)) < regs_pool_size)
+      grant_valid |-> (SparePageWidth + 1)'(block_page(
+      grant_block
+  )) < regs_pool_size)
   else $error("block %0d granted in a software page", grant_block);
 
   owned_in_pool_a :
@@ -251,8 +396,9 @@ module arl_spare_alloc_checker
   else $error("owner write to software page %0d", alloc_mem_owner_write.page);
 
   pool_size_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(regs_pool_size) |-> page_owned_q == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_pool_size
+  ) |-> page_owned_q == '0)
   else $error("pool size changed while the allocator held pages");
 
   pool_size_limit_a :
@@ -541,8 +687,9 @@ module arl_spare_alloc_checker
 
     // A page is the current page of one level at most, and of none while in the pool
     current_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(current)
-        && (page_owned_q[page] || current == '0))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        current
+    ) && (page_owned_q[page] || current == '0))
     else $error("page %0d current in levels %b", page, current);
 
     live_count_a :
