@@ -3,7 +3,8 @@
 // A read returns its word on rdata in the next cycle and rdata holds until the next read. A read
 // and a write of the same address in one cycle return the old word. After clear_start the array is
 // zeroed one row of every tile per cycle and both ports are ignored until clear_done rises. With
-// ARL_ASAP7_MACROS defined, arrays over 4,096 bits are built from fakeregfile macros.
+// ARL_ASAP7_MACROS defined, arrays over 4,096 bits are built from fakeregfile macros, and with
+// ARL_FORMAL_SIZE defined the behavioral array is a packed array of flops.
 module arl_sram_1r1w #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
@@ -73,7 +74,12 @@ module arl_sram_1r1w #(
   assign access_write = wr_req && !clear_busy_q;
 
   if (!UseMacros) begin : gen_behavioral
+`ifdef ARL_FORMAL_SIZE
+    // Flops at the formal size, so that the proofs can state what each word holds
+    logic [Words-1:0][Width-1:0] mem;
+`else
     logic [Width-1:0] mem[Words];
+`endif
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk) begin

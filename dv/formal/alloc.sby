@@ -1,24 +1,25 @@
 # Spare allocator at the formal size (four pages of two blocks, 2-bit generation): none lost, none
-# granted twice, none pushed, released or granted again while tentative, owned or in grace.
-# Bounded: the recycle FIFO rings are RAMs whose contents induction cannot tie to the pages.
+# granted twice, none pushed, released or granted again while tentative, owned or in grace. The
+# RAM wrapper holds its words in flops at this size, so the harness can tie the FIFO rings and
+# the state words to the block phases.
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 24
 vcd_sim on
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang -D ARL_FORMAL_SIZE --top arl_formal_alloc arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_sram_1r1w.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_scrubbed_1r1w.sv arl_spare_alloc_fifo.sv arl_spare_alloc_blocks.sv arl_spare_alloc.sv arl_formal_alloc.sv
-prep -top arl_formal_alloc
+read_slang -D ARL_FORMAL_SIZE --top arl_formal_alloc arl_pkg.sv arl_walk_pkg.sv arl_alloc_pkg.sv arl_sram_1r1w.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_scrubbed_1r1w.sv arl_spare_alloc_fifo.sv arl_spare_alloc_blocks.sv arl_spare_alloc.sv arl_formal_code_check.sv arl_formal_ram_words.sv arl_formal_alloc.sv
+prep -flatten -top arl_formal_alloc
+opt_clean -purge
 
 [files]
 rtl/arl_pkg.sv
@@ -33,4 +34,6 @@ rtl/arl_scrubbed_1r1w.sv
 rtl/arl_spare_alloc_fifo.sv
 rtl/arl_spare_alloc_blocks.sv
 rtl/arl_spare_alloc.sv
+dv/formal/arl_formal_code_check.sv
+dv/formal/arl_formal_ram_words.sv
 dv/formal/arl_formal_alloc.sv

@@ -1,21 +1,22 @@
 // Proof harness of arl_spare_alloc at the formal size (four pages of two blocks).
 // Every input is free within the walker, command processor and init rules. The harness follows
 // each of the eight blocks through its phases, from the grants, the pass controls, the releases
-// and the FIFO pushes, and checks the allocator against them.
+// and the FIFO pushes, and checks the allocator against them. The invariants at the end say where
+// each block is held in every phase, which makes the properties provable by induction.
 module arl_formal_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
   import arl_alloc_pkg::*;
 (
-    input logic                                     clk,
-    input alloc_request_t        [ SpareLevels-1:0] walk_alloc_request,
-    input alloc_free_t           [ SpareLevels-1:0] walk_alloc_free,
-    input logic                                     walker_alloc_settle,
-    input logic                                     walker_alloc_cancel,
-    input logic                                     walker_alloc_grace_end,
-    input logic                  [SparePageWidth:0] regs_pool_size,
-    input alloc_release_t                           cp_alloc_release,
-    input access_slot_t                             hold_alloc_access
+    input logic                              clk,
+    input alloc_request_t [ SpareLevels-1:0] walk_alloc_request,
+    input alloc_free_t    [ SpareLevels-1:0] walk_alloc_free,
+    input logic                              walker_alloc_settle,
+    input logic                              walker_alloc_cancel,
+    input logic                              walker_alloc_grace_end,
+    input logic           [SparePageWidth:0] regs_pool_size,
+    input alloc_release_t                    cp_alloc_release,
+    input access_slot_t                      hold_alloc_access
 );
 
   typedef enum logic [2:0] {
@@ -155,8 +156,8 @@ module arl_formal_alloc
         pass_frees_q <= pass_frees_q + free_count;
       end
       grace_groups_q <= grace_groups_q + 2'(walker_alloc_settle) - 2'(walker_alloc_grace_end);
-      release_d1_q <= cp_alloc_release;
-      release_d2_q <= release_d1_q;
+      release_d1_q   <= cp_alloc_release;
+      release_d2_q   <= release_d1_q;
     end
   end
 
@@ -200,8 +201,8 @@ module arl_formal_alloc
 
   // A pass ends with settle or cancel once its answers are back. The walker's next pass frees and
   // ends only more than 60 cycles later, which covers the state writes of the settled grants, the
-  // state reads of the settled frees and the drain of an ended grace bank. The harness states those two conditions directly instead of
-  // the distance, so passes may follow each other closely.
+  // state reads of the settled frees and the drain of an ended grace bank. The harness states those
+  // two conditions directly instead of the distance, so passes may follow each other closely.
   logic copy_pending;
   logic fill_bank_busy;
 
@@ -212,8 +213,7 @@ module arl_formal_alloc
 
   always_comb assume (!(walker_alloc_settle && walker_alloc_cancel));
   always_comb begin
-    assume (!rst_n || !pass_end
-        || (!request_any && !free_any && request_flight_q == '0));
+    assume (!rst_n || !pass_end || (!request_any && !free_any && request_flight_q == '0));
   end
   always_comb assume (!rst_n || !free_any || !copy_pending);
   always_comb assume (!rst_n || !pass_end || !copy_pending);
@@ -340,7 +340,7 @@ module arl_formal_alloc
       end
       if (pass_end) begin
         pass_granted_q <= '0;
-        pass_freed_q <= '0;
+        pass_freed_q   <= '0;
       end
       if (walker_alloc_settle) begin
         settle_group_q <= !settle_group_q;
@@ -395,17 +395,20 @@ module arl_formal_alloc
       for (int page = 0; page < SparePages; page++) begin
         logic [PageQueuedWidth-1:0] entries;
         entries = entry_count_q[page];
-        if (blocks_fifo_push.valid
-            && block_page(blocks_fifo_push.block) == SparePageWidth'(page)) begin
+        if (blocks_fifo_push.valid && block_page(
+                blocks_fifo_push.block
+            ) == SparePageWidth'(page)) begin
           entries = entries + PageQueuedWidth'(1);
         end
         for (int level = 0; level < SpareLevels; level++) begin
-          if (fifo_recirculate[level]
-              && block_page(fifo_head[level].block) == SparePageWidth'(page)) begin
+          if (fifo_recirculate[level] && block_page(
+                  fifo_head[level].block
+              ) == SparePageWidth'(page)) begin
             entries = entries + PageQueuedWidth'(1);
           end
-          if (fifo_pop[level] && !fifo_head_stale[level]
-              && block_page(fifo_head[level].block) == SparePageWidth'(page)) begin
+          if (fifo_pop[level] && !fifo_head_stale[level] && block_page(
+                  fifo_head[level].block
+              ) == SparePageWidth'(page)) begin
             entries = entries - PageQueuedWidth'(1);
           end
         end
@@ -430,8 +433,7 @@ module arl_formal_alloc
       end
       unused = '0;
       for (int level = 0; level < SpareLevels; level++) begin
-        current[level] = current_valid_q[level]
-            && current_page_q[level] == SparePageWidth'(page);
+        current[level] = current_valid_q[level] && current_page_q[level] == SparePageWidth'(page);
         if (current[level]) begin
           unused = (PageLiveWidth + 1)'(PageBlocks) - (PageLiveWidth + 1)'(current_next_q[level]);
         end
@@ -443,10 +445,639 @@ module arl_formal_alloc
     always_comb live_count_a : assert (!rst_n || (PageLiveWidth + 1)'(page_live_q[page]) == live);
     always_comb current_once_a : assert (!rst_n || (current & (current - SpareLevels'(1))) == '0);
     always_comb begin
-      block_lost_a : assert (!rst_n || !page_owned_q[page]
-          || accounted == (PageQueuedWidth + 2)'(PageBlocks));
+      block_lost_a :
+      assert (!rst_n || !page_owned_q[page] || accounted == (PageQueuedWidth + 2)'(PageBlocks));
     end
-    always_comb pool_page_a : assert (!rst_n || page_owned_q[page] || (live == '0 && current == '0));
+    always_comb
+      pool_page_a : assert (!rst_n || page_owned_q[page] || (live == '0 && current == '0));
+  end
+
+  // Invariants for the induction. They tie the RAM words, the FIFO contents and the pass lists to
+  // the block phases above.
+
+  // Owner level of every page, as the tag level (1 to 3)
+  logic [SparePages-1:0][SpareLevelWidth-1:0] page_level_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      page_level_q <= '0;
+    end else if (u_alloc.take_page) begin
+      page_level_q[u_alloc.pool_page] <= SpareLevelWidth'(u_alloc.level) + SpareLevelWidth'(1);
+    end
+  end
+
+  // Clear sequencers of the four RAMs run together
+  logic clear_done;
+  logic [4:0] ram_clear;
+  logic [SpareLevels-1:0][4:0] fifo_clear;
+
+  assign ram_clear = {
+    u_alloc.u_blocks.u_state.u_sram.clear_busy_q,
+    u_alloc.u_blocks.u_state.u_sram.clear_row_q,
+    u_alloc.u_blocks.u_state.u_sram.clear_done_q
+  };
+
+  for (genvar index = 0; index < SpareLevels; index++) begin : gen_clear
+    assign fifo_clear[index] = {
+      u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_busy_q,
+      u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_row_q,
+      u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_done_q
+    };
+  end
+
+  assign clear_done = u_alloc.u_blocks.u_state.u_sram.clear_done_q;
+
+  always_comb begin
+    clear_together_a :
+    assert (!rst_n
+        || (u_alloc.u_blocks.clear_started_q == u_alloc.gen_fifo[0].u_fifo.clear_started_q
+        && u_alloc.u_blocks.clear_started_q == u_alloc.gen_fifo[1].u_fifo.clear_started_q
+        && u_alloc.u_blocks.clear_started_q == u_alloc.gen_fifo[2].u_fifo.clear_started_q
+        && ram_clear == fifo_clear[0] && ram_clear == fifo_clear[1]
+        && ram_clear == fifo_clear[2]));
+  end
+
+  // State RAM words
+  localparam int unsigned StateWidth = $bits(block_word_t);
+  localparam int unsigned StateCodeWidth = ecc_code_width(StateWidth);
+  localparam int unsigned EntryWidth = $bits(recycle_entry_t);
+  localparam int unsigned EntryCodeWidth = ecc_code_width(EntryWidth);
+
+  block_word_t [SpareBlocks-1:0] state_word;
+  block_word_t [SpareBlocks-1:0] state_now;
+  logic state_rdata_ok;
+  logic state_scrub_ok;
+
+  arl_formal_ram_words #(
+      .Width(StateWidth),
+      .Depth(SpareBlocks)
+  ) u_state_words (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_start(!u_alloc.u_blocks.clear_started_q),
+      .clear_busy (u_alloc.u_blocks.u_state.u_sram.clear_busy_q),
+      .clear_row  (u_alloc.u_blocks.u_state.u_sram.clear_row_q),
+      .clear_done (u_alloc.u_blocks.u_state.u_sram.clear_done_q),
+      .words      (u_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem),
+      .rdata      (u_alloc.u_blocks.u_state.u_sram.gen_behavioral.rdata_q),
+      .rdata_used (u_alloc.u_blocks.release_q.valid || u_alloc.u_blocks.lookup_pending_q),
+      .scrub_read (u_alloc.u_blocks.u_state.u_scrub_port.read_s1_q),
+      .scrub_code (u_alloc.u_blocks.u_state.u_scrub_port.code_s2_q),
+      .scrub_coded(u_alloc.u_blocks.u_state.u_scrub_port.read_s2_q),
+      .scrub_fix  (u_alloc.u_blocks.u_state.u_scrub_port.fix_s3_q),
+      .scrub_held (u_alloc.u_blocks.u_state.u_scrub_port.held_valid)
+  );
+
+  // A release write in flight is already seen by the reads through the forward register
+  always_comb begin
+    for (int block = 0; block < SpareBlocks; block++) begin
+      state_word[block] = block_word_t'(
+          u_alloc.u_blocks.u_state.u_sram.gen_behavioral.mem[block][StateWidth-1:0]);
+      state_now[block] = state_word[block];
+      if (u_alloc.u_blocks.release_write_q.valid
+          && u_alloc.u_blocks.release_write_q.block == SpareBlockWidth'(block)) begin
+        state_now[block] = '{owned: 1'b0, tag: u_alloc.u_blocks.release_write_q.tag};
+      end
+    end
+  end
+
+  // The owner's read returns the word as it is now
+  always_comb begin
+    read_current_a :
+    assert (!rst_n || !(u_alloc.u_blocks.release_q.valid || u_alloc.u_blocks.lookup_pending_q)
+        || (!u_alloc.u_blocks.read_uncorrectable
+        && u_alloc.u_blocks.read_word == state_now[u_alloc.u_blocks.read_block_q]));
+  end
+  always_comb begin
+    forward_only_a :
+    assert (!rst_n || !u_alloc.u_blocks.forward_valid_q
+        || u_alloc.u_blocks.release_q.valid || u_alloc.u_blocks.lookup_pending_q);
+  end
+
+  // Recycle FIFO contents, oldest first
+  localparam int unsigned FifoDepth = SpareBlocks;
+  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
+
+  recycle_entry_t [SpareLevels-1:0][FifoDepth-1:0] queue;
+  logic [SpareLevels-1:0][FifoDepth-1:0] queue_live;
+
+  for (genvar index = 0; index < SpareLevels; index++) begin : gen_queue
+    logic [FifoDepth-1:0][EntryCodeWidth-1:0] ring;
+    logic [1:0] head_count;
+    logic read_pending;
+    logic [FifoCountWidth-1:0] ram_count;
+    logic [FifoCountWidth-1:0] count;
+    logic [FifoPtrWidth-1:0] read_ptr;
+    logic [FifoPtrWidth-1:0] write_ptr;
+    logic [EntryCodeWidth-1:0] rdata;
+
+    assign ring = u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.gen_behavioral.mem;
+    assign rdata = u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.gen_behavioral.rdata_q;
+    assign head_count = u_alloc.gen_fifo[index].u_fifo.head_count_q;
+    assign read_pending = u_alloc.gen_fifo[index].u_fifo.read_pending_q;
+    assign ram_count = u_alloc.gen_fifo[index].u_fifo.ram_count_q;
+    assign count = u_alloc.gen_fifo[index].u_fifo.count_q;
+    assign read_ptr = u_alloc.gen_fifo[index].u_fifo.read_ptr_q;
+    assign write_ptr = u_alloc.gen_fifo[index].u_fifo.write_ptr_q;
+
+    arl_formal_ram_words #(
+        .Width(EntryWidth),
+        .Depth(FifoDepth)
+    ) u_words (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear_start(!u_alloc.gen_fifo[index].u_fifo.clear_started_q),
+        .clear_busy (u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_busy_q),
+        .clear_row  (u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_row_q),
+        .clear_done (u_alloc.gen_fifo[index].u_fifo.u_ring.u_sram.clear_done_q),
+        .words      (ring),
+        .rdata      (rdata),
+        .rdata_used (read_pending),
+        .scrub_read (u_alloc.gen_fifo[index].u_fifo.u_ring.u_scrub_port.read_s1_q),
+        .scrub_code (u_alloc.gen_fifo[index].u_fifo.u_ring.u_scrub_port.code_s2_q),
+        .scrub_coded(u_alloc.gen_fifo[index].u_fifo.u_ring.u_scrub_port.read_s2_q),
+        .scrub_fix  (u_alloc.gen_fifo[index].u_fifo.u_ring.u_scrub_port.fix_s3_q),
+        .scrub_held (u_alloc.gen_fifo[index].u_fifo.u_ring.u_scrub_port.held_valid)
+    );
+
+    always_comb begin
+      for (int position = 0; position < FifoDepth; position++) begin
+        logic [FifoPtrWidth-1:0] address;
+        address = read_ptr + FifoPtrWidth'(position - int'(head_count) - int'(read_pending));
+        queue_live[index][position] = FifoCountWidth'(position) < count;
+        if (position < int'(head_count)) begin
+          queue[index][position] = u_alloc.gen_fifo[index].u_fifo.head_q[position].entry;
+        end else if (read_pending && position == int'(head_count)) begin
+          queue[index][position] = recycle_entry_t'(rdata[EntryWidth-1:0]);
+        end else begin
+          queue[index][position] = recycle_entry_t'(ring[address][EntryWidth-1:0]);
+        end
+      end
+    end
+
+    always_comb begin
+      fifo_shape_a :
+      assert (!rst_n || (32'(count) == 32'(head_count) + 32'(read_pending) + 32'(ram_count)
+          && count <= FifoCountWidth'(FifoDepth)
+          && 32'(head_count) + 32'(read_pending) <= 3
+          && FifoPtrWidth'(write_ptr - read_ptr) == FifoPtrWidth'(ram_count)));
+    end
+
+    logic head_error;
+
+    always_comb begin
+      head_error = 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        head_error = head_error || (slot < int'(head_count)
+            && u_alloc.gen_fifo[index].u_fifo.head_q[slot].error);
+      end
+    end
+
+    always_comb fifo_no_error_a : assert (!rst_n || !head_error);
+    always_comb fifo_idle_a : assert (!rst_n || clear_done || count == '0);
+
+    // Each block once per FIFO, and the entry numbers of every page
+    logic distinct;
+
+    always_comb begin
+      distinct = 1'b1;
+      for (int first = 0; first < FifoDepth; first++) begin
+        for (int second = first + 1; second < FifoDepth; second++) begin
+          if (queue_live[index][second] && queue[index][first].block == queue[index][second].block)
+          begin
+            distinct = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb fifo_distinct_a : assert (!rst_n || distinct);
+
+    for (genvar page = 0; page < SparePages; page++) begin : gen_waiting
+      logic [FifoCountWidth-1:0] newest;
+      logic [FifoCountWidth-1:0] offset;
+      logic present;
+      logic later;
+
+      assign newest = u_alloc.page_newest_q[page][index];
+      assign offset = newest - u_alloc.pop_number[index];
+
+      always_comb begin
+        present = 1'b0;
+        later   = 1'b0;
+        for (int position = 0; position < FifoDepth; position++) begin
+          if (queue_live[index][position] && block_page(
+                  queue[index][position].block
+              ) == SparePageWidth'(page)) begin
+            present = 1'b1;
+            if (FifoCountWidth'(position) > offset) begin
+              later = 1'b1;
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        waiting_a :
+        assert (!rst_n || (u_alloc.page_waiting_q[page][index] == present
+            && (!present || (offset < count && !later
+            && block_page(
+            queue[index][offset[FifoPtrWidth-1:0]].block
+        ) == SparePageWidth'(page)))));
+      end
+    end
+
+    // Current entries belong to a page of this level, stale ones to a page it does not hold
+    for (genvar position = 0; position < FifoDepth; position++) begin : gen_entry
+      recycle_entry_t entry;
+      logic [SparePageWidth-1:0] page;
+      logic [GenerationWidth-1:0] age;
+      logic mine;
+
+      assign entry = queue[index][position];
+      assign page  = block_page(entry.block);
+      assign age   = u_alloc.page_generation_q[page] - entry.generation;
+      assign mine  = page_owned_q[page] && page_level_q[page] == SpareLevelWidth'(index + 1);
+
+      always_comb begin
+        entry_age_a :
+        assert (!rst_n || !queue_live[index][position]
+            || (age <= u_alloc.page_returns_q[page] && ((age == '0) == mine)
+            && (age != '0 || phase_q[entry.block] == PhaseFree)));
+      end
+    end
+  end
+
+  // Pages
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      assert (!rst_n || ((!page_owned_q[page] || (u_alloc.page_pool_q[page]
+          && u_alloc.page_returns_q[page] != ReturnsLimit
+          && page_level_q[page] != '0))
+          && (!u_alloc.u_blocks.clear_started_q
+          || u_alloc.page_pool_q[page] == ((SparePageWidth + 1)'(page) < pool_size_q))));
+    end
+  end
+
+  for (genvar level = 0; level < SpareLevels; level++) begin : gen_current
+    always_comb begin
+      current_page_a :
+      assert (!rst_n || !current_valid_q[level]
+          || (page_owned_q[current_page_q[level]]
+          && page_level_q[current_page_q[level]] == SpareLevelWidth'(level + 1)
+          && current_next_q[level] != '0 && current_next_q[level] <= PageLiveWidth'(PageBlocks)));
+    end
+  end
+
+  // Pass lists of the block state
+  localparam int unsigned GraceEntries = GraceBanks * ListEntries;
+
+  logic [ListEntries-1:0] grant_listed;
+  logic [ListEntries-1:0] grant_settling;
+  logic [ListEntries-1:0] grant_returning;
+  logic [SpareBlockWidth-1:0] grant_list_block[ListEntries];
+  logic [ListEntries-1:0] free_listed;
+  logic [ListEntries-1:0] free_ok;
+  logic [SpareBlockWidth-1:0] free_list_block[ListEntries];
+  logic [GraceEntries-1:0] grace_listed;
+  logic [GraceEntries-1:0] grace_ended;
+  logic [SpareBlockWidth-1:0] grace_list_block[GraceEntries];
+  logic free_pending;
+  logic free_bank;
+  logic [GraceBanks-1:0] bank_waiting;
+
+  assign free_pending = u_alloc.u_blocks.free_settle_q;
+  assign free_bank = u_alloc.u_blocks.free_settle_bank_q;
+
+  always_comb begin
+    for (int entry = 0; entry < ListEntries; entry++) begin
+      grant_list_block[entry] = u_alloc.u_blocks.grant_block_q[entry];
+      grant_listed[entry] = u_alloc.u_blocks.grant_valid_q[entry];
+      grant_settling[entry] = u_alloc.u_blocks.grant_settle_q[entry];
+      grant_returning[entry] = u_alloc.u_blocks.grant_return_q[entry];
+      free_list_block[entry] = u_alloc.u_blocks.free_block_q[entry];
+      free_listed[entry] = u_alloc.u_blocks.free_valid_q[entry];
+      if (u_alloc.u_blocks.free_done_q[entry]) begin
+        free_ok[entry] = u_alloc.u_blocks.free_ok_q[entry];
+      end else begin
+        free_ok[entry] = state_now[free_list_block[entry]].owned
+            && state_now[free_list_block[entry]].tag.level
+            == u_alloc.u_blocks.free_tag_q[entry].level
+            && state_now[free_list_block[entry]].tag.parent
+            == u_alloc.u_blocks.free_tag_q[entry].parent
+            && state_now[free_list_block[entry]].tag.position
+            == u_alloc.u_blocks.free_tag_q[entry].position;
+      end
+    end
+    for (int entry = 0; entry < GraceEntries; entry++) begin
+      grace_list_block[entry] = u_alloc.u_blocks.grace_block_q[entry];
+      grace_listed[entry] = u_alloc.u_blocks.grace_valid_q[entry];
+      grace_ended[entry] = u_alloc.u_blocks.grace_ended_q[entry/ListEntries];
+    end
+    for (int bank = 0; bank < GraceBanks; bank++) begin
+      bank_waiting[bank] = grace_groups_q == 2'd2
+          || (grace_groups_q == 2'd1 && end_group_q == 1'(bank));
+    end
+  end
+
+  // Grace groups and banks
+  always_comb begin
+    groups_a :
+    assert (!rst_n || (settle_group_q == u_alloc.u_blocks.settle_bank_q
+        && end_group_q == u_alloc.u_blocks.end_bank_q
+        && grace_groups_q == u_alloc.u_blocks.grace_groups_q && grace_groups_q <= 2'd2
+        && settle_group_q == (end_group_q ^ grace_groups_q[0])));
+  end
+  always_comb begin
+    for (int bank = 0; bank < GraceBanks; bank++) begin
+      assert (!rst_n || !bank_waiting[bank] || !u_alloc.u_blocks.grace_ended_q[bank]);
+    end
+  end
+  always_comb begin
+    free_bank_a :
+    assert (!rst_n || !free_pending
+        || (bank_waiting[free_bank] || u_alloc.u_blocks.grace_ended_q[free_bank]));
+  end
+
+  // Lists hold what they should: every entry of a pass belongs to it, lookups are in order
+  logic [SpareBlocks-1:0] pass_free_listed;
+
+  always_comb begin
+    pass_free_listed = '0;
+    for (int entry = 0; entry < ListEntries; entry++) begin
+      if (free_listed[entry]) begin
+        pass_free_listed[free_list_block[entry]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    free_list_a :
+    assert (!rst_n || (free_pending ? (pass_freed_q == '0 && pass_frees_q == '0)
+        : (pass_freed_q == pass_free_listed
+        && $countones(
+        free_listed
+    ) == int'(pass_frees_q))));
+  end
+  always_comb begin
+    free_list_open_a : assert (!rst_n || free_listed == '0 || free_pending || pass_open_q);
+  end
+  always_comb begin
+    lookup_stage_a :
+    assert (!rst_n || !u_alloc.u_blocks.lookup_pending_q
+        || (32'(u_alloc.u_blocks.lookup_index_q) < ListEntries
+        && free_listed[u_alloc.u_blocks.lookup_index_q]
+        && u_alloc.u_blocks.free_issued_q[u_alloc.u_blocks.lookup_index_q]
+        && !u_alloc.u_blocks.free_done_q[u_alloc.u_blocks.lookup_index_q]
+        && u_alloc.u_blocks.read_block_q == free_list_block[u_alloc.u_blocks.lookup_index_q]));
+  end
+  always_comb begin
+    for (int entry = 0; entry < ListEntries; entry++) begin
+      logic [SpareBlockWidth-1:0] block;
+      logic lookup_ok;
+      logic kind_ok;
+      logic settled_ok;
+      logic open_ok;
+      block = free_list_block[entry];
+      lookup_ok = (!u_alloc.u_blocks.free_done_q[entry] || u_alloc.u_blocks.free_issued_q[entry])
+          && (!u_alloc.u_blocks.free_issued_q[entry] || u_alloc.u_blocks.free_done_q[entry]
+          || (u_alloc.u_blocks.lookup_pending_q
+          && u_alloc.u_blocks.lookup_index_q == ListIndexWidth'(entry)
+          && u_alloc.u_blocks.read_block_q == block));
+      settled_ok = !free_ok[entry]
+          || (phase_q[block] == (u_alloc.u_blocks.grace_ended_q[free_bank] ? PhaseLeaving
+          : PhaseGrace) && group_q[block] == free_bank && state_now[block].owned
+          && state_now[block].tag == tag_q[block] && (!u_alloc.u_blocks.free_done_q[entry]
+          || u_alloc.u_blocks.free_tag_q[entry] == tag_q[block]));
+      open_ok = free_ok[entry] == pass_match_q[block] && (!pass_match_q[block]
+          || (phase_q[block] == PhaseOwned && state_now[block].owned
+          && state_now[block].tag == tag_q[block] && (!u_alloc.u_blocks.free_done_q[entry]
+          || u_alloc.u_blocks.free_tag_q[entry] == tag_q[block])));
+      kind_ok = (phase_q[block] == PhaseOwned && state_now[block].owned
+          && state_now[block].tag == tag_q[block])
+          || (phase_q[block] == PhaseFree && !u_alloc.page_pool_q[block_page(block)]) ||
+          (free_pending && free_ok[entry]);
+      assert (!rst_n || !free_listed[entry]
+          || (lookup_ok && kind_ok && (free_pending ? settled_ok : open_ok)));
+      for (int other = entry + 1; other < ListEntries; other++) begin
+        assert (!rst_n || !(free_listed[entry] && free_listed[other]
+            && free_list_block[entry] == free_list_block[other]));
+      end
+    end
+  end
+
+  // Grant list
+  always_comb begin
+    grant_count_a :
+    assert (!rst_n || (($countones(
+        grant_settling
+    ) + int'(pass_requests_q) <= ListEntries) && ($countones(
+        grant_listed & ~grant_settling & ~grant_returning
+    ) + int'(u_alloc.request_valid_q) <= int'(pass_requests_q)) &&
+        (grant_returning == '0 || (retry_wait_q && !pass_open_q))));
+  end
+  always_comb begin
+    request_stage_a :
+    assert (!rst_n || (request_flight_q[0] == u_alloc.request_valid_q
+        && (!u_alloc.request_valid_q
+        || request_tag_q.level == SpareLevelWidth'(u_alloc.request_index_q) + SpareLevelWidth'(1))
+        && (!u_alloc.request_valid_q || pass_open_q)));
+  end
+  always_comb begin
+    for (int entry = 0; entry < ListEntries; entry++) begin
+      logic [SpareBlockWidth-1:0] block;
+      block = grant_list_block[entry];
+      assert (!rst_n || (((!grant_settling[entry] && !grant_returning[entry])
+          || grant_listed[entry]) && !(grant_settling[entry] && grant_returning[entry])
+          && (!grant_listed[entry]
+          || (!state_word[block].owned && tag_q[block] == u_alloc.u_blocks.grant_tag_q[entry]
+          && u_alloc.u_blocks.grant_level_q[entry] == tag_q[block].level
+          && (grant_settling[entry] ? (phase_q[block] == PhaseOwned && !state_now[block].owned)
+          : grant_returning[entry] ? phase_q[block] == PhaseLeaving
+          : phase_q[block] == PhaseTentative)))));
+      for (int other = entry + 1; other < ListEntries; other++) begin
+        assert (!rst_n || !(grant_listed[entry] && grant_listed[other]
+            && grant_list_block[entry] == grant_list_block[other]));
+      end
+    end
+  end
+
+  // Grace banks
+  always_comb begin
+    for (int entry = 0; entry < GraceEntries; entry++) begin
+      logic [SpareBlockWidth-1:0] block;
+      block = grace_list_block[entry];
+      assert (!rst_n || ((!u_alloc.u_blocks.grace_unsettled_q[entry] || grace_listed[entry])
+          && (!grace_listed[entry]
+          || (u_alloc.u_blocks.grace_tag_q[entry] == tag_q[block]
+          && group_q[block] == 1'(entry / ListEntries)
+          && phase_q[block] == (grace_ended[entry] ? PhaseLeaving : PhaseGrace)
+          && (grace_ended[entry] || bank_waiting[entry/ListEntries])
+          && state_word[block].owned == u_alloc.u_blocks.grace_unsettled_q[entry]
+          && (!state_word[block].owned || state_word[block].tag == tag_q[block])))
+          && !(free_pending && grace_listed[entry] && 1'(entry / ListEntries) == free_bank)));
+    end
+  end
+
+  // Release pipeline and the push register
+  always_comb begin
+    release_stage_a :
+    assert (!rst_n || (u_alloc.u_blocks.release_q == release_d1_q
+        && u_alloc.u_blocks.release_result_q.valid == release_d2_q.valid
+        && (u_alloc.u_blocks.release_write_q.valid == (release_d2_q.valid
+        && u_alloc.u_blocks.release_result_q.accepted))
+        && (!u_alloc.u_blocks.release_write_q.valid
+        || (u_alloc.u_blocks.release_write_q.block == release_d2_q.block
+        && u_alloc.u_blocks.release_write_q.tag == release_d2_q.tag))));
+  end
+  always_comb begin
+    release_quiet_a :
+    assert (!rst_n || !(release_d1_q.valid || release_d2_q.valid)
+        || (grant_settling == '0 && !free_pending && u_alloc.u_blocks.grace_unsettled_q == '0
+        && free_listed == '0 && !u_alloc.u_blocks.lookup_pending_q));
+  end
+
+  logic [SpareBlockWidth-1:0] push_block;
+
+  assign push_block = blocks_fifo_push.block;
+
+  always_comb begin
+    push_a :
+    assert (!rst_n || !blocks_fifo_push.valid
+        || (blocks_fifo_push.level == tag_q[push_block].level
+        && (u_alloc.u_blocks.release_write_q.valid
+        ? (u_alloc.u_blocks.release_write_q.block == push_block
+        && phase_q[push_block] == PhaseOwned && state_word[push_block].owned
+        && tag_q[push_block] == u_alloc.u_blocks.release_write_q.tag)
+        : (phase_q[push_block] == PhaseLeaving && !state_word[push_block].owned))));
+  end
+
+  // Every block is held exactly once: by its phase's list or register, by the state RAM, as a
+  // current FIFO entry, or as unused in a current page
+  for (genvar block = 0; block < SpareBlocks; block++) begin : gen_block
+    localparam logic [SparePageWidth-1:0] Page = SparePageWidth'(block / PageBlocks);
+
+    int   tentative;
+    int   settling;
+    int   leaving;
+    int   grace;
+    int   current;
+    logic unused;
+
+    always_comb begin
+      tentative = 0;
+      settling = 0;
+      leaving = 0;
+      grace = 0;
+      current = 0;
+      for (int entry = 0; entry < ListEntries; entry++) begin
+        if (grant_listed[entry] && grant_list_block[entry] == SpareBlockWidth'(block)) begin
+          if (grant_settling[entry]) begin
+            settling++;
+          end else if (grant_returning[entry]) begin
+            leaving++;
+          end else begin
+            tentative++;
+          end
+        end
+        if (free_pending && free_listed[entry] && free_ok[entry]
+            && free_list_block[entry] == SpareBlockWidth'(block)) begin
+          if (u_alloc.u_blocks.grace_ended_q[free_bank]) begin
+            leaving++;
+          end else begin
+            grace++;
+          end
+        end
+      end
+      for (int entry = 0; entry < GraceEntries; entry++) begin
+        if (grace_listed[entry] && grace_list_block[entry] == SpareBlockWidth'(block)) begin
+          if (grace_ended[entry]) begin
+            leaving++;
+          end else begin
+            grace++;
+          end
+        end
+      end
+      if (blocks_fifo_push.valid && !u_alloc.u_blocks.release_write_q.valid
+          && push_block == SpareBlockWidth'(block)) begin
+        leaving++;
+      end
+      for (int index = 0; index < SpareLevels; index++) begin
+        for (int position = 0; position < FifoDepth; position++) begin
+          if (queue_live[index][position]
+              && queue[index][position].block == SpareBlockWidth'(block)
+              && queue[index][position].generation == u_alloc.page_generation_q[Page]) begin
+            current++;
+          end
+        end
+      end
+      unused = 1'b0;
+      for (int level = 0; level < SpareLevels; level++) begin
+        if (current_valid_q[level] && current_page_q[level] == Page
+            && current_next_q[level] <= PageLiveWidth'(block % PageBlocks)) begin
+          unused = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      held_once_a :
+      assert (!rst_n || (tentative == int'(phase_q[block] == PhaseTentative)
+          && (settling + int'(state_word[block].owned && phase_q[block] == PhaseOwned))
+          == int'(phase_q[block] == PhaseOwned)
+          && grace == int'(phase_q[block] == PhaseGrace)
+          && leaving == int'(phase_q[block] == PhaseLeaving)
+          && (current + int'(unused)) == int'(phase_q[block] == PhaseFree && page_owned_q[Page])));
+    end
+    always_comb begin
+      block_word_a :
+      assert (!rst_n || !clear_done || (!state_word[block].owned
+          || ((phase_q[block] == PhaseOwned || phase_q[block] == PhaseGrace
+          || phase_q[block] == PhaseLeaving) && state_word[block].tag == tag_q[block])));
+    end
+    always_comb begin
+      block_tag_a :
+      assert (!rst_n || phase_q[block] == PhaseFree
+          || (tag_q[block].level == page_level_q[Page] && page_owned_q[Page]));
+    end
+    always_comb begin
+      pass_block_a :
+      assert (!rst_n || ((pass_granted_q[block] == (phase_q[block] == PhaseTentative))
+          && (!group_left_q[block] || phase_q[block] == PhaseLeaving)));
+    end
+  end
+
+  // Page entry counts
+  always_comb begin
+    for (int page = 0; page < SparePages; page++) begin
+      int entries;
+      entries = 0;
+      for (int index = 0; index < SpareLevels; index++) begin
+        for (int position = 0; position < FifoDepth; position++) begin
+          if (queue_live[index][position] && block_page(
+                  queue[index][position].block
+              ) == SparePageWidth'(page) &&
+                  queue[index][position].generation == u_alloc.page_generation_q[page]) begin
+            entries++;
+          end
+        end
+      end
+      assert (!rst_n || int'(entry_count_q[page]) == entries);
+    end
+  end
+
+  // Before init nothing has started
+  always_comb begin
+    init_idle_a :
+    assert (!rst_n || clear_done || (phase_q == '0 && page_owned_q == '0
+        && current_valid_q == '0 && !pass_open_q && pass_requests_q == '0
+        && pass_frees_q == '0 && grace_groups_q == '0 && request_flight_q == '0
+        && !release_d1_q.valid && !release_d2_q.valid && !retry_wait_q
+        && !u_alloc.reclaim_q && u_alloc.draining_q == '0
+        && u_alloc.page_waiting_q == '0 && u_alloc.page_returns_q == '0
+        && grant_listed == '0 && free_listed == '0 && grace_listed == '0 && !free_pending
+        && !blocks_fifo_push.valid && !u_alloc.u_blocks.lookup_pending_q
+        && !u_alloc.u_blocks.release_write_q.valid && !u_alloc.request_valid_q));
   end
 
 endmodule

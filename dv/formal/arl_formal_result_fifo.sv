@@ -178,7 +178,8 @@ module arl_formal_result_fifo
   end
   always_comb begin
     numbers_a :
-    assert (!rst_n || (SequenceWidth'(launch_number_q - deliver_number_q) == SequenceWidth'(flight_q)
+    assert (!rst_n
+        || (SequenceWidth'(launch_number_q - deliver_number_q) == SequenceWidth'(flight_q)
         && SequenceWidth'(deliver_number_q - take_number_q) == SequenceWidth'(held)));
   end
 
@@ -229,7 +230,8 @@ module arl_formal_result_fifo
   always_comb output_first_a : assert (!rst_n || res_valid || buffer_count == '0);
   always_comb begin
     watch_window_a :
-    assert (!rst_n || watch_seen_q == (SequenceWidth'(watch - take_number_q) < SequenceWidth'(held)));
+    assert (!rst_n
+        || watch_seen_q == (SequenceWidth'(watch - take_number_q) < SequenceWidth'(held)));
   end
 
   // Reach
