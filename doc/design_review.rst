@@ -151,7 +151,7 @@ yet.
      - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
      - low
      - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page.
-     - The spare_alloc unit test parks page 0 of a three-page pool by 255 returns through level 2 while level 1 FIFO entries of it wait behind a current entry, with the other two pages owned. A level 3 request must be answered stale once for each of the two FIFOs holding page 0, the model's FIFO contents and every page's waiting flag must match after each reclaim, and the retry must take page 0. The checker asserts that no request is answered empty while a page is parked and that a reclaim ends. The allocator's bounded proof (depth 24) does not reach a parked page, so it has no property for this row. Top-level test update_parked_page, on a pool of three pages: a level 2 page returns to the pool with a current entry of the next level 2 page ahead of its 128 entries in the level 2 FIFO, and then once per round through level 1, while lookups run. With ``+PARK_LOOPS=254`` it is parked, and a level 3 add with every other page owned must complete done with a block of that page after a stale answer for each of the two FIFOs that hold its entries. The default of four rounds checks the same add with the page still in the pool and no stale answer, because the 254 rounds are 8.7 million cycles, which took 24 minutes of simulation with lookups offered in one cycle in ten (``+PARK_TRAFFIC=10``).
+     - The spare_alloc unit test parks page 0 of a three-page pool by 255 returns through level 2 while level 1 FIFO entries of it wait behind a current entry, with the other two pages owned. A level 3 request must be answered stale once for each of the two FIFOs holding page 0, the model's FIFO contents and every page's waiting flag must match after each reclaim, and the retry must take page 0. The checker asserts that no request is answered empty while a page is parked and that a reclaim ends. The allocator's induction proof covers every reachable state, parked pages included, but has no property of the reclaim itself. Top-level test update_parked_page, on a pool of three pages: a level 2 page returns to the pool with a current entry of the next level 2 page ahead of its 128 entries in the level 2 FIFO, and then once per round through level 1, while lookups run. With ``+PARK_LOOPS=254`` it is parked, and a level 3 add with every other page owned must complete done with a block of that page after a stale answer for each of the two FIFOs that hold its entries. The default of four rounds checks the same add with the page still in the pool and no stale answer, because the 254 rounds are 8.7 million cycles, which took 24 minutes of simulation with lookups offered in one cycle in ten (``+PARK_TRAFFIC=10``).
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium

@@ -154,7 +154,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof and the allocator's conservation proof pass by k-induction | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
@@ -222,9 +222,11 @@ it has not finished on the build machine (see the known issues).
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
 mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In a fresh-clone run of `.ci/run` it took 153 s. The proofs read the RTL with
+run. In a fresh-clone run of `.ci/run` it took 153 s, before the result FIFO proof and the
+allocator's induction were added. The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
-generation to 2 bits and the command sequence number to 4 bits, and changes nothing else.
+generation to 2 bits and the command sequence number to 4 bits, and builds the behavioral array
+of `arl_sram_1r1w` from flops so that a harness can name each word. It changes nothing else.
 
 | script | what it shows | mode |
 |---|---|---|
@@ -232,16 +234,33 @@ generation to 2 bits and the command sequence number to 4 bits, and changes noth
 | `fixed_level.sby` | every slot leaves a fixed level (levels 0, 4 and 5) exactly its latency after it entered, with its kind, sequence number and tag | k-induction, depth 8 |
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | bounded, depth 24 |
+| `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2 |
 
 The harnesses drive every input freely within the interface rules and check only the fields that
 name a slot, so the data paths drop out of the models. Together the stage proofs give the fixed
-lookup latency and show that no slot passes another on its way to the result FIFO (the result
-FIFO itself has its own checker and no proof). The allocator check is bounded because its
-recycle FIFOs keep their entries in RAM, and induction cannot relate those contents to the page
-counts. Its cover task shows a block leaving grace for its FIFO at step 21. The same properties
-run in simulation as concurrent assertions in the checkers of the spare allocator, the key front
-end, the fixed and spare levels and the resolver.
+lookup latency and show that no slot passes another on its way to the result FIFO.
+
+The result FIFO proof puts the slot scheduler and the result FIFO together and replaces the lookup
+pipeline with an in-order queue of any latency from one cycle up, which covers the fixed latency
+that the stage proofs give. Each lookup carries its launch number in its tag, and one result,
+picked freely, must come out with every field it went in with.
+
+The allocator proof follows every block through its phases and adds invariants that say where a
+block is held in each phase: in the grant, free or grace lists, in the push register, as a state
+word, as a current entry of a recycle FIFO, or unused in its level's current page. The FIFO
+invariants read the ring words, the refill read and the head buffer as one queue, and state that
+no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
+one to a page that level does not hold, and that each page's waiting flag and newest entry number
+match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
+Its cover task shows a release accepted at step 17 and a block leaving grace for its FIFO at
+step 21.
+
+The same properties run in simulation as concurrent assertions in the checkers of the spare
+allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
+allocator checker also models every recycle FIFO and checks its count, head and waiting pages and
+that no FIFO takes a block twice. The proof's other invariants about the lists and state words
+are not in the checker.
 
 ## Known issues
 
@@ -286,11 +305,14 @@ weakness found by a probe, a review or by reasoning.
   five points of `arl_pkg.sv` stay at zero although every test runs them. The point in
   `arl_spare_mem.sv` for a software node write to an owned page is not explained, because test
   `update_software_spare_page` writes an owner before its nodes and should reach it.
-- The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
-  proved), and the harness assumes four timing rules of the walker that the allocator itself does
-  not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
-  finds owned blocks pushed to a FIFO or accepted for release. A cover of a parked page was not
-  reached within 26 steps. The result FIFO has no proof.
+- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) took 2,026 s of wall
+  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores), above the
+  aim of about five minutes per proof on one core, and its cover task 800 s of wall time. Depth 1
+  does not close the induction. The harness assumes four timing rules of the walker that the
+  allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
+  Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
+  cover of a parked page was not reached within 26 steps.
+- The result FIFO proof checks one credit depth (four), not the shipped 80.
 - `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
