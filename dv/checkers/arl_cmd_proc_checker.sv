@@ -164,6 +164,16 @@ module arl_cmd_proc_checker
   assert property (cp_alloc_release.valid |-> outstanding_q == 0);
   release_answered :
   assert property (cp_alloc_release.valid |-> ##2 alloc_cp_release_result.valid);
+
+  // A release stays apart from walker commands until its answer, as proved in cmd_exec.sby
+  release_without_walker :
+  assert property (cp_alloc_release.valid |-> !walker_open_q);
+  walker_after_release_answer :
+  assert property (cp_walker_valid |-> !$past(
+      cp_alloc_release.valid
+  ) && !$past(
+      cp_alloc_release.valid, 2
+  ));
   answer_for_release :
   assert property (alloc_cp_release_result.valid |-> releases_open_q != 0);
 

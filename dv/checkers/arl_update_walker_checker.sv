@@ -6,23 +6,24 @@ module arl_update_walker_checker
   import arl_pkg::*;
   import arl_walk_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           cp_walker_valid,
-    input walk_command_t  cp_walker_command,
-    input logic           walker_cp_done,
-    input logic [7:0]     walker_cp_status,
-    input logic           walker_fe_token_valid,
-    input token_request_t walker_fe_token,
-    input logic           fe_walker_token_grant,
-    input logic           walker_fe_write_valid,
-    input logic           fe_walker_write_grant,
-    input slot_kind_e     spare_walker_slot_kind,
-    input walk_token_t    walker_walk_token,
-    input walk_control_t  walker_walk_control,
-    input logic           walker_alloc_settle,
-    input logic           walker_alloc_cancel,
-    input logic           walker_alloc_grace_end
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 cp_walker_valid,
+    input walk_command_t        cp_walker_command,
+    input logic                 walker_cp_done,
+    input logic           [7:0] walker_cp_status,
+    input logic                 walker_fe_token_valid,
+    input token_request_t       walker_fe_token,
+    input logic                 fe_walker_token_grant,
+    input logic                 walker_fe_write_valid,
+    input logic                 fe_walker_write_grant,
+    input slot_kind_e           spare_walker_slot_kind,
+    input walk_token_t          walker_walk_token,
+    input walk_control_t        walker_walk_control,
+    input logic                 walker_alloc_settle,
+    input logic                 walker_alloc_cancel,
+    input logic                 walker_alloc_grace_end,
+    input logic                 alloc_walker_retry_ready
 );
 
   default clocking @(posedge clk);
@@ -117,6 +118,50 @@ module arl_update_walker_checker
   assert property (walker_alloc_grace_end |-> write_granted_q && walker_cp_done);
   no_start_with_drop :
   assert property (!(walker_walk_control.start && walker_walk_control.drop));
+
+  // Pass controls towards the allocator, as proved in walker.sby. A pass ends exactly at its
+  // verdict point, every settle gets one grace end, a retry waits for the allocator, and the next
+  // pass keeps its distance from the last settle and grace end.
+  localparam int unsigned SettleGap = 64;
+  localparam int unsigned GraceGap = 13;
+
+  int unsigned grace_groups_q;
+  logic retry_wait_q;
+  int unsigned since_settle_q;
+  int unsigned since_grace_end_q;
+  logic pass_end;
+
+  assign pass_end = walker_alloc_settle || walker_alloc_cancel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grace_groups_q <= 0;
+      retry_wait_q <= 1'b0;
+      since_settle_q <= SettleGap;
+      since_grace_end_q <= GraceGap;
+    end else begin
+      grace_groups_q <= grace_groups_q + int'(walker_alloc_settle) - int'(walker_alloc_grace_end);
+      if (walker_alloc_cancel && !walker_cp_done) retry_wait_q <= 1'b1;
+      else if (alloc_walker_retry_ready) retry_wait_q <= 1'b0;
+      if (walker_alloc_settle) since_settle_q <= 1;
+      else if (since_settle_q < SettleGap) since_settle_q <= since_settle_q + 1;
+      if (walker_alloc_grace_end) since_grace_end_q <= 1;
+      else if (since_grace_end_q < GraceGap) since_grace_end_q <= since_grace_end_q + 1;
+    end
+  end
+
+  verdict_point :
+  assert property (pass_end |-> $past(spare_walker_slot_kind == SlotTokenHigh, VerdictDelay + 1));
+  grace_end_open :
+  assert property (walker_alloc_grace_end |-> grace_groups_q != 0);
+  grace_room :
+  assert property (walker_alloc_settle |-> grace_groups_q < 2);
+  retry_waits :
+  assert property (retry_wait_q |-> !walker_walk_control.start && !pass_end);
+  settle_gap :
+  assert property (walker_walk_control.start |-> since_settle_q >= SettleGap);
+  grace_gap :
+  assert property (walker_alloc_settle |-> since_grace_end_q >= GraceGap);
 
   // Route shape of the open command, for the cover points below
   walk_command_t command_q;

@@ -108,3 +108,39 @@ bind arl_walk_stage arl_walk_stage_cover_checker #(
     .info_error(walk_info.error),
     .info_equal(eq_left[walk_info.branch])
 );
+
+// Rules of the allocator's neighbours, as the allocator proof assumes them
+bind arl_spare_alloc arl_alloc_neighbour_checker u_alloc_neighbour_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .walk_alloc_request(walk_alloc_request),
+    .walk_alloc_free(walk_alloc_free),
+    .walker_alloc_settle(walker_alloc_settle),
+    .walker_alloc_cancel(walker_alloc_cancel),
+    .walker_alloc_grace_end(walker_alloc_grace_end),
+    .alloc_walker_retry_ready(alloc_walker_retry_ready),
+    .regs_pool_size(regs_pool_size),
+    .cp_alloc_release(cp_alloc_release),
+    .alloc_cp_release_result(alloc_cp_release_result),
+    .hold_alloc_access(hold_alloc_access),
+    .init_done(init_done),
+    .grant_valid(grant_valid),
+    .grant_block(grant_block),
+    .request_tag_q(request_tag_q),
+    .blocks_fifo_push(blocks_fifo_push),
+    .copy_pending(u_blocks.free_settle_q || (|u_blocks.grant_settle_q)),
+    .fill_bank_busy          (|(u_blocks.grace_valid_q
+        >> (int'(u_blocks.settle_bank_q) * arl_alloc_pkg::ListEntries)
+        & {{(arl_alloc_pkg::GraceBanks - 1) * arl_alloc_pkg::ListEntries{1'b0}},
+        {arl_alloc_pkg::ListEntries{1'b1}}})),
+    .grace_unsettled(|u_blocks.grace_unsettled_q)
+);
+
+// Lookups holding spare pointers against grants and page owner changes
+bind arl_top arl_lookup_grace_checker u_lookup_grace_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .spare_slot           (spare_slot),
+    .alloc_walk_response  (alloc_walk_response),
+    .alloc_mem_owner_write(alloc_mem_owner_write)
+);
