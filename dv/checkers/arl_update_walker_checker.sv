@@ -162,6 +162,8 @@ module arl_update_walker_checker
   assert property (walker_walk_control.start |-> since_settle_q >= SettleGap);
   grace_gap :
   assert property (walker_alloc_settle |-> since_grace_end_q >= GraceGap);
+  start_after_pass_end :
+  assert property (pass_end |=> !walker_walk_control.start);
 
   // Route shape of the open command, for the cover points below
   walk_command_t command_q;
