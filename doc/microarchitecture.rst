@@ -266,6 +266,21 @@ only, so lookups see spare node and action writes in slot order like any other w
 exception is the owner entry itself, which every level sees from spare level 1's point on, and
 which the interface specification states.
 
+A queued write takes effect at its own slot and at no other. We show this by a written argument
+from the stage proofs, not by a proof of the spare memory. The spare level proofs
+(``spare_level.sby``) show that a slot leaves every spare level exactly SpareLevelLatency cycles
+after it entered, with its kind and seq, and a level's node request carries the kind and seq of the
+slot on its ``prev_slot`` in the same cycle. A table-write slot therefore makes its node request at
+level L exactly 5(L - 1) cycles after its node request at level 1, and each action request 5 cycles
+after the node request of the same level. A write is queued in the cycle of level 1's node request
+and leaves its queue only at a request whose seq equals its own, so it is never applied before its
+slot arrives. The queue holds its writes in slot order, because they are pushed in the order in
+which their slots pass level 1, and those slots reach the level in the same order, each popping
+its own head. Nor can a later slot pop it, because at most TW_BUDGET (4 or fewer) table-write slots
+are granted and not done, and 4 seq bits keep them apart. The port timing that the argument uses
+is asserted in every top-level test by ``arl_spare_write_order_checker``, the budget by the
+command processor's checker, and a queue overflow by the FIFO checker.
+
 The resolver reports ``resolver_cp_tw_done`` when the slot is loaded into its output register,
 the cycle in which a lookup in its place would be. The command processor keeps at most TW_BUDGET
 (1 to 4) table-write slots granted and not done, so neither the buffers nor the spare queues can
@@ -349,6 +364,17 @@ the allocator's cancel. On retry it runs the same command again once the allocat
 block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
 end's root and default table. Frees of a settled pass leave grace when write slot B has left the
 resolver, LookupLatency cycles after it was launched.
+
+Grace is what keeps a lookup from following a pointer into a block that has been handed out
+again. A lookup that still holds an old pointer was launched before the slot that removed the
+pointer (write slot B of a delete, or the commit's table-write slot), so it has left spare level 3
+by 51 cycles after write slot A's grant (SpareExit). Grace ends 62 cycles after that grant, and the
+allocator pushes a freed block into its FIFO only after the grace end, which leaves 11 cycles to
+spare. A commit's release list goes to the allocator only after every table-write slot is done,
+60 cycles after the slot's grant, which leaves 9. ``grace.sby`` proves
+this rule for the walker head against the slot timing of the stage proofs, and the top-level
+checker ``arl_lookup_grace_checker`` checks it in every top-level test from the slots on the spare
+levels' ``prev_slot``, the grants and the page owner writes.
 
 Walker head
 -----------
@@ -633,6 +659,24 @@ or cancel in the next pass until both are done. The next pass starts after the c
 than 60 cycles after the settle, and the copy and the writes take at most 12 list cycles. The four RAMs are
 8,192 words deep and use 128-row register-file tiles, so the state RAM and the FIFO rings clear in
 128 cycles after reset.
+
+The walk stages keep the allocator's port rules by their timing alone. Take H as the cycle in
+which the token high slot leaves spare level 3. Spare level L has it on ``prev_slot`` in cycle
+H - 5(4 - L), requests blocks 7 or 8 cycles later and frees 17 or 18 cycles later
+(``spare_walk.sby``), and the head settles or cancels in H + 9 (``walker.sby``):
+
+============== ============ ============
+Requester      Requests     Frees
+============== ============ ============
+spare level 1  H-8, H-7     H+2, H+3
+spare level 2  H-3, H-2     H+7, H+8
+============== ============ ============
+
+These two levels therefore never request in the same cycle, none of their requests is in flight
+at the pass end, and no free falls in its cycle. The head asks for one token per pass, so each
+level makes at most two requests and two frees per pass, given that the front end launches one
+token high slot per token grant, which its proof does not check. Fixed level 5's walk stage, the
+third requester, has no such proof, and only the top-level checker covers it.
 
 The owner reads' ECC events (releases, free lookups and FIFO refills) leave the state RAM's decoder
 and the refill decoders late in the cycle. They are merged and registered in ``ecc_event_q`` of

@@ -144,3 +144,11 @@ bind arl_top arl_lookup_grace_checker u_lookup_grace_checker (
     .alloc_walk_response  (alloc_walk_response),
     .alloc_mem_owner_write(alloc_mem_owner_write)
 );
+
+// Table-write slots at the spare memory's ports, for its per-level write queues
+bind arl_spare_mem arl_spare_write_order_checker u_spare_write_order_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .level_mem_node_req  (level_mem_node_req),
+    .level_mem_action_req(level_mem_action_req)
+);
