@@ -51,64 +51,45 @@ module arl_formal_grace
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   logic walker_cp_done;
-  logic [7:0] walker_cp_status;
   logic walker_fe_token_valid;
-  token_request_t walker_fe_token;
-  logic walker_fe_write_valid;
-  walk_token_t walker_walk_token;
   walk_control_t walker_walk_control;
-  walk_bound_t [1:0] walker_walk_bound;
   logic walker_alloc_settle;
   logic walker_alloc_cancel;
   logic walker_alloc_grace_end;
+  logic command_open_q;
 
-  arl_update_walker u_walker (
+  arl_formal_walker_env u_env (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .cp_walker_valid          (cp_walker_valid),
       .cp_walker_command        (cp_walker_command),
-      .walker_cp_done           (walker_cp_done),
-      .walker_cp_status         (walker_cp_status),
-      .walker_fe_token_valid    (walker_fe_token_valid),
-      .walker_fe_token          (walker_fe_token),
       .fe_walker_token_grant    (fe_walker_token_grant),
-      .walker_fe_write_valid    (walker_fe_write_valid),
       .fe_walker_write_grant    (fe_walker_write_grant),
       .spare_walker_slot_kind   (spare_walker_slot_kind),
       .spare_walker_slot_error  (spare_walker_slot_error),
       .spare_walker_action_error(spare_walker_action_error),
       .stage_walker_status      (stage_walker_status),
-      .walker_walk_token        (walker_walk_token),
+      .alloc_walker_retry_ready (alloc_walker_retry_ready),
+      .walker_cp_done           (walker_cp_done),
+      .walker_fe_token_valid    (walker_fe_token_valid),
       .walker_walk_control      (walker_walk_control),
-      .walker_walk_bound        (walker_walk_bound),
       .walker_alloc_settle      (walker_alloc_settle),
       .walker_alloc_cancel      (walker_alloc_cancel),
       .walker_alloc_grace_end   (walker_alloc_grace_end),
-      .alloc_walker_retry_ready (alloc_walker_retry_ready)
+      .command_open_q           (command_open_q)
   );
 
-  // Executor: one walker command at a time, table-write slots only outside it, and a release only
-  // once every granted table-write slot is done (proved in cmd_exec.sby)
-  logic command_open_q;
+  // Executor: table-write slots only outside a walker command, and a release only once every
+  // granted table-write slot is done (proved in cmd_exec.sby)
   logic [TableWriteDone-1:0] table_writes_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      command_open_q <= 1'b0;
       table_writes_q <= '0;
     end else begin
-      if (cp_walker_valid) begin
-        command_open_q <= 1'b1;
-      end else if (walker_cp_done) begin
-        command_open_q <= 1'b0;
-      end
       table_writes_q <= {table_writes_q[TableWriteDone-2:0], fe_cp_tw_grant};
     end
   end
-
-  always_comb assume (!cp_walker_valid || !command_open_q);
-  always_comb assume (!fe_walker_token_grant || walker_fe_token_valid);
-  always_comb assume (!fe_walker_write_grant || walker_fe_write_valid);
   always_comb assume (!fe_cp_tw_grant || !command_open_q);
   always_comb
     assume (!block_release || (table_writes_q == '0 && !fe_cp_tw_grant && !command_open_q));
@@ -194,9 +175,9 @@ module arl_formal_grace
   logic [SinceWidth:0] since_wide;
   logic [SinceWidth:0] delay_wide;
 
-  assign state = u_walker.state_q;
+  assign state = u_env.u_walker.state_q;
   assign since_wide = (SinceWidth + 1)'(since_unlink_q);
-  assign delay_wide = (SinceWidth + 1)'(u_walker.delay_q);
+  assign delay_wide = (SinceWidth + 1)'(u_env.u_walker.delay_q);
 
   always_comb begin
     hold_bound_a :
@@ -210,11 +191,11 @@ module arl_formal_grace
     grace_count_a :
     assert (!rst_n || phase_q != BlockGrace || !unlinked_q
         || (state == 4'd8 && since_wide + delay_wide == (SinceWidth + 1)'(LookupLatency - 1))
-        || (u_walker.grace_end_q && since_wide == (SinceWidth + 1)'(LookupLatency)));
+        || (u_env.u_walker.grace_end_q && since_wide == (SinceWidth + 1)'(LookupLatency)));
     grace_group_a : assert (!rst_n || phase_q != BlockGrace || group_q == end_group_q);
     groups_a :
     assert (!rst_n || (settle_group_q ^ end_group_q)
-        == (state == 4'd7 || state == 4'd8 || u_walker.grace_end_q));
+        == (state == 4'd7 || state == 4'd8 || u_env.u_walker.grace_end_q));
     unlinked_flight_a :
     assert (!rst_n || phase_q != BlockUnlinked
         || (unlinked_q && since_unlink_q != '0 && (since_wide > (SinceWidth + 1)'(TableWriteDone)

@@ -30,58 +30,33 @@ module arl_formal_walker
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   logic walker_cp_done;
-  logic [7:0] walker_cp_status;
   logic walker_fe_token_valid;
-  token_request_t walker_fe_token;
-  logic walker_fe_write_valid;
-  walk_token_t walker_walk_token;
   walk_control_t walker_walk_control;
-  walk_bound_t [1:0] walker_walk_bound;
   logic walker_alloc_settle;
   logic walker_alloc_cancel;
   logic walker_alloc_grace_end;
+  logic command_open_q;
 
-  arl_update_walker u_walker (
+  arl_formal_walker_env u_env (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .cp_walker_valid          (cp_walker_valid),
       .cp_walker_command        (cp_walker_command),
-      .walker_cp_done           (walker_cp_done),
-      .walker_cp_status         (walker_cp_status),
-      .walker_fe_token_valid    (walker_fe_token_valid),
-      .walker_fe_token          (walker_fe_token),
       .fe_walker_token_grant    (fe_walker_token_grant),
-      .walker_fe_write_valid    (walker_fe_write_valid),
       .fe_walker_write_grant    (fe_walker_write_grant),
       .spare_walker_slot_kind   (spare_walker_slot_kind),
       .spare_walker_slot_error  (spare_walker_slot_error),
       .spare_walker_action_error(spare_walker_action_error),
       .stage_walker_status      (stage_walker_status),
-      .walker_walk_token        (walker_walk_token),
+      .alloc_walker_retry_ready (alloc_walker_retry_ready),
+      .walker_cp_done           (walker_cp_done),
+      .walker_fe_token_valid    (walker_fe_token_valid),
       .walker_walk_control      (walker_walk_control),
-      .walker_walk_bound        (walker_walk_bound),
       .walker_alloc_settle      (walker_alloc_settle),
       .walker_alloc_cancel      (walker_alloc_cancel),
       .walker_alloc_grace_end   (walker_alloc_grace_end),
-      .alloc_walker_retry_ready (alloc_walker_retry_ready)
+      .command_open_q           (command_open_q)
   );
-
-  // Executor and front end rules
-  logic command_open_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      command_open_q <= 1'b0;
-    end else if (cp_walker_valid) begin
-      command_open_q <= 1'b1;
-    end else if (walker_cp_done) begin
-      command_open_q <= 1'b0;
-    end
-  end
-
-  always_comb assume (!cp_walker_valid || !command_open_q);
-  always_comb assume (!fe_walker_token_grant || walker_fe_token_valid);
-  always_comb assume (!fe_walker_write_grant || walker_fe_write_valid);
 
   // History. Only a cancel that retries waits for the allocator: a pass that fails ends its
   // command with the cancel.
@@ -161,21 +136,21 @@ module arl_formal_walker
   logic [3:0] state;
   logic [GapWidth-1:0] delay;
 
-  assign state = u_walker.state_q;
-  assign delay = GapWidth'(u_walker.delay_q);
+  assign state = u_env.u_walker.state_q;
+  assign delay = GapWidth'(u_env.u_walker.delay_q);
 
   always_comb begin
     groups_state_a :
-    assert (!rst_n || grace_groups_q == 2'(state == 4'd7 || state == 4'd8 || u_walker.grace_end_q));
+    assert (!rst_n || grace_groups_q == 2'(state == 4'd7 || state == 4'd8 || u_env.u_walker.grace_end_q));
     settled_a : assert (!rst_n || state != 4'd7 || since_settle_q >= GapWidth'(1));
     grace_count_a :
     assert (!rst_n || state != 4'd8
         || ((GapWidth + 1)'(since_settle_q) + (GapWidth + 1)'(delay)
         >= (GapWidth + 1)'(LookupLatency + 1) && delay < GapWidth'(LookupLatency)));
     grace_end_gap_a :
-    assert (!rst_n || !u_walker.grace_end_q || since_settle_q >= GapWidth'(LookupLatency + 2));
+    assert (!rst_n || !u_env.u_walker.grace_end_q || since_settle_q >= GapWidth'(LookupLatency + 2));
     idle_gap_a :
-    assert (!rst_n || state == 4'd7 || state == 4'd8 || u_walker.grace_end_q
+    assert (!rst_n || state == 4'd7 || state == 4'd8 || u_env.u_walker.grace_end_q
         || since_settle_q >= GapWidth'(SettleGap - 1));
     bounds_gap_a : assert (!rst_n || state != 4'd1 || since_grace_end_q >= GapWidth'(1));
     start_gap_a : assert (!rst_n || state != 4'd2 || since_grace_end_q >= GapWidth'(2));
@@ -186,7 +161,7 @@ module arl_formal_walker
         || ((GapWidth + 1)'(since_grace_end_q) + (GapWidth + 1)'(delay)
         >= (GapWidth + 1)'(GraceGap - 1) && delay < GapWidth'(VerdictDelay)));
     judge_high_a :
-    assert (!rst_n || state != 4'd5 || high_seen_q[(VerdictDelay-1)-int'(u_walker.delay_q)]);
+    assert (!rst_n || state != 4'd5 || high_seen_q[(VerdictDelay-1)-int'(u_env.u_walker.delay_q)]);
     token_state_a :
     assert (!rst_n || (state != 4'd3 || !token_granted_q)
         && (state < 4'd4 || state > 4'd9 || token_granted_q));

@@ -7,7 +7,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D ARL_FORMAL_SIZE --top arl_formal_walker arl_pkg.sv arl_walk_pkg.sv arl_ctrl_pkg.sv arl_update_walker.sv arl_formal_walker.sv
+read_slang -D ARL_FORMAL_SIZE --top arl_formal_walker arl_pkg.sv arl_walk_pkg.sv arl_ctrl_pkg.sv arl_update_walker.sv arl_formal_walker_env.sv arl_formal_walker.sv
 prep -flatten -top arl_formal_walker
 opt_clean -purge
 
@@ -16,4 +16,5 @@ rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_ctrl_pkg.sv
 rtl/arl_update_walker.sv
+dv/formal/arl_formal_walker_env.sv
 dv/formal/arl_formal_walker.sv
