@@ -233,6 +233,10 @@ generation to 2 bits and the command sequence number to 4 bits, and changes noth
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | bounded, depth 24 |
+| `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
+| `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
+| `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
+| `grace.sby` | with the walker head and the slot timing of the stage proofs, a spare block freed by a delete or released by a commit is granted again, or its page handed over, only after every lookup that could still hold a pointer to it has left spare level 3 | k-induction, depth 4 |
 
 The harnesses drive every input freely within the interface rules and check only the fields that
 name a slot, so the data paths drop out of the models. Together the stage proofs give the fixed
@@ -242,6 +246,21 @@ recycle FIFOs keep their entries in RAM, and induction cannot relate those conte
 counts. Its cover task shows a block leaving grace for its FIFO at step 21. The same properties
 run in simulation as concurrent assertions in the checkers of the spare allocator, the key front
 end, the fixed and spare levels and the resolver.
+
+The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
+the harness assumes it by `arl_alloc_neighbour_checker`, bound to the allocator in every top-level
+test. The parts that one unit keeps alone are proved on that unit (`walker.sby`, `cmd_exec.sby`,
+`spare_walk.sby`) and asserted in that unit's checker or in a checker bound in the top-level tests,
+and `doc/microarchitecture.rst` (Spare allocator) puts the walk's points together with the slot
+latencies. The rules that need fixed level 5's walk stage or the allocator's own registers are
+asserted only (see the known issues). `grace.sby` abstracts the allocator to its rule that a freed
+block enters its FIFO only after the grace end (an `alloc.sby` property, bounded only), and the
+executor to the rules that `cmd_exec.sby` proves. It takes write slot B one cycle after write slot A
+from the slot scheduler, which no proof covers. In simulation, `arl_lookup_grace_checker` checks the
+same rule against every lookup that enters a spare level with a pointer. How a spare table write
+waiting in a level's queue meets its own slot is argued from the stage proofs in
+`doc/microarchitecture.rst` (Table-write path), not proved, and `arl_spare_write_order_checker`
+asserts the port timing that the argument uses.
 
 ## Known issues
 
@@ -291,6 +310,26 @@ weakness found by a probe, a review or by reasoning.
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
   finds owned blocks pushed to a FIFO or accepted for release. A cover of a parked page was not
   reached within 26 steps. The result FIFO has no proof.
+- Not every rule that the allocator harness assumes of its neighbours is proved. All of them are
+  asserted in the top-level tests by `arl_alloc_neighbour_checker`. Proved on a unit are settle
+  and cancel apart, the grace-end order and the two-group limit, the wait for
+  `alloc_walker_retry_ready` after a retrying cancel, a release apart from walker commands and
+  slots in flight, the points of spare levels 1 and 2's requests and frees, and the distances with
+  which the walker keeps away from the allocator's settle copy and grace drain (64 cycles from a
+  settle to the next start, 13 from a grace end to the next settle). Fixed level 5's walk stage,
+  the third requester, has no such proof, so one request per cycle over the three ports, at most
+  six requests and six frees per pass and no request in flight at a pass end are asserted only
+  for its port. Also asserted only are a free once per pass and only of an owned or software block
+  (this depends on the trie contents), nothing before `init_done`, and the terms that name
+  allocator registers (settle copy pending, grace bank busy, grace unsettled), because no proof
+  shows that the allocator finishes its settle copy and drains a grace bank within the walker's
+  distances. After a pass that fails, the walker does not wait for `alloc_walker_retry_ready`,
+  although the harness assumes the wait after every cancel. The assertion holds in the tests
+  because the next pass's first request comes more than 30 cycles after its start, by the slot
+  latencies. Two assumptions of the harness have no matching assertion and are open holes: it
+  holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
+  after init (asserted once the allocator has seen a request, free or release), and it names only
+  four parents in owner tags.
 - `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
