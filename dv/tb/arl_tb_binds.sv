@@ -152,3 +152,16 @@ bind arl_spare_mem arl_spare_write_order_checker u_spare_write_order_checker (
     .level_mem_node_req  (level_mem_node_req),
     .level_mem_action_req(level_mem_action_req)
 );
+
+// Points of the spare levels' requests, frees and amendments within a pass
+bind arl_spare_level arl_spare_walk_timing_checker #(
+    .SpareLevel(SpareLevel)
+) u_spare_walk_timing_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .prev_slot          (prev_slot),
+    .walker_walk_control(walker_walk_control),
+    .walk_alloc_request (walk_alloc_request),
+    .walk_alloc_free    (walk_alloc_free),
+    .prev_walk_amend    (prev_walk_amend)
+);

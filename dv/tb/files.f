@@ -28,6 +28,7 @@ dv/checkers/arl_walk_stage_cover_checker.sv
 dv/checkers/arl_alloc_neighbour_checker.sv
 dv/checkers/arl_lookup_grace_checker.sv
 dv/checkers/arl_spare_write_order_checker.sv
+dv/checkers/arl_spare_walk_timing_checker.sv
 dv/tb/arl_tb_pkg.sv
 dv/tb/arl_tb_ecc_pkg.sv
 dv/tb/arl_tb_axi_mem.sv
