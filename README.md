@@ -154,7 +154,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
@@ -330,6 +330,11 @@ weakness found by a probe, a review or by reasoning.
   holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
   after init (asserted once the allocator has seen a request, free or release), and it names only
   four parents in owner tags.
+- `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
+  time, a freed block can be granted again only in a later command's pass, whose first request
+  comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
+  too early would not show in the top-level tests. `grace.sby` does catch a copy of the walker
+  whose grace ends 13 cycles early.
 - `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
