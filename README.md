@@ -154,7 +154,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof and the allocator's conservation proof pass by k-induction | `make formal` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
 | protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
@@ -236,6 +236,10 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
 | `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2 |
+| `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
+| `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
+| `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
+| `grace.sby` | with the walker head and the slot timing of the stage proofs, a spare block freed by a delete or released by a commit is granted again, or its page handed over, only after every lookup that could still hold a pointer to it has left spare level 3 | k-induction, depth 4 |
 
 The harnesses drive every input freely within the interface rules and check only the fields that
 name a slot, so the data paths drop out of the models. Together the stage proofs give the fixed
@@ -302,6 +306,21 @@ measured on the build machine while other runs shared it (load about 30 on 8 cor
 | m35 | 112 s (depth 2) | 96 s |
 | m45 | 109 s (depth 2) | 102 s |
 
+The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
+the harness assumes it by `arl_alloc_neighbour_checker`, bound to the allocator in every top-level
+test. The parts that one unit keeps alone are proved on that unit (`walker.sby`, `cmd_exec.sby`,
+`spare_walk.sby`) and asserted in that unit's checker or in a checker bound in the top-level tests,
+and `doc/microarchitecture.rst` (Spare allocator) puts the walk's points together with the slot
+latencies. The rules that need fixed level 5's walk stage or the allocator's own registers are
+asserted only (see the known issues). `grace.sby` abstracts the allocator to its rule that a freed
+block enters its FIFO only after the grace end (an `alloc.sby` property), and the
+executor to the rules that `cmd_exec.sby` proves. It takes write slot B one cycle after write slot A
+from the slot scheduler, which no proof covers. In simulation, `arl_lookup_grace_checker` checks the
+same rule against every lookup that enters a spare level with a pointer. How a spare table write
+waiting in a level's queue meets its own slot is argued from the stage proofs in
+`doc/microarchitecture.rst` (Table-write path), not proved, and `arl_spare_write_order_checker`
+asserts the port timing that the argument uses.
+
 ## Known issues
 
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
@@ -353,6 +372,31 @@ weakness found by a probe, a review or by reasoning.
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
   cover of a parked page was not reached within 26 steps.
 - The result FIFO proof checks one credit depth (four), not the shipped 80.
+- Not every rule that the allocator harness assumes of its neighbours is proved. All of them are
+  asserted in the top-level tests by `arl_alloc_neighbour_checker`. Proved on a unit are settle
+  and cancel apart, the grace-end order and the two-group limit, the wait for
+  `alloc_walker_retry_ready` after a retrying cancel, a release apart from walker commands and
+  slots in flight, the points of spare levels 1 and 2's requests and frees, and the distances with
+  which the walker keeps away from the allocator's settle copy and grace drain (64 cycles from a
+  settle to the next start, 13 from a grace end to the next settle). Fixed level 5's walk stage,
+  the third requester, has no such proof, so one request per cycle over the three ports, at most
+  six requests and six frees per pass and no request in flight at a pass end are asserted only
+  for its port. Also asserted only are a free once per pass and only of an owned or software block
+  (this depends on the trie contents), nothing before `init_done`, and the terms that name
+  allocator registers (settle copy pending, grace bank busy, grace unsettled), because no proof
+  shows that the allocator finishes its settle copy and drains a grace bank within the walker's
+  distances. After a pass that fails, the walker does not wait for `alloc_walker_retry_ready`,
+  although the harness assumes the wait after every cancel. The assertion holds in the tests
+  because the next pass's first request comes more than 30 cycles after its start, by the slot
+  latencies. Two assumptions of the harness have no matching assertion and are open holes: it
+  holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
+  after init (asserted once the allocator has seen a request, free or release), and it names only
+  four parents in owner tags.
+- `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
+  time, a freed block can be granted again only in a later command's pass, whose first request
+  comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
+  too early would not show in the top-level tests. `grace.sby` does catch a copy of the walker
+  whose grace ends 13 cycles early.
 - `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
