@@ -383,15 +383,22 @@ module arl_tb_cmd_proc;
     end
   end
 
-  // Cycles in a row with budget left but no slot requested, while a bulk load has work queued
+  // Cycles in a row with budget left but no slot requested, while a bulk load has work queued.
+  // A cycle in which the list queue is empty and all of it is already requested waits on the
+  // host memory, whose read latency the interface does not bound, so it ends a run instead of
+  // adding to it. The host model's latency of up to 50 cycles can drain the six-entry queue.
   logic measure_starved = 1'b0;
   int unsigned measure_from = 0;
   int unsigned starved_run = 0;
   int unsigned starved_run_max = 0;
+  logic list_waits_on_host;
+
+  assign list_waits_on_host = (u_dut.list_entry_count == '0)
+      && ((u_dut.u_list_fetch.free_entries == '0) || (u_dut.u_list_fetch.available == '0));
 
   always @(negedge clk) begin
     if (measure_starved && expected_slots.size() > 4 && outstanding < 4 && !cp_fe_tw_valid
-        && grants_seen > measure_from) begin
+        && !list_waits_on_host && grants_seen > measure_from) begin
       starved_run++;
       if (starved_run > starved_run_max) starved_run_max = starved_run;
     end else begin

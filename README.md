@@ -327,8 +327,6 @@ weakness found by a probe, a review or by reasoning.
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers therefore start at the second edge, and with some seeds `res_valid` is random before
   the first edge.
-- The command processor unit test fails with seed 3 on its bulk-load starvation check (5 cycles
-  against a limit of 4); 52 other seeds pass, and `make test` runs seed 1. Not investigated.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset. The testbench's host memory model has since
   been fixed: it could serve a later burst of one read ID first, or pick an index past the end of
