@@ -534,3 +534,21 @@ hardware it can wrap only if one page returns to the pool once per
 generation value while an entry of that page waits in a FIFO. The allocator
 prevents it by keeping such a page in the pool (see `Spare block
 allocation`_), and no model covers that rule.
+
+The hardware follows further rules of this document that neither model
+contains, so only the unit and top-level tests check them:
+
+* skipping after a bulk load or a commit that fails (in the models every
+  commit completes done), and a resume written before idle that clears only
+  a halt;
+* the replace rule and the free action slot, which depend on the action slots
+  inside a node;
+* the default route in the root entry;
+* software pages, with the pool size, the refusal of bulk loads into pool
+  pages and the release of a pool block below a rewritten software node;
+* parked pages and their reclaim, the push and pop numbers of the recycle
+  FIFOs, and the handling of uncorrectable allocator words;
+* the scrubbing of the allocator RAMs and the statistics copies, with the
+  limit of 32 reads held for their units and the clearing of dead words (the
+  pipeline model scrubs the leaf node word only);
+* the two statistics copies and their scrub cycles.
