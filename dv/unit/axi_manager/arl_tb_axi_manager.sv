@@ -229,11 +229,12 @@ module arl_tb_axi_manager;
     wait (rst_n);
     @(negedge clk);
     if (axi_client_quiet !== 1'b1) fail("manager not quiet after reset");
+    // The first sample falls in this cycle, because a client may offer its first request at this
+    // falling edge and have it taken at the next rising edge
     forever begin
       logic expected;
       logic read_request;
       logic write_request;
-      @(negedge clk);
       #4;
       read_request = |client_axi_rd_req_valid;
       write_request = client_axi_wr_req_valid;
@@ -273,6 +274,7 @@ module arl_tb_axi_manager;
       if (m_axi_wvalid && m_axi_wready) write_beats_sent++;
       if (m_axi_awvalid && m_axi_awready) write_bursts_accepted++;
       if (m_axi_bvalid && m_axi_bready) write_bursts_answered++;
+      @(negedge clk);
     end
   end
 
