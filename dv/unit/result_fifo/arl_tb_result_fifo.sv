@@ -108,6 +108,10 @@ module arl_tb_result_fifo;
   endtask
 
   initial begin
+    // The first reset must be an edge, or flops with random initial values keep them until the
+    // first clock edge, where the reset checks already look
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     errors = 0;
     edge_count = 0;
