@@ -653,16 +653,20 @@ module arl_tb_key_front_end;
     end
   end
 
-  // Flip bits of stored root entries while no slot is in flight
+  // Flip bits of stored root entries while no slot is in flight. Damaged entries alternate
+  // between uncorrectable and correctable, so that both kinds, and a token pair that meets an
+  // uncorrectable entry, come up with every seed.
   task automatic corrupt_entries(int unsigned count);
     /*verilator no_inline_task*/
+    int unsigned damaged = 0;
     for (int unsigned index = 0; index < count; index++) begin
       int unsigned address = {1'($urandom()), 12'($urandom_range(5))};
       int unsigned first = $urandom_range(RootCodeWidth - 1);
       int unsigned second = (first + $urandom_range(1, RootCodeWidth - 1)) % RootCodeWidth;
       int unsigned damage = corruption.exists(address) ? corruption[address] : 0;
       if (damage != 0) continue;
-      damage = $urandom_range(1, 2);
+      damage = (damaged % 2 == 0) ? 2 : 1;
+      damaged++;
       u_dut.u_root_ram.gen_behavioral.mem[address][first] ^= 1'b1;
       if (damage == 2) u_dut.u_root_ram.gen_behavioral.mem[address][second] ^= 1'b1;
       corruption[address] = damage;
@@ -695,6 +699,10 @@ module arl_tb_key_front_end;
   endtask
 
   initial begin
+    // The first reset must be an edge, or flops with random initial values keep them until the
+    // first clock edge, where the reset checks already look
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     errors = 0;
     edge_count = 0;
@@ -765,12 +773,13 @@ module arl_tb_key_front_end;
     repeat (300) @(negedge clk);
     if (no_credit_cycles < 100) fail("credits were never exhausted");
 
-    // Damaged root entries
+    // Damaged root entries. A token pass takes up to about 90 cycles, so the window holds a few
+    // dozen passes, enough for one of them to read an uncorrectable entry with every seed.
     quiet(10);
     corrupt_entries(8);
     request_percent = 100;
     token_percent = 60;
-    repeat (400) @(negedge clk);
+    repeat (2000) @(negedge clk);
     token_percent = 0;
     table_write_percent = 150;
     repeat (600) @(negedge clk);
