@@ -337,10 +337,17 @@ module arl_tb_scrubber;
       repeat (14) sequencer_cycle(($urandom % 4) != 0, 1'b0, '0, 0);
     end
 
-    // Two full wraps of the last table, and a seek to an unknown table and beyond a depth
+    // Two full wraps of the last table, and a seek to an unknown table and beyond a depth. The
+    // seek waits for the reads still outstanding, which busy units can hold for a long time, so
+    // each wrap runs until its pass is counted.
     repeat (2) begin
+      int unsigned start_passes = model_passes;
+      int unsigned waited = 0;
       sequencer_cycle(1'b0, 1'b1, 8'hA1, 4090);
-      repeat (200) sequencer_cycle(1'b1, 1'b0, '0, 0);
+      while (model_passes == start_passes && waited < 20000) begin
+        sequencer_cycle(1'b1, 1'b0, '0, 0);
+        waited++;
+      end
     end
     sequencer_cycle(1'b0, 1'b1, 8'h55, 7);
     repeat (5) sequencer_cycle(1'b1, 1'b0, '0, 0);
@@ -494,6 +501,15 @@ module arl_tb_scrubber;
   // Stream mode: every word damaged once, then read slots and empty slots alternate over all words
   bit stream_mode;
 
+  // A cleared word is held, or an uncorrectable read of a dead word is in flight
+  function automatic bit clear_pending(input int unsigned addr);
+    if (model_held && model_held_clear && model_held_addr == addr) return 1'b1;
+    foreach (reads[index]) begin
+      if (reads[index].addr == addr && reads[index].damage == 2 && reads[index].dead) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic run_port(input int unsigned cycles);
     /*verilator no_inline_task*/
     access_slot_t next_access;
@@ -518,6 +534,9 @@ module arl_tb_scrubber;
     end
 
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      // The run ends with free slots that read nothing, so no read is in flight and no word is
+      // held when the next run rewrites the words
+      bit drain = !stream_mode && cycle + 8 >= cycles;
       @(negedge clk);
 
       // Event registered at the last edge
@@ -532,13 +551,14 @@ module arl_tb_scrubber;
       end
 
       // Damage words now and then, more often on a few hot words
-      if (!stream_mode && ($urandom % 20) == 0) begin
+      if (!stream_mode && !drain && ($urandom % 20) == 0) begin
         int unsigned word = (($urandom % 3) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
         damage_word(word, (($urandom % 3) == 0) ? 2 : 1);
       end
 
       // Slot at the access point
       kind = stream_mode ? ((cycle % 2 == 0 && cycle / 2 < PortDepth) ? 0 : 4) : ($urandom % 10);
+      if (drain) kind = 4;
       next_access = '0;
       next_access.target.table_id = table_id_t'(ScrubTableNone);
       if (kind < 4) begin
@@ -546,6 +566,11 @@ module arl_tb_scrubber;
         next_access.target.table_id = table_id_t'(PortTable);
         next_access.target.addr = stream_mode ? (cycle / 2)
             : (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
+        // Only ports with WaitForWriteBack are given dead words, and they take no read while a
+        // cleared word is on its way back, so we do not read such a word again before then
+        if (clear_pending(next_access.target.addr)) begin
+          next_access.target.table_id = table_id_t'(ScrubTableNone);
+        end
       end else if (kind < 6) begin
         next_access.free = 1'b1;
         next_access.target.table_id = table_id_t'((stream_mode || ($urandom % 2) == 0)
@@ -557,12 +582,12 @@ module arl_tb_scrubber;
       access = next_access;
       read_allowed = stream_mode || (($urandom % 8) != 0);
       read_dead = !stream_mode && (($urandom % 3) == 0);
-      write_allowed = stream_mode || (($urandom % 6) != 0);
+      write_allowed = stream_mode || drain || (($urandom % 6) != 0);
 
       // The owner writes only in a slot that uses the memory, a pending entry can come any time
       owner_write = !stream_mode && !next_access.free && (($urandom % 3) == 0);
       touch_word = (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
-      pending_touch = !stream_mode && (($urandom % 25) == 0);
+      pending_touch = !stream_mode && !drain && (($urandom % 25) == 0);
       pending_word = $urandom % PortDepth;
       touch_valid = {pending_touch, owner_write};
       touch_addr[0] = touch_word;
