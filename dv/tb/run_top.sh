@@ -26,7 +26,7 @@ tests=${TESTS:-"update_pool_empty update_random_skewed update_random_uniform upd
   update_measure_retries update_replace_two_slots update_ecc_abort_action
   add_fail_fetch_error reset_mid_bulk_load reset_first_cycle scrub_alloc_stats
   bulk_load_stop_skip pool_size_before_enable commit_fail_release update_software_parent_release
-  reset_alone_quiet scrub_dead_words scrub_alloc_burst
+  reset_alone_quiet scrub_dead_words scrub_alloc_burst scrub_rate
   update_parked_page"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
