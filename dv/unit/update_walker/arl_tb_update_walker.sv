@@ -414,11 +414,17 @@ module arl_tb_update_walker;
       if (outcome == OutcomeDone && command.length == 0 && $urandom % 2 == 0) planned.no_root = 1;
       late = '0;
       if ($urandom % 3 == 0) late = walk_status_t'(5'b1 << ($urandom % 5));
-      // Half the ECC aborts come from the token slots alone, with no stage status at all
+      // Half the ECC aborts come from the token slots alone, with no stage status at all. The
+      // kind with the fewest such aborts so far goes next, so that each gets its share with
+      // every seed.
       token_errors = '0;
       if (outcome == OutcomeEcc && $urandom % 2 == 0) begin
+        int unsigned fewest = 0;
+        foreach (token_error_passes[kind]) begin
+          if (token_error_passes[kind] < token_error_passes[fewest]) fewest = kind;
+        end
         planned = '0;
-        token_errors = 4'b1 << ($urandom % 4);
+        token_errors = 4'b1 << fewest;
         if ($urandom % 4 == 0) token_errors = token_errors | 4'($urandom);
       end
       run_pass(command, bounds, planned, late, token_errors, verdict);
