@@ -113,12 +113,13 @@ the unit testbenches build at a lower priority. Every task of the top-level and 
 opens with `/*verilator no_inline_task*/`, so Verilator emits it as one C++ function instead of
 copying it into each caller, and new tests keep that form (see the head of
 `dv/tb/arl_tb_tests.svh`). The command processor's four register bus tasks are the exception,
-because the pragma there changes the order of its random draws. The -O1 build takes about half
-the compile time of -O2 (333 s against 651 s of CPU) and ran two tests within 7 % of the -O2
-speed; the whole suite was not compared. A profile of the top-level simulation finds about 85 % of
-the time in the design and its checkers, spread over Verilator's evaluation functions, and 9 % in
-Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no option
-to drop.
+because the pragma there changes the order of its random draws. The -O1 build takes about half the
+compile time of -O2 (333 s against 651 s of CPU) and ran two tests within 7 % of the -O2 speed. A
+build of a copy of the testbench without the pragma, meant to compare the whole suite with the same
+seed, did not finish (see the known issues). A profile of the top-level simulation finds about 85 %
+of the time in the design and its checkers, spread over Verilator's evaluation functions, and 9 %
+in Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no
+option to drop.
 
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so most mutants compile again
@@ -153,11 +154,12 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
+| held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
-| protocol models | no error, no deadlock | both Murphi models pass, and each rule-off variant fails as it must (not rerun since the update path was built; the models did not change) | `make model` |
+| protocol models | no error, no deadlock | `messages_page` passes (772,871 states, 1,544,548 rules fired, 146 s) and `pipeline` passes (1,060,926 states, 6,153,912 rules fired, 220 s), and all nine rule-off runs fail as they must; `messages_ring` did not finish within the script's 300 s limit (1.66 M states explored at 271 s, states still queued), so the target failed; one run of 1,905 s with Rumur 2025.02.02 on a shared machine with a load average near 40 on 8 cores | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
 with the window rule for lookups accepted while a command is in flight: skewed and uniform tables
@@ -175,8 +177,38 @@ and a second manager on it keep running, AXI error responses on fetch, completio
 commit lists with the resume rule, malformed commands and the skipping rule after failed bulk
 loads and commits, the pool size taken at the first enable, releases of pool blocks under
 rewritten software nodes, a page kept from the pool by its generation count, the clearing of
-uncorrectable words that hold no live data, and scrub reads of the allocator RAMs during release
-bursts and stale drains.
+uncorrectable words that hold no live data, scrub reads of the allocator RAMs during release
+bursts and stale drains, and the scrub rate of the held tables with every slot a scrub slot
+(`scrub_rate`).
+
+### Seed sweep
+
+Every unit testbench and the top-level tests that draw their stimulus at random were run once
+outside CI with seeds 1 to 20, as far as the time allowed. Each testbench was built once and
+every seed ran from that binary, three runs at a time, on a shared machine whose load average
+went from 17 up to 55 on its 8 cores and fell to about 10 at the end. All 20 unit testbenches
+ran all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
+fixed, after which the unit passed seeds 1 to 20 again:
+
+| unit | failing seeds | cause |
+|---|---|---|
+| `axi_manager` | 19 | the quiet model took its first sample a cycle after the first request could be accepted |
+| `result_fifo` | 5, 7, 8, 16, 17 | `rst_n` began low with no edge, so flops kept their random initial values up to the first edge, where the reset check looks |
+| `key_front_end` | 7, 9, 10, 11, 13, 14, 16 | the same reset start, and a damaged-entry phase in which no token pair read an uncorrectable entry |
+| `scrubber` | 3, 5, 10, 12, 13, 19 | reads in flight across two port runs, a dead word read again before its cleared word went back (which ports with `WaitForWriteBack`, the only ones given dead words, cannot do), and wraps of the last table cut short while busy units held older reads |
+| `update_walker` | 3, 5, 12, 14, 17 | fewer than five token-only ECC aborts of one kind, whose kind was drawn at random |
+| `spare_alloc` | 4 | not fixed, see the known issues |
+
+`cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle that waits on host
+read latency end a run (seed 3 saw the six-entry list queue drain while all of it was requested).
+Every top-level test draws its lookups, host latency and resolver tables at random, and a top-level
+run took from half a minute to 8 minutes there, with the load, so the top-level part did not get
+through its 20 seeds. In the time there was, the six random update, lookup and statistics tests
+(`update_random_skewed`, `update_random_uniform`, `update_churn`, `lookup_skewed`, `lookup_uniform`
+and `stats_random_vrfs`) ran with seeds 1 to 10, and `update_pool_empty` with seed 1. Seeds 5, 8
+and 10 failed in every one of them at cycle 0, through a fault of the testbench's port checker (see
+the known issues), and every other seed that ran passed. The runs that did not happen are listed in
+the known issues.
 
 ### Timing
 
@@ -283,9 +315,13 @@ weakness found by a probe, a review or by reasoning.
   grant in the cycle a block of the same page is pushed, a software owner write meeting an
   allocator owner change, a software node write routed to a level that owns its page, and a scrub
   of an owned spare page. Verilator counts nothing inside package functions that it inlines, so
-  five points of `arl_pkg.sv` stay at zero although every test runs them. The point in
-  `arl_spare_mem.sv` for a software node write to an owned page is not explained, because test
-  `update_software_spare_page` writes an owner before its nodes and should reach it.
+  five points of `arl_pkg.sv` stay at zero although every test runs them. Verilator also never
+  counts an `if` arm whose body is a `return`, so the two points of `arl_spare_mem.sv` for a
+  software node write to an owned page and for a scrub of an owned page read zero, although
+  `update_software_spare_page` writes page 2's owner entry before its nodes and so takes that arm
+  of `write_level` (see `doc/test_plan.rst`, Points). Writing `write_level` and `scrubs_page` with
+  one `return` at the end would let both count; that change was left to the restructuring of the
+  spare memory.
 - The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
   proved), and the harness assumes four timing rules of the walker that the allocator itself does
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
@@ -295,8 +331,10 @@ weakness found by a probe, a review or by reasoning.
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
   park it. The spare allocator unit test parks a page in every run.
-- Design review row 26: with every slot a scrub slot, the words of tables 0x90 to 0xA1 take four
-  scrub slots each, which the documents now state. No test measures that rate.
+- `make model` failed in its one run on this tree, because `messages_ring` did not finish within
+  the script's five-minute limit on a machine loaded well past its eight cores. It passed
+  before the update path was built, and the models have not changed since. It was not rerun on
+  an idle machine.
 - In `update_measure_retries` only one stale-entry retry falls in the measured window, because
   a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
   ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
@@ -319,14 +357,30 @@ weakness found by a probe, a review or by reasoning.
   the rule on purpose saw 11 lookups return error.
 - The top-level ECC tests plant errors in the behavioural arrays of the RAM wrappers, so they run
   on the simulation build only.
-- The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`,
-  a combination that Verilator calls unsupported. The unit testbenches that got the same change
+- The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`, a
+  combination that Verilator calls unsupported. The unit testbenches that got the same change
   printed the same logs as before, while the top-level build was compared with the former inlined
-  build on two tests only (equal cycle and lookup counts).
+  build on two tests only (equal cycle and lookup counts). A copy of the testbench with the pragma
+  removed was built at `nice 10` with two jobs to compare the whole suite at seed 1, but after 109
+  minutes Verilator was still in its own pass (10.5 minutes of CPU, 1.5 GB), where the build with
+  the pragma needs 56 s of CPU and 524 MB before its C++ compile, so no test ran on it and the
+  comparison is still open.
+- The spare allocator unit test fails with seed 4: its setup could not own 18 level 1 blocks in
+  40 attempts, and two scrub checks that need those blocks fail after it. Seeds 1 to 3 and 5 to 20
+  pass. It was not investigated, and it is not in `dv/known_failures.txt`, because `make test`
+  runs seed 1, which passes.
+- The seed sweep of the top-level tests is incomplete (see Seed sweep): seeds 11 to 20 of those six
+  tests did not run, nor any seed of the other top-level tests (only `update_pool_empty` with seed
+  1), although every one of them draws its lookups, host latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
-  checkers therefore start at the second edge, and with some seeds `res_valid` is random before
-  the first edge.
+  checkers therefore start at the second edge, and with some seeds `res_valid` is random before the
+  first edge. The testbench's own port checker still looks at the first edge, so with seeds 5, 8
+  and 10 every top-level test of the seed sweep failed at cycle 0, with an AXI4 manager valid and
+  `req_ready`, `res_valid`, `irq` or an AXI4-Lite ready or valid high during reset, and no other
+  error. In hardware the asynchronous reset clears these flops at once, so this is a testbench
+  fault, which is not fixed yet: the port checker would need to leave out the first edge like the
+  other checkers.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset. The testbench's host memory model has since
   been fixed: it could serve a later burst of one read ID first, or pick an index past the end of
