@@ -158,10 +158,10 @@ Module                       Contents
 ``arl_key_front_end``        Request register, root and default table (8,192 entries), slot
                              scheduler (``arl_slot_scheduler``), credits, init gating
 ``arl_fixed_level`` x 6      ``arl_fixed_pe`` (node decode, compare, branch select, win),
-                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC,
-                             table-write buffers and pending entries A and B) and
-                             ``arl_walk_stage`` (update walk stage, with
-                             ``arl_walk_stage_leaf`` at level 5)
+                             ``arl_level_mem`` (node, length, pointer and action RAMs with ECC
+                             and scrub ports, and ``arl_level_write`` with the table-write
+                             buffers and pending entries A and B) and ``arl_walk_stage``
+                             (update walk stage, with ``arl_walk_stage_leaf`` at level 5)
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
                              and ``arl_spare_walk`` (update walk stage, two
                              ``arl_spare_node_edit``)
@@ -438,11 +438,11 @@ The tentative leaf word (pointers and occupancy) is kept per entry and parked wh
 every change: the new spare nodes at the judge, each grant, and each amendment. Amendments from
 spare level 1 are applied one bound per cycle, so at most one tentative free leaves per cycle.
 
-Pending entries live in ``arl_level_mem``. Each entry holds the node address, the length and
-pointer words, the action address and value, and at level 5 the leaf word. Write slot A or B
-applies its entry at each memory's access point, the same cycle in which a table-write slot would
-write that memory, and clears the entry's valid bit for that memory. ``start`` and ``drop``
-clear both entries.
+Pending entries live in ``arl_level_write`` inside ``arl_level_mem``. Each entry holds the node
+address, the length and pointer words, the action address and value, and at level 5 the leaf
+word. Write slot A or B applies its entry at each memory's access point, the same cycle in which a
+table-write slot would write that memory, and clears the entry's valid bit for that memory.
+``start`` and ``drop`` clear both entries.
 
 The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
 meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst

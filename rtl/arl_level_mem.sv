@@ -48,11 +48,8 @@ module arl_level_mem #(
     input logic walk_mem_clear,
     input logic [1:0] walk_mem_child_park,
     input arl_walk_pkg::fixed_child_entry_t [1:0] walk_mem_child_entry,
-    // Leaf entries exist at the last level only
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [1:0] walk_mem_leaf_park,
     input arl_walk_pkg::fixed_leaf_entry_t [1:0] walk_mem_leaf_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] level_mem_node_pending_slot,
     input logic [1:0] level_mem_action_pending_slot
 );
@@ -169,151 +166,65 @@ module arl_level_mem #(
       && pointer_clear_done && action_clear_done;
 
   // ---------------------------------------------------------------------------------------------
-  // Pending token writes
+  // Table writes and pending token writes
   // ---------------------------------------------------------------------------------------------
 
-  arl_walk_pkg::fixed_child_entry_t [1:0] child_entry_q;
-  logic [1:0] child_pending_q;
-  logic [1:0] action_pending_q;
-  logic [1:0] leaf_pending_q;
-  logic [1:0] child_apply;
-  logic [1:0] action_apply;
-  logic [1:0] leaf_apply;
-  logic child_pending_write;
-  logic child_pending_entry;
-  logic action_pending_write;
-  logic action_pending_entry;
-  logic node_pending_write;
-  logic [NodeWordWidth-1:0] node_pending_data;
-  logic [NodeRamWidth-1:0] node_pending_addr;
-  logic [ChildAccessDelay-1:0][1:0] child_pending_slot_q;
+  logic write_mem_node_valid;
+  logic [NodeRamWidth-1:0] write_mem_node_addr;
+  logic [NodeCodeWidth-1:0] write_mem_node_code;
+  logic write_mem_length_valid;
+  logic [NodeRamWidth-1:0] write_mem_length_addr;
+  logic [LengthCodeWidth-1:0] write_mem_length_code;
+  logic write_mem_pointer_valid;
+  logic [NodeRamWidth-1:0] write_mem_pointer_addr;
+  logic [PointerCodeWidth-1:0] write_mem_pointer_code;
+  logic write_mem_action_valid;
+  logic [ActionRamWidth-1:0] write_mem_action_addr;
+  logic [ActionCodeWidth-1:0] write_mem_action_code;
 
-  // Entries are parked during the read pass and applied long after it, so the order below only
-  // settles a clear against a park in the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      child_pending_q  <= '0;
-      action_pending_q <= '0;
-    end else begin
-      for (int unsigned entry = 0; entry < 2; entry++) begin
-        if (walk_mem_clear) begin
-          child_pending_q[entry]  <= 1'b0;
-          action_pending_q[entry] <= 1'b0;
-        end else if (walk_mem_child_park[entry]) begin
-          child_pending_q[entry]  <= 1'b1;
-          action_pending_q[entry] <= walk_mem_child_entry[entry].action_valid;
-        end else begin
-          if (child_apply[entry]) begin
-            child_pending_q[entry] <= 1'b0;
-          end
-          if (action_apply[entry]) begin
-            action_pending_q[entry] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < 2; entry++) begin
-      if (walk_mem_child_park[entry]) begin
-        child_entry_q[entry] <= walk_mem_child_entry[entry];
-      end
-    end
-  end
-
-  assign child_apply = child_pending_slot_q[ChildAccessDelay-1] & child_pending_q;
-  assign child_pending_write = |child_apply;
-  assign child_pending_entry = child_apply[1];
-  assign action_apply = level_mem_action_pending_slot & action_pending_q;
-  assign action_pending_write = |action_apply;
-  assign action_pending_entry = action_apply[1];
-  assign leaf_apply = level_mem_node_pending_slot & leaf_pending_q;
-  assign node_pending_write = |leaf_apply;
-
-  if (LeafLevel) begin : gen_leaf_pending
-    arl_walk_pkg::fixed_leaf_entry_t [1:0] leaf_entry_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        leaf_pending_q <= '0;
-      end else begin
-        for (int unsigned entry = 0; entry < 2; entry++) begin
-          if (walk_mem_clear) begin
-            leaf_pending_q[entry] <= 1'b0;
-          end else if (walk_mem_leaf_park[entry]) begin
-            leaf_pending_q[entry] <= 1'b1;
-          end else if (leaf_apply[entry]) begin
-            leaf_pending_q[entry] <= 1'b0;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      for (int unsigned entry = 0; entry < 2; entry++) begin
-        if (walk_mem_leaf_park[entry]) begin
-          leaf_entry_q[entry] <= walk_mem_leaf_entry[entry];
-        end
-      end
-    end
-
-    assign node_pending_data = {leaf_entry_q[leaf_apply[1]].ext, leaf_entry_q[leaf_apply[1]].node};
-    assign node_pending_addr = NodeRamWidth'(leaf_entry_q[leaf_apply[1]].node_addr);
-  end else begin : gen_no_leaf_pending
-    assign leaf_pending_q = '0;
-    assign node_pending_data = '0;
-    assign node_pending_addr = '0;
-  end
+  arl_level_write #(
+      .Level         (Level),
+      .NodeDepth     (NodeDepth),
+      .ActionDepth   (ActionDepth),
+      .TouchAddrWidth(ScrubAddrWidth)
+  ) u_write (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .cp_table_write               (cp_table_write),
+      .level_mem_node_write_slot    (level_mem_node_write_slot),
+      .level_mem_node_write_seq     (level_mem_node_write_seq),
+      .level_mem_action_write_slot  (level_mem_action_write_slot),
+      .level_mem_action_write_seq   (level_mem_action_write_seq),
+      .walk_mem_clear               (walk_mem_clear),
+      .walk_mem_child_park          (walk_mem_child_park),
+      .walk_mem_child_entry         (walk_mem_child_entry),
+      .walk_mem_leaf_park           (walk_mem_leaf_park),
+      .walk_mem_leaf_entry          (walk_mem_leaf_entry),
+      .level_mem_node_pending_slot  (level_mem_node_pending_slot),
+      .level_mem_action_pending_slot(level_mem_action_pending_slot),
+      .write_mem_node_valid         (write_mem_node_valid),
+      .write_mem_node_addr          (write_mem_node_addr),
+      .write_mem_node_code          (write_mem_node_code),
+      .write_mem_length_valid       (write_mem_length_valid),
+      .write_mem_length_addr        (write_mem_length_addr),
+      .write_mem_length_code        (write_mem_length_code),
+      .write_mem_pointer_valid      (write_mem_pointer_valid),
+      .write_mem_pointer_addr       (write_mem_pointer_addr),
+      .write_mem_pointer_code       (write_mem_pointer_code),
+      .write_mem_action_valid       (write_mem_action_valid),
+      .write_mem_action_addr        (write_mem_action_addr),
+      .write_mem_action_code        (write_mem_action_code),
+      .write_scrub_touch_valid      (scrub_touch_valid),
+      .write_scrub_touch_addr       (scrub_touch_addr)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Node table
   // ---------------------------------------------------------------------------------------------
 
-  logic node_head_valid;
-  logic [TableWriteSeqWidth-1:0] node_head_seq;
-  // Table addresses beyond the depth are refused by the command processor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TableWriteAddrWidth-1:0] node_head_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NodeWordWidth-1:0] node_head_data;
-  logic node_write;
-  logic [NodeCodeWidth-1:0] node_write_code;
   logic [NodeCodeWidth-1:0] node_rdata;
 
-  arl_tw_buffer #(
-      .Width  (NodeWordWidth),
-      .TableId({LevelUnit, MemNode})
-  ) u_node_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (node_head_valid),
-      .head_seq      (node_head_seq),
-      .head_addr     (node_head_addr),
-      .head_data     (node_head_data),
-      .pop           (node_write)
-  );
-
-  assign node_write = level_mem_node_write_slot && node_head_valid
-      && (node_head_seq == level_mem_node_write_seq);
-
-  arl_secded_enc #(
-      .DataWidth(NodeWordWidth)
-  ) u_node_enc (
-      .data(node_pending_write ? node_pending_data : node_head_data),
-      .code(node_write_code)
-  );
-
-  // Node scrub port
   assign scrub_access[NodeTable] = level_mem_node_access;
-  assign scrub_touch_valid[NodeTable] = {walk_mem_leaf_park, node_pending_write, node_write};
-  assign scrub_touch_addr[NodeTable] = {
-    ScrubAddrWidth'(walk_mem_leaf_entry[1].node_addr),
-    ScrubAddrWidth'(walk_mem_leaf_entry[0].node_addr),
-    ScrubAddrWidth'(node_pending_addr),
-    ScrubAddrWidth'(node_head_addr)
-  };
   assign scrub_rdata[NodeTable] = ScrubCodeWidth'(node_rdata);
 
   arl_sram_sp #(
@@ -322,17 +233,17 @@ module arl_level_mem #(
   ) u_node_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (level_mem_node_read || node_write || node_pending_write || scrub_read[NodeTable]
+      .req        (level_mem_node_read || write_mem_node_valid || scrub_read[NodeTable]
           || scrub_write[NodeTable]),
-      .write      (node_write || node_pending_write || scrub_write[NodeTable]),
-      .addr       (node_pending_write ? node_pending_addr : node_write ? NodeRamWidth'(node_head_addr)
+      .write      (write_mem_node_valid || scrub_write[NodeTable]),
+      .addr       (write_mem_node_valid ? write_mem_node_addr
           : (scrub_read[NodeTable] || scrub_write[NodeTable]) ? NodeRamWidth'(scrub_addr[NodeTable])
           : NodeRamWidth'(level_mem_node_addr)),
       .wdata      (scrub_write[NodeTable] ? NodeCodeWidth'(scrub_wdata[NodeTable])
-          : node_write_code),
+          : write_mem_node_code),
       .rdata      (node_rdata),
       .clear_start(clear_start_q),
-      .clear_done(node_clear_done)
+      .clear_done (node_clear_done)
   );
 
   // Read data, registered once more on the deep levels
@@ -420,29 +331,18 @@ module arl_level_mem #(
 
   // Access point delay
   logic [ChildAccessDelay-1:0] child_read_q;
-  logic [ChildAccessDelay-1:0] child_write_slot_q;
   logic [ChildAccessDelay-1:0][NodeAddrWidth-1:0] child_addr_q;
-  logic [ChildAccessDelay-1:0][TableWriteSeqWidth-1:0] child_write_seq_q;
   access_slot_t [ChildAccessDelay-1:0] child_access_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_read_q <= '0;
-      child_write_slot_q <= '0;
-      child_write_seq_q <= '0;
-      child_pending_slot_q <= '0;
       child_access_q <= '0;
     end else begin
-      child_pending_slot_q[0] <= level_mem_node_pending_slot;
       child_access_q[0] <= level_mem_node_access;
       child_read_q[0] <= level_mem_node_read;
-      child_write_slot_q[0] <= level_mem_node_write_slot;
-      child_write_seq_q[0] <= level_mem_node_write_seq;
       for (int unsigned stage = 1; stage < ChildAccessDelay; stage++) begin
         child_read_q[stage] <= child_read_q[stage-1];
-        child_write_slot_q[stage] <= child_write_slot_q[stage-1];
-        child_write_seq_q[stage] <= child_write_seq_q[stage-1];
-        child_pending_slot_q[stage] <= child_pending_slot_q[stage-1];
         child_access_q[stage] <= child_access_q[stage-1];
       end
     end
@@ -460,52 +360,21 @@ module arl_level_mem #(
   end
 
   logic child_read;
-  logic child_write_slot;
   logic [NodeRamWidth-1:0] child_read_addr;
-  logic [TableWriteSeqWidth-1:0] child_write_seq;
   access_slot_t child_access;
 
   assign child_read = child_read_q[ChildAccessDelay-1];
-  assign child_write_slot = child_write_slot_q[ChildAccessDelay-1];
   assign child_read_addr = NodeRamWidth'(child_addr_q[ChildAccessDelay-1]);
-  assign child_write_seq = child_write_seq_q[ChildAccessDelay-1];
   assign child_access = child_access_q[ChildAccessDelay-1];
 
-  // Length RAM
-  logic length_head_valid;
-  logic [TableWriteSeqWidth-1:0] length_head_seq;
-  // Table addresses beyond the depth are refused by the command processor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TableWriteAddrWidth-1:0] length_head_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LengthWordWidth-1:0] length_head_data;
-  logic length_write;
-  logic [LengthCodeWidth-1:0] length_write_code;
+  // Length and pointer scrub ports
   logic [LengthCodeWidth-1:0] length_rdata;
+  logic [PointerCodeWidth-1:0] pointer_rdata;
 
-  arl_tw_buffer #(
-      .Width  (LengthWordWidth),
-      .TableId({LevelUnit, MemLength})
-  ) u_length_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (length_head_valid),
-      .head_seq      (length_head_seq),
-      .head_addr     (length_head_addr),
-      .head_data     (length_head_data),
-      .pop           (length_write)
-  );
-
-  assign length_write = child_write_slot && length_head_valid
-      && (length_head_seq == child_write_seq);
-
-  arl_secded_enc #(
-      .DataWidth(LengthWordWidth)
-  ) u_length_enc (
-      .data(child_pending_write ? child_entry_q[child_pending_entry].length : length_head_data),
-      .code(length_write_code)
-  );
+  assign scrub_access[LengthTable]  = child_access;
+  assign scrub_access[PointerTable] = child_access;
+  assign scrub_rdata[LengthTable]   = ScrubCodeWidth'(length_rdata);
+  assign scrub_rdata[PointerTable]  = ScrubCodeWidth'(pointer_rdata);
 
   arl_sram_sp #(
       .Width(LengthCodeWidth),
@@ -513,75 +382,18 @@ module arl_level_mem #(
   ) u_length_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || length_write || child_pending_write || scrub_read[LengthTable]
+      .req        (child_read || write_mem_length_valid || scrub_read[LengthTable]
           || scrub_write[LengthTable]),
-      .write      (length_write || child_pending_write || scrub_write[LengthTable]),
-      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
-          : length_write ? NodeRamWidth'(length_head_addr)
+      .write      (write_mem_length_valid || scrub_write[LengthTable]),
+      .addr       (write_mem_length_valid ? write_mem_length_addr
           : (scrub_read[LengthTable] || scrub_write[LengthTable])
           ? NodeRamWidth'(scrub_addr[LengthTable]) : child_read_addr),
       .wdata      (scrub_write[LengthTable] ? LengthCodeWidth'(scrub_wdata[LengthTable])
-          : length_write_code),
+          : write_mem_length_code),
       .rdata      (length_rdata),
       .clear_start(clear_start_q),
-      .clear_done(length_clear_done)
+      .clear_done (length_clear_done)
   );
-
-  // Pointer RAM
-  logic pointer_head_valid;
-  logic [TableWriteSeqWidth-1:0] pointer_head_seq;
-  // Table addresses beyond the depth are refused by the command processor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TableWriteAddrWidth-1:0] pointer_head_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [PointerWordWidth-1:0] pointer_head_data;
-  logic pointer_write;
-  logic [PointerCodeWidth-1:0] pointer_write_code;
-  logic [PointerCodeWidth-1:0] pointer_rdata;
-
-  arl_tw_buffer #(
-      .Width  (PointerWordWidth),
-      .TableId({LevelUnit, MemPointer})
-  ) u_pointer_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (pointer_head_valid),
-      .head_seq      (pointer_head_seq),
-      .head_addr     (pointer_head_addr),
-      .head_data     (pointer_head_data),
-      .pop           (pointer_write)
-  );
-
-  assign pointer_write = child_write_slot && pointer_head_valid
-      && (pointer_head_seq == child_write_seq);
-
-  arl_secded_enc #(
-      .DataWidth(PointerWordWidth)
-  ) u_pointer_enc (
-      .data(child_pending_write ? child_entry_q[child_pending_entry].pointer : pointer_head_data),
-      .code(pointer_write_code)
-  );
-
-  // Length and pointer scrub ports
-  logic [Touches-2:0] child_touch_valid;
-  logic [Touches-2:0][ScrubAddrWidth-1:0] child_touch_addr;
-
-  assign child_touch_valid = {walk_mem_child_park, child_pending_write};
-  assign child_touch_addr = {
-    ScrubAddrWidth'(walk_mem_child_entry[1].node_addr),
-    ScrubAddrWidth'(walk_mem_child_entry[0].node_addr),
-    ScrubAddrWidth'(child_entry_q[child_pending_entry].node_addr)
-  };
-
-  assign scrub_access[LengthTable] = child_access;
-  assign scrub_access[PointerTable] = child_access;
-  assign scrub_touch_valid[LengthTable] = {child_touch_valid, length_write};
-  assign scrub_touch_valid[PointerTable] = {child_touch_valid, pointer_write};
-  assign scrub_touch_addr[LengthTable] = {child_touch_addr, ScrubAddrWidth'(length_head_addr)};
-  assign scrub_touch_addr[PointerTable] = {child_touch_addr, ScrubAddrWidth'(pointer_head_addr)};
-  assign scrub_rdata[LengthTable] = ScrubCodeWidth'(length_rdata);
-  assign scrub_rdata[PointerTable] = ScrubCodeWidth'(pointer_rdata);
 
   arl_sram_sp #(
       .Width(PointerCodeWidth),
@@ -589,18 +401,17 @@ module arl_level_mem #(
   ) u_pointer_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (child_read || pointer_write || child_pending_write || scrub_read[PointerTable]
+      .req        (child_read || write_mem_pointer_valid || scrub_read[PointerTable]
           || scrub_write[PointerTable]),
-      .write      (pointer_write || child_pending_write || scrub_write[PointerTable]),
-      .addr       (child_pending_write ? NodeRamWidth'(child_entry_q[child_pending_entry].node_addr)
-          : pointer_write ? NodeRamWidth'(pointer_head_addr)
+      .write      (write_mem_pointer_valid || scrub_write[PointerTable]),
+      .addr       (write_mem_pointer_valid ? write_mem_pointer_addr
           : (scrub_read[PointerTable] || scrub_write[PointerTable])
           ? NodeRamWidth'(scrub_addr[PointerTable]) : child_read_addr),
       .wdata      (scrub_write[PointerTable] ? PointerCodeWidth'(scrub_wdata[PointerTable])
-          : pointer_write_code),
+          : write_mem_pointer_code),
       .rdata      (pointer_rdata),
       .clear_start(clear_start_q),
-      .clear_done(pointer_clear_done)
+      .clear_done (pointer_clear_done)
   );
 
   // Child read data, registered once more on the deep levels
@@ -711,55 +522,9 @@ module arl_level_mem #(
   // Action table
   // ---------------------------------------------------------------------------------------------
 
-  logic action_head_valid;
-  logic [TableWriteSeqWidth-1:0] action_head_seq;
-  // Table addresses beyond the depth are refused by the command processor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TableWriteAddrWidth-1:0] action_head_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ActionWidth-1:0] action_head_data;
-  logic action_write;
-  logic [ActionCodeWidth-1:0] action_write_code;
   logic [ActionCodeWidth-1:0] action_rdata;
 
-  arl_tw_buffer #(
-      .Width  (ActionWidth),
-      .TableId({LevelUnit, MemAction})
-  ) u_action_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (action_head_valid),
-      .head_seq      (action_head_seq),
-      .head_addr     (action_head_addr),
-      .head_data     (action_head_data),
-      .pop           (action_write)
-  );
-
-  assign action_write = level_mem_action_write_slot && action_head_valid
-      && (action_head_seq == level_mem_action_write_seq);
-
-  arl_secded_enc #(
-      .DataWidth(ActionWidth)
-  ) u_action_enc (
-      .data(action_pending_write ? child_entry_q[action_pending_entry].action : action_head_data),
-      .code(action_write_code)
-  );
-
-  // Action scrub port
   assign scrub_access[ActionTable] = level_mem_action_access;
-  assign scrub_touch_valid[ActionTable] = {
-    walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
-        walk_mem_child_entry[0].action_valid},
-    action_pending_write,
-    action_write
-  };
-  assign scrub_touch_addr[ActionTable] = {
-    ScrubAddrWidth'(walk_mem_child_entry[1].action_addr),
-    ScrubAddrWidth'(walk_mem_child_entry[0].action_addr),
-    ScrubAddrWidth'(child_entry_q[action_pending_entry].action_addr),
-    ScrubAddrWidth'(action_head_addr)
-  };
   assign scrub_rdata[ActionTable] = ScrubCodeWidth'(action_rdata);
 
   arl_sram_sp #(
@@ -768,16 +533,15 @@ module arl_level_mem #(
   ) u_action_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pe_mem_action_read || action_write || action_pending_write || scrub_read[ActionTable]
+      .req(pe_mem_action_read || write_mem_action_valid || scrub_read[ActionTable]
           || scrub_write[ActionTable]),
-      .write(action_write || action_pending_write || scrub_write[ActionTable]),
-      .addr(action_pending_write ? ActionRamWidth'(child_entry_q[action_pending_entry].action_addr)
-          : action_write ? ActionRamWidth'(action_head_addr)
+      .write(write_mem_action_valid || scrub_write[ActionTable]),
+      .addr(write_mem_action_valid ? write_mem_action_addr
           : (scrub_read[ActionTable] || scrub_write[ActionTable])
           ? ActionRamWidth'(scrub_addr[ActionTable])
           : ActionRamWidth'(pe_mem_action_addr)),
       .wdata(scrub_write[ActionTable] ? ActionCodeWidth'(scrub_wdata[ActionTable])
-          : action_write_code),
+          : write_mem_action_code),
       .rdata(action_rdata),
       .clear_start(clear_start_q),
       .clear_done(action_clear_done)

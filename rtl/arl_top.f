@@ -21,6 +21,7 @@ rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
 rtl/arl_fixed_pe.sv
+rtl/arl_level_write.sv
 rtl/arl_level_mem.sv
 rtl/arl_walk_stage_leaf.sv
 rtl/arl_walk_stage.sv

@@ -131,7 +131,7 @@ bind arl_fixed_level arl_walk_stage_checker #(
     .walk_mem_leaf_park  (walk_mem_leaf_park),
     .node_pending_slot   (node_pending_slot),
     .action_pending_slot (action_pending_slot),
-    .node_pending_write  (u_mem.node_pending_write),
-    .child_pending_write (u_mem.child_pending_write),
-    .action_pending_write(u_mem.action_pending_write)
+    .node_pending_write  (u_mem.u_write.node_pending_write),
+    .child_pending_write (u_mem.u_write.child_pending_write),
+    .action_pending_write(u_mem.u_write.action_pending_write)
 );

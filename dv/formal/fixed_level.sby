@@ -13,9 +13,9 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-level0: read_slang -G Level=0 -G Latency=5 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
-level4: read_slang -G Level=4 -G Latency=6 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
-level5: read_slang -G Level=5 -G Latency=6 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
+level0: read_slang -G Level=0 -G Latency=5 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_write.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
+level4: read_slang -G Level=4 -G Latency=6 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_write.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
+level5: read_slang -G Level=5 -G Latency=6 -D ARL_FORMAL_SIZE --top arl_formal_fixed_level arl_pkg.sv arl_walk_pkg.sv arl_fifo.sv arl_tw_buffer.sv arl_secded_pkg.sv arl_secded_enc.sv arl_secded_dec.sv arl_scrub_port.sv arl_sram_sp.sv arl_fixed_pe.sv arl_level_write.sv arl_level_mem.sv arl_walk_stage_leaf.sv arl_walk_stage.sv arl_fixed_level.sv arl_formal_delay.sv arl_formal_slot_history.sv arl_formal_slot_latency.sv arl_formal_fixed_level.sv
 prep -flatten -top arl_formal_fixed_level
 opt_clean -purge
 
@@ -30,6 +30,7 @@ rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_fixed_pe.sv
+rtl/arl_level_write.sv
 rtl/arl_level_mem.sv
 rtl/arl_walk_stage_leaf.sv
 rtl/arl_walk_stage.sv

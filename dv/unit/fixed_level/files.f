@@ -14,6 +14,7 @@ rtl/arl_secded_dec.sv
 rtl/arl_scrub_port.sv
 rtl/arl_sram_sp.sv
 rtl/arl_fixed_pe.sv
+rtl/arl_level_write.sv
 rtl/arl_level_mem.sv
 rtl/arl_walk_stage_leaf.sv
 rtl/arl_walk_stage.sv
