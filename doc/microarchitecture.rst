@@ -170,7 +170,8 @@ Module                       Contents
                              pending entries A and B of the update token, with
                              ``arl_spare_page_port`` (access select of one page) and
                              ``arl_spare_page_mux`` (page return mux)
-``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
+``arl_nh_resolver``          Final action merge, threshold compare, next-hop table, and the
+                             ECMP group and member tables (``arl_ecmp_tables``)
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
                              checks, bulk load and commit (``arl_cmd_exec``), releases

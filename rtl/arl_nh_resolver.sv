@@ -29,21 +29,8 @@ module arl_nh_resolver
   localparam int unsigned ThresholdHalf = EcmpMaxMembers / 2;
   localparam int unsigned ThresholdWordWidth = ThresholdHalf * HashWidth;
   localparam int unsigned MemberAddrWidth = EcmpGroupWidth + EcmpMemberWidth;
-  localparam int unsigned MemberEntries = EcmpGroups * EcmpMaxMembers;
   localparam int unsigned CompareCount = EcmpMaxMembers - 1;
-  localparam int unsigned CountCodeWidth = ecc_code_width(CountWidth);
-  localparam int unsigned ThresholdCodeWidth = ecc_code_width(ThresholdWordWidth);
-  localparam int unsigned MemberCodeWidth = ecc_code_width(NextHopIndexWidth);
   localparam int unsigned NextHopCodeWidth = ecc_code_width(NextHopWidth);
-  localparam int unsigned TableCount = 5;
-
-  typedef enum int unsigned {
-    TableGroupCount = 0,
-    TableThresholdLow = 1,
-    TableThresholdHigh = 2,
-    TableMember = 3,
-    TableNextHop = 4
-  } table_index_e;
 
   // Lookup state between the stages
   typedef struct packed {
@@ -60,75 +47,15 @@ module arl_nh_resolver
     logic [NextHopIndexWidth-1:0] next_hop_index;
   } work_t;
 
-  // Table-write buffers
-  logic [TableCount-1:0] head_valid;
-  logic [TableCount-1:0][TableWriteSeqWidth-1:0] head_seq;
-  // Addresses beyond a table's depth never reach a buffer, so the upper bits go unused
+  // Next-hop table-write buffer
+  logic next_hop_head_valid;
+  logic [TableWriteSeqWidth-1:0] next_hop_head_seq;
+  // Addresses beyond the table's depth never reach the buffer, so the upper bits go unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TableCount-1:0][TableWriteAddrWidth-1:0] head_addr;
+  logic [TableWriteAddrWidth-1:0] next_hop_head_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TableCount-1:0] head_apply;
-  logic [CountWidth-1:0] count_head_data;
-  logic [ThresholdWordWidth-1:0] threshold_low_head_data;
-  logic [ThresholdWordWidth-1:0] threshold_high_head_data;
-  logic [NextHopIndexWidth-1:0] member_head_data;
+  logic next_hop_apply;
   logic [NextHopWidth-1:0] next_hop_head_data;
-
-  arl_tw_buffer #(
-      .Width  (CountWidth),
-      .TableId({UnitResolver, MemEcmpGroup})
-  ) u_count_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (head_valid[TableGroupCount]),
-      .head_seq      (head_seq[TableGroupCount]),
-      .head_addr     (head_addr[TableGroupCount]),
-      .head_data     (count_head_data),
-      .pop           (head_apply[TableGroupCount])
-  );
-
-  arl_tw_buffer #(
-      .Width  (ThresholdWordWidth),
-      .TableId({UnitResolver, MemEcmpThresholdLow})
-  ) u_threshold_low_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (head_valid[TableThresholdLow]),
-      .head_seq      (head_seq[TableThresholdLow]),
-      .head_addr     (head_addr[TableThresholdLow]),
-      .head_data     (threshold_low_head_data),
-      .pop           (head_apply[TableThresholdLow])
-  );
-
-  arl_tw_buffer #(
-      .Width  (ThresholdWordWidth),
-      .TableId({UnitResolver, MemEcmpThresholdHigh})
-  ) u_threshold_high_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (head_valid[TableThresholdHigh]),
-      .head_seq      (head_seq[TableThresholdHigh]),
-      .head_addr     (head_addr[TableThresholdHigh]),
-      .head_data     (threshold_high_head_data),
-      .pop           (head_apply[TableThresholdHigh])
-  );
-
-  arl_tw_buffer #(
-      .Width  (NextHopIndexWidth),
-      .TableId({UnitResolver, MemEcmpMember})
-  ) u_member_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cp_table_write(cp_table_write),
-      .head_valid    (head_valid[TableMember]),
-      .head_seq      (head_seq[TableMember]),
-      .head_addr     (head_addr[TableMember]),
-      .head_data     (member_head_data),
-      .pop           (head_apply[TableMember])
-  );
 
   arl_tw_buffer #(
       .Width  (NextHopWidth),
@@ -137,17 +64,18 @@ module arl_nh_resolver
       .clk           (clk),
       .rst_n         (rst_n),
       .cp_table_write(cp_table_write),
-      .head_valid    (head_valid[TableNextHop]),
-      .head_seq      (head_seq[TableNextHop]),
-      .head_addr     (head_addr[TableNextHop]),
+      .head_valid    (next_hop_head_valid),
+      .head_seq      (next_hop_head_seq),
+      .head_addr     (next_hop_head_addr),
       .head_data     (next_hop_head_data),
-      .pop           (head_apply[TableNextHop])
+      .pop           (next_hop_apply)
   );
 
   // Init clear of every table at once
   logic init_started_q;
   logic clear_start;
-  logic [TableCount-1:0] clear_done;
+  logic ecmp_clear_done;
+  logic next_hop_clear_done;
 
   assign clear_start = !init_started_q;
 
@@ -157,7 +85,7 @@ module arl_nh_resolver
       init_done <= 1'b0;
     end else begin
       init_started_q <= 1'b1;
-      init_done <= init_started_q && (&clear_done);
+      init_done <= init_started_q && ecmp_clear_done && next_hop_clear_done;
     end
   end
 
@@ -256,184 +184,47 @@ module arl_nh_resolver
     end
   end
 
-  // Scrub ports, at the access point of each table
-  logic [TableCount-1:0] scrub_read;
-  logic [TableCount-1:0] scrub_write;
-  logic [TableCount-1:0] scrub_access;
-  ecc_event_t [TableCount-1:0] table_scrub_event;
-  logic [EcmpGroupWidth-1:0] count_scrub_addr;
-  logic [EcmpGroupWidth-1:0] threshold_low_scrub_addr;
-  logic [EcmpGroupWidth-1:0] threshold_high_scrub_addr;
-  logic [MemberAddrWidth-1:0] member_scrub_addr;
-  logic [NextHopIndexWidth-1:0] next_hop_scrub_addr;
-  logic [CountCodeWidth-1:0] count_scrub_wdata;
-  logic [ThresholdCodeWidth-1:0] threshold_low_scrub_wdata;
-  logic [ThresholdCodeWidth-1:0] threshold_high_scrub_wdata;
-  logic [MemberCodeWidth-1:0] member_scrub_wdata;
-  logic [NextHopCodeWidth-1:0] next_hop_scrub_wdata;
-
-  assign scrub_access = scrub_read | scrub_write;
-
-  // Group read
+  // ECMP group and member tables
   logic table_write_s2;
-  logic [CountCodeWidth-1:0] count_wcode;
-  logic [ThresholdCodeWidth-1:0] threshold_low_wcode;
-  logic [ThresholdCodeWidth-1:0] threshold_high_wcode;
-  logic [CountCodeWidth-1:0] count_rcode_s3;
-  logic [ThresholdCodeWidth-1:0] threshold_low_rcode_s3;
-  logic [ThresholdCodeWidth-1:0] threshold_high_rcode_s3;
+  ecc_event_t ecmp_scrub_event;
+  logic [CountWidth-1:0] count_s3;
+  logic [ThresholdWordWidth-1:0] threshold_low_s3;
+  logic [ThresholdWordWidth-1:0] threshold_high_s3;
+  logic [2:0] group_corrected_s3;
+  logic [2:0] group_uncorrectable_s3;
+  work_t work_s5;
+  logic [MemberAddrWidth-1:0] member_addr_s5;
+  logic [NextHopIndexWidth-1:0] member_index_s6;
+  logic member_dec_corrected_s6;
+  logic member_dec_uncorrectable_s6;
 
   assign table_write_s2 = slot_s2.kind == SlotTableWrite;
-  assign head_apply[TableGroupCount] = table_write_s2 && head_valid[TableGroupCount]
-      && (head_seq[TableGroupCount] == slot_s2.seq);
-  assign head_apply[TableThresholdLow] = table_write_s2 && head_valid[TableThresholdLow]
-      && (head_seq[TableThresholdLow] == slot_s2.seq);
-  assign head_apply[TableThresholdHigh] = table_write_s2 && head_valid[TableThresholdHigh]
-      && (head_seq[TableThresholdHigh] == slot_s2.seq);
 
-  arl_secded_enc #(
-      .DataWidth(CountWidth)
-  ) u_count_enc (
-      .data(count_head_data),
-      .code(count_wcode)
-  );
-
-  arl_secded_enc #(
-      .DataWidth(ThresholdWordWidth)
-  ) u_threshold_low_enc (
-      .data(threshold_low_head_data),
-      .code(threshold_low_wcode)
-  );
-
-  arl_secded_enc #(
-      .DataWidth(ThresholdWordWidth)
-  ) u_threshold_high_enc (
-      .data(threshold_high_head_data),
-      .code(threshold_high_wcode)
-  );
-
-  // The held words need no owner check here, so their outputs stay open
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (CountWidth),
-      .Depth  (EcmpGroups),
-      .TableId({UnitResolver, MemEcmpGroup})
-  ) u_count_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (access_q[2]),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   (head_apply[TableGroupCount]),
-      .touch_addr    (head_addr[TableGroupCount][EcmpGroupWidth-1:0]),
-      .port_mem_read (scrub_read[TableGroupCount]),
-      .port_mem_write(scrub_write[TableGroupCount]),
-      .port_mem_addr (count_scrub_addr),
-      .port_mem_wdata(count_scrub_wdata),
-      .mem_port_rdata(count_rcode_s3),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (table_scrub_event[TableGroupCount])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  arl_sram_sp #(
-      .Width(CountCodeWidth),
-      .Depth(EcmpGroups)
-  ) u_count_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableGroupCount] || scrub_access[TableGroupCount]),
-      .write(head_apply[TableGroupCount] || scrub_write[TableGroupCount]),
-      .addr       (head_apply[TableGroupCount]
-          ? head_addr[TableGroupCount][EcmpGroupWidth-1:0]
-          : scrub_access[TableGroupCount] ? count_scrub_addr : work_s2.group),
-      .wdata(scrub_write[TableGroupCount] ? count_scrub_wdata : count_wcode),
-      .rdata(count_rcode_s3),
-      .clear_start(clear_start),
-      .clear_done(clear_done[TableGroupCount])
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (ThresholdWordWidth),
-      .Depth  (EcmpGroups),
-      .TableId({UnitResolver, MemEcmpThresholdLow})
-  ) u_threshold_low_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (access_q[2]),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   (head_apply[TableThresholdLow]),
-      .touch_addr    (head_addr[TableThresholdLow][EcmpGroupWidth-1:0]),
-      .port_mem_read (scrub_read[TableThresholdLow]),
-      .port_mem_write(scrub_write[TableThresholdLow]),
-      .port_mem_addr (threshold_low_scrub_addr),
-      .port_mem_wdata(threshold_low_scrub_wdata),
-      .mem_port_rdata(threshold_low_rcode_s3),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (table_scrub_event[TableThresholdLow])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  arl_sram_sp #(
-      .Width(ThresholdCodeWidth),
-      .Depth(EcmpGroups)
-  ) u_threshold_low_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableThresholdLow] || scrub_access[TableThresholdLow]),
-      .write(head_apply[TableThresholdLow] || scrub_write[TableThresholdLow]),
-      .addr       (head_apply[TableThresholdLow]
-          ? head_addr[TableThresholdLow][EcmpGroupWidth-1:0]
-          : scrub_access[TableThresholdLow] ? threshold_low_scrub_addr : work_s2.group),
-      .wdata(scrub_write[TableThresholdLow] ? threshold_low_scrub_wdata : threshold_low_wcode),
-      .rdata(threshold_low_rcode_s3),
-      .clear_start(clear_start),
-      .clear_done(clear_done[TableThresholdLow])
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (ThresholdWordWidth),
-      .Depth  (EcmpGroups),
-      .TableId({UnitResolver, MemEcmpThresholdHigh})
-  ) u_threshold_high_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (access_q[2]),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   (head_apply[TableThresholdHigh]),
-      .touch_addr    (head_addr[TableThresholdHigh][EcmpGroupWidth-1:0]),
-      .port_mem_read (scrub_read[TableThresholdHigh]),
-      .port_mem_write(scrub_write[TableThresholdHigh]),
-      .port_mem_addr (threshold_high_scrub_addr),
-      .port_mem_wdata(threshold_high_scrub_wdata),
-      .mem_port_rdata(threshold_high_rcode_s3),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (table_scrub_event[TableThresholdHigh])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  arl_sram_sp #(
-      .Width(ThresholdCodeWidth),
-      .Depth(EcmpGroups)
-  ) u_threshold_high_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(work_s2.ecmp || head_apply[TableThresholdHigh] || scrub_access[TableThresholdHigh]),
-      .write(head_apply[TableThresholdHigh] || scrub_write[TableThresholdHigh]),
-      .addr       (head_apply[TableThresholdHigh]
-          ? head_addr[TableThresholdHigh][EcmpGroupWidth-1:0]
-          : scrub_access[TableThresholdHigh] ? threshold_high_scrub_addr : work_s2.group),
-      .wdata(scrub_write[TableThresholdHigh] ? threshold_high_scrub_wdata : threshold_high_wcode),
-      .rdata(threshold_high_rcode_s3),
-      .clear_start(clear_start),
-      .clear_done(clear_done[TableThresholdHigh])
+  arl_ecmp_tables u_ecmp_tables (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cp_table_write             (cp_table_write),
+      .clear_start                (clear_start),
+      .clear_done                 (ecmp_clear_done),
+      .scrub_event                (ecmp_scrub_event),
+      .group_access_s2            (access_q[2]),
+      .group_read_s2              (work_s2.ecmp),
+      .group_s2                   (work_s2.group),
+      .group_write_slot_s2        (table_write_s2),
+      .group_write_seq_s2         (slot_s2.seq),
+      .count_s3                   (count_s3),
+      .threshold_low_s3           (threshold_low_s3),
+      .threshold_high_s3          (threshold_high_s3),
+      .group_corrected_s3         (group_corrected_s3),
+      .group_uncorrectable_s3     (group_uncorrectable_s3),
+      .member_access_s5           (access_q[5]),
+      .member_read_s5             (work_s5.ecmp),
+      .member_addr_s5             (member_addr_s5),
+      .member_write_slot_s5       (work_s5.kind == SlotTableWrite),
+      .member_write_seq_s5        (work_s5.seq),
+      .member_index_s6            (member_index_s6),
+      .member_dec_corrected_s6    (member_dec_corrected_s6),
+      .member_dec_uncorrectable_s6(member_dec_uncorrectable_s6)
   );
 
   work_t work_s3;
@@ -447,41 +238,9 @@ module arl_nh_resolver
   end
 
   // Group correction
-  logic [CountWidth-1:0] count_s3;
-  logic [ThresholdWordWidth-1:0] threshold_low_s3;
-  logic [ThresholdWordWidth-1:0] threshold_high_s3;
-  logic [2:0] group_corrected_s3;
-  logic [2:0] group_uncorrectable_s3;
   logic group_read_corrected_s3;
   logic group_read_uncorrectable_s3;
   work_t work_next_s3;
-
-  arl_secded_dec #(
-      .DataWidth(CountWidth)
-  ) u_count_dec (
-      .code         (count_rcode_s3),
-      .data         (count_s3),
-      .corrected    (group_corrected_s3[0]),
-      .uncorrectable(group_uncorrectable_s3[0])
-  );
-
-  arl_secded_dec #(
-      .DataWidth(ThresholdWordWidth)
-  ) u_threshold_low_dec (
-      .code         (threshold_low_rcode_s3),
-      .data         (threshold_low_s3),
-      .corrected    (group_corrected_s3[1]),
-      .uncorrectable(group_uncorrectable_s3[1])
-  );
-
-  arl_secded_dec #(
-      .DataWidth(ThresholdWordWidth)
-  ) u_threshold_high_dec (
-      .code         (threshold_high_rcode_s3),
-      .data         (threshold_high_s3),
-      .corrected    (group_corrected_s3[2]),
-      .uncorrectable(group_uncorrectable_s3[2])
-  );
 
   assign group_read_corrected_s3 = work_s3.ecmp && (|group_corrected_s3);
   assign group_read_uncorrectable_s3 = work_s3.ecmp && (|group_uncorrectable_s3);
@@ -535,7 +294,6 @@ module arl_nh_resolver
     end
   end
 
-  work_t work_s5;
   logic [CompareCount-1:0] hash_ge_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -552,11 +310,8 @@ module arl_nh_resolver
     end
   end
 
-  // Member read
+  // Member select
   logic [EcmpMemberWidth-1:0] member_s5;
-  logic [MemberAddrWidth-1:0] member_addr_s5;
-  logic [MemberCodeWidth-1:0] member_wcode;
-  logic [MemberCodeWidth-1:0] member_rcode_s6;
 
   always_comb begin
     member_s5 = '0;
@@ -566,55 +321,6 @@ module arl_nh_resolver
   end
 
   assign member_addr_s5 = {work_s5.group, member_s5};
-  assign head_apply[TableMember] = (work_s5.kind == SlotTableWrite) && head_valid[TableMember]
-      && (head_seq[TableMember] == work_s5.seq);
-
-  arl_secded_enc #(
-      .DataWidth(NextHopIndexWidth)
-  ) u_member_enc (
-      .data(member_head_data),
-      .code(member_wcode)
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  arl_scrub_port #(
-      .Width  (NextHopIndexWidth),
-      .Depth  (MemberEntries),
-      .TableId({UnitResolver, MemEcmpMember})
-  ) u_member_scrub (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access        (access_q[5]),
-      .read_allowed  (1'b1),
-      .write_allowed (1'b1),
-      .touch_valid   (head_apply[TableMember]),
-      .touch_addr    (head_addr[TableMember][MemberAddrWidth-1:0]),
-      .port_mem_read (scrub_read[TableMember]),
-      .port_mem_write(scrub_write[TableMember]),
-      .port_mem_addr (member_scrub_addr),
-      .port_mem_wdata(member_scrub_wdata),
-      .mem_port_rdata(member_rcode_s6),
-      .held_valid    (),
-      .held_addr     (),
-      .scrub_event   (table_scrub_event[TableMember])
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  arl_sram_sp #(
-      .Width(MemberCodeWidth),
-      .Depth(MemberEntries)
-  ) u_member_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(work_s5.ecmp || head_apply[TableMember] || scrub_access[TableMember]),
-      .write(head_apply[TableMember] || scrub_write[TableMember]),
-      .addr(head_apply[TableMember] ? head_addr[TableMember][MemberAddrWidth-1:0]
-          : scrub_access[TableMember] ? member_scrub_addr : member_addr_s5),
-      .wdata(scrub_write[TableMember] ? member_scrub_wdata : member_wcode),
-      .rdata(member_rcode_s6),
-      .clear_start(clear_start),
-      .clear_done(clear_done[TableMember])
-  );
 
   work_t work_s6;
   logic [MemberAddrWidth-1:0] member_addr_s6;
@@ -634,21 +340,9 @@ module arl_nh_resolver
   end
 
   // Member correction
-  logic [NextHopIndexWidth-1:0] member_index_s6;
-  logic member_dec_corrected_s6;
-  logic member_dec_uncorrectable_s6;
   logic member_corrected_s6;
   logic member_uncorrectable_s6;
   work_t work_next_s6;
-
-  arl_secded_dec #(
-      .DataWidth(NextHopIndexWidth)
-  ) u_member_dec (
-      .code         (member_rcode_s6),
-      .data         (member_index_s6),
-      .corrected    (member_dec_corrected_s6),
-      .uncorrectable(member_dec_uncorrectable_s6)
-  );
 
   assign member_corrected_s6 = work_s6.ecmp && member_dec_corrected_s6;
   assign member_uncorrectable_s6 = work_s6.ecmp && member_dec_uncorrectable_s6;
@@ -675,11 +369,18 @@ module arl_nh_resolver
   end
 
   // Next-hop read
+  logic next_hop_scrub_read;
+  logic next_hop_scrub_write;
+  logic next_hop_scrub_access;
+  ecc_event_t next_hop_scrub_event;
+  logic [NextHopIndexWidth-1:0] next_hop_scrub_addr;
+  logic [NextHopCodeWidth-1:0] next_hop_scrub_wdata;
   logic [NextHopCodeWidth-1:0] next_hop_wcode;
   logic [NextHopCodeWidth-1:0] next_hop_rcode_s8;
 
-  assign head_apply[TableNextHop] = (work_s7.kind == SlotTableWrite) && head_valid[TableNextHop]
-      && (head_seq[TableNextHop] == work_s7.seq);
+  assign next_hop_scrub_access = next_hop_scrub_read || next_hop_scrub_write;
+  assign next_hop_apply = (work_s7.kind == SlotTableWrite) && next_hop_head_valid
+      && (next_hop_head_seq == work_s7.seq);
 
   arl_secded_enc #(
       .DataWidth(NextHopWidth)
@@ -688,6 +389,7 @@ module arl_nh_resolver
       .code(next_hop_wcode)
   );
 
+  // The held word needs no owner check here, so its outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
   arl_scrub_port #(
       .Width  (NextHopWidth),
@@ -699,16 +401,16 @@ module arl_nh_resolver
       .access        (access_q[7]),
       .read_allowed  (1'b1),
       .write_allowed (1'b1),
-      .touch_valid   (head_apply[TableNextHop]),
-      .touch_addr    (head_addr[TableNextHop][NextHopIndexWidth-1:0]),
-      .port_mem_read (scrub_read[TableNextHop]),
-      .port_mem_write(scrub_write[TableNextHop]),
+      .touch_valid   (next_hop_apply),
+      .touch_addr    (next_hop_head_addr[NextHopIndexWidth-1:0]),
+      .port_mem_read (next_hop_scrub_read),
+      .port_mem_write(next_hop_scrub_write),
       .port_mem_addr (next_hop_scrub_addr),
       .port_mem_wdata(next_hop_scrub_wdata),
       .mem_port_rdata(next_hop_rcode_s8),
       .held_valid    (),
       .held_addr     (),
-      .scrub_event   (table_scrub_event[TableNextHop])
+      .scrub_event   (next_hop_scrub_event)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -718,15 +420,15 @@ module arl_nh_resolver
   ) u_next_hop_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .req(work_s7.next_hop_read || head_apply[TableNextHop] || scrub_access[TableNextHop]),
-      .write(head_apply[TableNextHop] || scrub_write[TableNextHop]),
-      .addr       (head_apply[TableNextHop]
-          ? head_addr[TableNextHop][NextHopIndexWidth-1:0]
-          : scrub_access[TableNextHop] ? next_hop_scrub_addr : work_s7.next_hop_index),
-      .wdata(scrub_write[TableNextHop] ? next_hop_scrub_wdata : next_hop_wcode),
+      .req(work_s7.next_hop_read || next_hop_apply || next_hop_scrub_access),
+      .write(next_hop_apply || next_hop_scrub_write),
+      .addr       (next_hop_apply
+          ? next_hop_head_addr[NextHopIndexWidth-1:0]
+          : next_hop_scrub_access ? next_hop_scrub_addr : work_s7.next_hop_index),
+      .wdata(next_hop_scrub_write ? next_hop_scrub_wdata : next_hop_wcode),
       .rdata(next_hop_rcode_s8),
       .clear_start(clear_start),
-      .clear_done(clear_done[TableNextHop])
+      .clear_done(next_hop_clear_done)
   );
 
   // The last stage no longer needs the hash, group or index, and synthesis drops those flops
@@ -839,12 +541,6 @@ module arl_nh_resolver
     end
   end
 
-  assign scrub_event = ecc_event_merge(
-      ecc_event_merge(
-          ecc_event_merge(table_scrub_event[TableGroupCount], table_scrub_event[TableThresholdLow]),
-          ecc_event_merge(table_scrub_event[TableThresholdHigh], table_scrub_event[TableMember])
-      ),
-      table_scrub_event[TableNextHop]
-  );
+  assign scrub_event = ecc_event_merge(ecmp_scrub_event, next_hop_scrub_event);
 
 endmodule
