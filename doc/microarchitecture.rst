@@ -173,8 +173,9 @@ Module                       Contents
 ``arl_nh_resolver``          Final action merge, threshold compare, next-hop table, and the
                              ECMP group and member tables (``arl_ecmp_tables``)
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
-``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
-                             checks, bulk load and commit (``arl_cmd_exec``), releases
+``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode
+                             and checks (``arl_cmd_decode``), bulk load and commit
+                             (``arl_cmd_exec``), releases
                              (``arl_cmd_release``), completions and block reports
                              (``arl_cmd_complete``)
 ``arl_update_walker``        Walker head: bounds, token pair, verdict, write pair

@@ -113,117 +113,24 @@ module arl_cmd_exec
 
 
 
-  // Table depth check shared by bulk-load entries and commit targets
-  function automatic logic table_address_ok(input table_id_t id,
-                                            input logic [TableWriteAddrWidth-1:0] addr);
-    logic ok;
-    int unsigned depth;
-    depth = 0;
-    if (id.unit == UnitFrontEnd) begin
-      if (id.mem == MemRoot) depth = RootEntries;
-    end else if ((id.unit >= UnitFixedFirst) && (id.unit < UnitFixedFirst + 4'(FixedLevels))) begin
-      for (int level = 0; level < FixedLevels; level++) begin
-        if (id.unit == UnitFixedFirst + 4'(level)) begin
-          if ((id.mem == MemNode) || (id.mem == MemLength) || (id.mem == MemPointer)) begin
-            depth = FixedNodeDepth[level];
-          end else if (id.mem == MemAction) begin
-            depth = FixedActionDepth[level];
-          end
-        end
-      end
-    end else if (id.unit == UnitSpare) begin
-      case (id.mem)
-        MemSpareNode:   depth = SpareNodes;
-        MemSpareAction: depth = SpareNodes * SpareBlockNodes;
-        MemSpareOwner:  depth = SparePages;
-        default:        depth = 0;
-      endcase
-    end else if (id.unit == UnitResolver) begin
-      case (id.mem)
-        MemEcmpGroup, MemEcmpThresholdLow, MemEcmpThresholdHigh: depth = EcmpGroups;
-        MemEcmpMember: depth = EcmpGroups * EcmpMaxMembers;
-        MemNextHop: depth = NextHops;
-        default: depth = 0;
-      endcase
-    end
-    ok = ({8'd0, addr} < depth);
-    return ok;
-  endfunction
-
-  // Ring entry fields
-  logic [              7:0] cmd_opcode;
-  logic [              7:0] cmd_flags;
-  logic                     cmd_family;
-  logic [              7:0] cmd_prefix_len;
-  logic [HostAddrWidth-1:0] cmd_list_addr;
-  logic [             31:0] cmd_count;
-  logic [HostAddrWidth-1:0] cmd_release_addr;
-  logic [             15:0] cmd_release_count;
-
-  assign cmd_opcode        = ring_entry_data[7:0];
-  assign cmd_flags         = ring_entry_data[15:8];
-  assign cmd_family        = ring_entry_data[31];
-  assign cmd_prefix_len    = ring_entry_data[39:32];
-  assign cmd_list_addr     = ring_entry_data[319:256];
-  assign cmd_count         = ring_entry_data[351:320];
-  assign cmd_release_addr  = ring_entry_data[447:384];
-  assign cmd_release_count = ring_entry_data[463:448];
-
-  // Command checks
-  logic cmd_update;
-  logic cmd_skips_on_failure;
-  logic cmd_update_bad;
-  logic cmd_bulk_bad;
-  logic cmd_commit_bad;
-  logic cmd_bad;
-  logic cmd_release_only;
-
-  assign cmd_update = (cmd_opcode == OpAdd) || (cmd_opcode == OpDelete);
-
-  // A failed fence or unknown opcode changed nothing that later commands could rely on
-  assign cmd_skips_on_failure = cmd_update || (cmd_opcode == OpBulkLoad) || (cmd_opcode == OpCommit);
-  assign cmd_update_bad = cmd_prefix_len > (cmd_family ? 8'd128 : 8'd32);
-  assign cmd_bulk_bad = (cmd_count == '0) || (cmd_count > MaxBulkEntries)
-      || (cmd_list_addr[HostBeatShift-1:0] != '0);
-  assign cmd_release_only = cmd_flags[FlagReleaseOnly] && (cmd_count == '0);
-  assign cmd_commit_bad = (cmd_count > MaxCommitTargets)
-      || ((cmd_count == '0) && !cmd_flags[FlagReleaseOnly])
-      || ((cmd_count != '0) && (cmd_list_addr[HostBeatShift-1:0] != '0))
-      || (32'(cmd_release_count) > MaxReleaseEntries)
-      || ((cmd_release_count != '0) && (cmd_release_addr[HostBeatShift-1:0] != '0));
-
-  always_comb begin
-    case (cmd_opcode)
-      OpAdd, OpDelete: cmd_bad = cmd_update_bad;
-      OpBulkLoad:      cmd_bad = cmd_bulk_bad;
-      OpCommit:        cmd_bad = cmd_commit_bad;
-      OpFence:         cmd_bad = 1'b0;
-      default:         cmd_bad = 1'b1;
-    endcase
-  end
-
-  // List entry fields
-  table_id_t                           list_table_id;
-  logic      [TableWriteAddrWidth-1:0] list_addr;
-  logic                                list_entry_ok;
-  logic      [     SparePageWidth-1:0] list_page;
-  logic                                list_entry_pool;
-
-  assign list_table_id = list_entry_data[7:0];
-  assign list_addr     = list_entry_data[55:32];
-  assign list_entry_ok = table_address_ok(list_table_id, list_addr) && !list_entry_pool;
-
-  // Spare pages below the pool size are the allocator's, so a bulk load may not write them
-  always_comb begin
-    case (list_table_id.mem)
-      MemSpareNode:   list_page = list_addr[SpareNodeWidth-1-:SparePageWidth];
-      MemSpareAction: list_page = list_addr[SpareActionAddrWidth-1-:SparePageWidth];
-      default:        list_page = list_addr[SparePageWidth-1:0];
-    endcase
-  end
-
-  assign list_entry_pool = (list_table_id.unit == UnitSpare)
-      && ({1'b0, list_page} < regs_pool_size);
+  // Ring entry, list entry and commit target decode
+  logic        [                    7:0] cmd_opcode;
+  logic        [      HostAddrWidth-1:0] cmd_list_addr;
+  logic        [                   31:0] cmd_count;
+  logic        [      HostAddrWidth-1:0] cmd_release_addr;
+  logic        [                   15:0] cmd_release_count;
+  logic                                  cmd_update;
+  logic                                  cmd_skips_on_failure;
+  logic                                  cmd_bad;
+  logic                                  cmd_release_only;
+  table_id_t                             list_table_id;
+  logic        [TableWriteAddrWidth-1:0] list_addr;
+  logic                                  list_entry_ok;
+  logic                                  targets_arrived;
+  logic                                  targets_error;
+  logic                                  targets_ok;
+  logic        [                    1:0] targets_resp;
+  logic        [      HostAddrWidth-1:0] targets_error_addr;
 
   // Registers
   state_e                                state_q;
@@ -259,83 +166,38 @@ module arl_cmd_exec
   assign outstanding = grant_count_q - done_count_q;
   assign budget_free = (outstanding < SlotCountWidth'(budget));
 
-  // Add and delete for the walker
-  always_comb begin
-    cp_walker_command.op = (cmd_opcode == OpDelete) ? WalkDelete
-        : (cmd_flags[0] ? WalkReplace : WalkAdd);
-    cp_walker_command.seq = cons_q;
-    cp_walker_command.vrf = ring_entry_data[27:16];
-    cp_walker_command.family = cmd_family;
-    cp_walker_command.address = ring_entry_data[191:64];
-    cp_walker_command.length = cmd_prefix_len;
-    cp_walker_command.action = ring_entry_data[211:192];
-    cp_walker_command.replacement_valid = cmd_flags[1];
-    cp_walker_command.replacement_length = ring_entry_data[47:40];
-    cp_walker_command.replacement_action = ring_entry_data[243:224];
-  end
-
-  // Commit target check over the first target_count entries of the list queue
-  logic [MaxCommitTargets-1:0] target_present;
-  logic                        targets_arrived;
-  logic                        targets_error;
-  logic                        targets_ok;
-  logic [                 1:0] targets_resp;
-  logic [   HostAddrWidth-1:0] targets_error_addr;
-
-  always_comb begin
-    table_id_t id[MaxCommitTargets];
-    logic [TableWriteAddrWidth-1:0] addr[MaxCommitTargets];
-    logic fixed_ok;
-    logic group_ok;
-    for (int i = 0; i < MaxCommitTargets; i++) begin
-      id[i] = list_peek_header[i][7:0];
-      addr[i] = list_peek_header[i][55:32];
-      target_present[i] = (i < int'(target_count_q)) && (i < int'(list_entry_count));
-    end
-    targets_arrived = (int'(list_entry_count) >= int'(target_count_q));
-    targets_error = |(target_present & list_peek_error);
-    targets_resp = '0;
-    targets_error_addr = '0;
-    for (int i = MaxCommitTargets - 1; i >= 0; i--) begin
-      if (target_present[i] && list_peek_error[i]) begin
-        targets_resp = list_peek_resp[i];
-        targets_error_addr = list_peek_error_addr[i];
-      end
-    end
-
-    // One fixed level's node, length and pointer words at one address, each at most once
-    fixed_ok = (id[0].unit >= UnitFixedFirst) && (id[0].unit < UnitFixedFirst + 4'(FixedLevels))
-        && table_address_ok(id[0], addr[0]);
-    for (int i = 0; i < MaxCommitTargets; i++) begin
-      if (i < int'(target_count_q)) begin
-        if ((id[i].unit != id[0].unit) || (addr[i] != addr[0])) fixed_ok = 1'b0;
-        if ((id[i].mem != MemNode) && (id[i].mem != MemLength) && (id[i].mem != MemPointer)) begin
-          fixed_ok = 1'b0;
-        end
-        for (int j = 0; j < i; j++) begin
-          if (id[j].mem == id[i].mem) fixed_ok = 1'b0;
-        end
-      end
-    end
-
-    // One ECMP group's member count and threshold words at one address, each at most once
-    group_ok = (id[0].unit == UnitResolver) && table_address_ok(id[0], addr[0]);
-    for (int i = 0; i < MaxCommitTargets; i++) begin
-      if (int'(target_count_q) > i) begin
-        if ((id[i].unit != UnitResolver) || (addr[i] != addr[0])) group_ok = 1'b0;
-        if (!(id[i].mem inside {MemEcmpGroup, MemEcmpThresholdLow, MemEcmpThresholdHigh})) begin
-          group_ok = 1'b0;
-        end
-        for (int j = 0; j < i; j++) begin
-          if (id[j].mem == id[i].mem) group_ok = 1'b0;
-        end
-      end
-    end
-
-    targets_ok = fixed_ok || group_ok
-        || ((target_count_q == 2'd1) && (id[0].unit == UnitFrontEnd) && (id[0].mem == MemRoot)
-            && table_address_ok(id[0], addr[0]));
-  end
+  arl_cmd_decode #(
+      .ListDepth(ListDepth)
+  ) u_decode (
+      .ring_entry_data     (ring_entry_data),
+      .cons_q              (cons_q),
+      .cmd_opcode          (cmd_opcode),
+      .cmd_list_addr       (cmd_list_addr),
+      .cmd_count           (cmd_count),
+      .cmd_release_addr    (cmd_release_addr),
+      .cmd_release_count   (cmd_release_count),
+      .cmd_update          (cmd_update),
+      .cmd_skips_on_failure(cmd_skips_on_failure),
+      .cmd_bad             (cmd_bad),
+      .cmd_release_only    (cmd_release_only),
+      .cp_walker_command   (cp_walker_command),
+      .list_entry_data     (list_entry_data),
+      .regs_pool_size      (regs_pool_size),
+      .list_table_id       (list_table_id),
+      .list_addr           (list_addr),
+      .list_entry_ok       (list_entry_ok),
+      .target_count_q      (target_count_q),
+      .list_entry_count    (list_entry_count),
+      .list_peek_header    (list_peek_header),
+      .list_peek_error     (list_peek_error),
+      .list_peek_resp      (list_peek_resp),
+      .list_peek_error_addr(list_peek_error_addr),
+      .targets_arrived     (targets_arrived),
+      .targets_error       (targets_error),
+      .targets_ok          (targets_ok),
+      .targets_resp        (targets_resp),
+      .targets_error_addr  (targets_error_addr)
+  );
 
   // Release list state
   logic         release_malformed;
@@ -710,7 +572,7 @@ module arl_cmd_exec
   assign exec_cmd_cons = cons_q;
   assign exec_error = error_q;
 
-  // Entry fields that only later commands or other units use
+  // Configuration fields that other units use
   logic unused_ok;
   assign unused_ok = ^{
     regs_cp_config.cmd_base[5:0],
@@ -718,21 +580,7 @@ module arl_cmd_exec
     regs_cp_config.cpl_base,
     regs_cp_config.cpl_size,
     regs_cp_config.cpl_cons,
-    resolver_cp_tw_done_seq,
-    cmd_flags,
-    cmd_release_addr[HostAddrWidth-1:HostBeatShift],
-    ring_entry_data[CommandWidth-1:464],
-    ring_entry_data[383:352],
-    ring_entry_data[255:40],
-    ring_entry_data[30:16],
-    list_entry_data[HostDataWidth-1:56],
-    list_entry_data[31:8],
-    list_peek_header[0][HostDataWidth-1:56],
-    list_peek_header[1][HostDataWidth-1:56],
-    list_peek_header[2][HostDataWidth-1:56],
-    list_peek_header[0][31:8],
-    list_peek_header[1][31:8],
-    list_peek_header[2][31:8]
+    resolver_cp_tw_done_seq
   };
 
 endmodule

@@ -40,6 +40,7 @@ rtl/arl_vrf_stats.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_release.sv
+rtl/arl_cmd_decode.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv

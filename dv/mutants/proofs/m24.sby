@@ -13,7 +13,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_stats_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_release.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_error_log.sv arl_regs.sv mutant.sv miter.sv
+read_slang --top arl_miter arl_pkg.sv arl_ctrl_pkg.sv arl_walk_pkg.sv arl_stats_pkg.sv arl_axi_manager.sv arl_cmd_fetch.sv arl_cmd_release.sv arl_cmd_decode.sv arl_cmd_exec.sv arl_cmd_complete.sv arl_cmd_proc.sv arl_error_log.sv arl_regs.sv mutant.sv miter.sv
 prep -top arl_miter
 
 [files]
@@ -24,6 +24,7 @@ rtl/arl_stats_pkg.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_release.sv
+rtl/arl_cmd_decode.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
