@@ -21,6 +21,7 @@ rtl/arl_tw_buffer.sv
 rtl/arl_slot_scheduler.sv
 rtl/arl_key_front_end.sv
 rtl/arl_fixed_pe.sv
+rtl/arl_level_write.sv
 rtl/arl_level_mem.sv
 rtl/arl_walk_stage_leaf.sv
 rtl/arl_walk_stage.sv
@@ -32,12 +33,14 @@ rtl/arl_spare_mem.sv
 rtl/arl_spare_node_edit.sv
 rtl/arl_spare_walk.sv
 rtl/arl_spare_level.sv
+rtl/arl_ecmp_tables.sv
 rtl/arl_nh_resolver.sv
 rtl/arl_result_fifo.sv
 rtl/arl_vrf_stats.sv
 rtl/arl_axi_manager.sv
 rtl/arl_cmd_fetch.sv
 rtl/arl_cmd_release.sv
+rtl/arl_cmd_decode.sv
 rtl/arl_cmd_exec.sv
 rtl/arl_cmd_complete.sv
 rtl/arl_cmd_proc.sv
