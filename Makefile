@@ -27,9 +27,12 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-# Extra build flags and run arguments of a unit testbench, set by the coverage run
-UNIT_EXTRA_FLAGS ?=
-UNIT_EXTRA_RUN ?=
+# COVERAGE=1 builds with line and cover-property counters and writes one data file per run.
+# The testbench files are left out of the points, and the checkers keep their cover properties.
+COVERAGE ?=
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_off.vlt
+UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
+UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
 .PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth formal
 
@@ -43,12 +46,18 @@ elab:
 	@mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
-# Every unit testbench and every top-level test
+# Every unit testbench and every top-level test; with COVERAGE=1 on instrumented builds in
+# $(BUILD)/coverage, which is what CI runs
 test:
 	@mkdir -p $(BUILD)
+ifeq ($(COVERAGE),)
 	BUILD=$(BUILD) SEED=$(SEED) dv/run_tests.sh
+else
+	BUILD=$(BUILD) SEED=$(SEED) dv/coverage.sh runs
+endif
 
-# Line, branch and cover-property coverage of the same runs as make test, in its own folder
+# Line, branch and cover-property coverage of the make test COVERAGE=1 runs, which are made
+# first unless they all finished after the last change to a source
 coverage:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) SEED=$(SEED) dv/coverage.sh

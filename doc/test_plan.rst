@@ -2,13 +2,15 @@ Test plan cover points
 ======================
 
 The unit and top-level tests check results against models. Coverage tells us
-which parts of the RTL those tests reached. ``make coverage`` builds every
-testbench of ``make test`` again with Verilator's line and user coverage, runs
-the same tests with the same seed, merges the data of all runs and reports the
-points of ``rtl/*.sv`` per file and in all. Testbench code, models and
-checkers are not counted. The run writes its results to ``build/coverage``:
-``merged.dat``, the annotated sources in ``annotated/`` and the list of points
-that no test reached in ``uncovered.txt``.
+which parts of the RTL those tests reached. ``make test COVERAGE=1`` builds
+every testbench of ``make test`` with Verilator's line and user coverage and
+runs the same tests with the same seed, and CI runs the tests only in this
+form. ``make coverage`` then merges the data of all runs and reports the points
+of ``rtl/*.sv`` per file and in all. It makes the runs itself first unless a
+complete set of them was run on the same sources with the same seed. Testbench
+code, models and checkers are not counted. The results are written to
+``build/coverage``: ``merged.dat``, the annotated sources in ``annotated/`` and
+the list of points that no test reached in ``uncovered.txt``.
 
 Points
 ------
@@ -22,9 +24,9 @@ at zero, so the five points of ``ecc_event_of``, ``ecc_event_merge`` and
 ``access_slot_of`` in ``arl_pkg.sv`` stay in the figure as misses although
 every test runs them.
 
-The top-level testbench is built at -O1 with its slow path at -O0 instead of
-the -O2 of ``make test``, because the counters make the generated C++ far
-slower to compile. The tests and seeds are the same.
+The top-level testbench is built with its slow path at -O0 instead of the -O1
+of ``make test``, because the counters make the generated C++ far slower to
+compile. The tests and seeds are the same.
 
 .. list-table::
    :header-rows: 1
@@ -47,9 +49,9 @@ slower to compile. The tests and seeds are the same.
 
 The target fails when line or branch coverage over ``rtl/*.sv`` is below
 90 %, when a cover point of the table below is never hit, or when a build, a
-run, the merge or the report fails or gives no figure. A test that fails in
-``make test`` fails the coverage run too, unless ``dv/known_failures.txt``
-lists it, and its data is still required.
+run, the merge or the report fails or gives no figure. A test that fails
+fails the coverage run too, unless ``dv/known_failures.txt`` lists it, and its
+data is still required.
 
 Exclusions
 ----------

@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
-# Coverage of the make test runs: line and branch points of rtl/*.sv and the test plan's cover points
+# Coverage of the test runs: line and branch points of rtl/*.sv and the test plan's cover points.
+# "dv/coverage.sh runs" runs every test on instrumented builds and prints the tally of make test.
+# Without an argument the report is made from those runs, which are made first unless a complete
+# set of them was run with the same seed on the same sources.
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}/coverage
@@ -7,31 +10,55 @@ seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
 unit_limit=${UNIT_TIMEOUT:-3600}
 exclusions=dv/coverage_exclusions.txt
-mkdir -p "$build/results"
-rm -rf "$build"/results/* "$build"/*.dat "$build/annotated"
+mode=${1:-report}
 start=$SECONDS
 
-# Points are counted in rtl/ only, and the checkers keep their cover properties, so only the
-# testbench code is left out of the build
-vlt=$build/testbench_off.vlt
-printf '%s\n' '`verilator_config' 'coverage_off -file "dv/tb/*"' 'coverage_off -file "dv/unit/*"' >"$vlt"
-flags="--coverage-line --coverage-user $vlt"
+# The tests of make test on builds with counters, one data file per test. With the counters the
+# -O2 build of the top-level testbench had not finished after 75 minutes on a loaded machine,
+# while -O1 with the slow path at -O0 builds in about 6 minutes there.
+sources() {
+  echo "seed $seed"
+  find rtl dv Makefile -name __pycache__ -prune -o -type f -print0 | LC_ALL=C sort -z | xargs -0 sha1sum |
+    sha1sum
+}
 
-# The runs of make test on instrumented builds, with one data file per test. With the counters
-# the -O2 build of make test had not finished after 75 minutes on a loaded machine, while -O1 with
-# the slow path at -O0 builds in about 6 minutes there. The tally of the runs is checked below.
-COVERAGE=1 EXTRA_FLAGS="$flags -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" \
-  UNIT_COVERAGE_FLAGS="$flags" BUILD=$build SEED=$seed JOBS=$jobs UNIT_TIMEOUT=$unit_limit \
-  dv/run_tests.sh >"$build/runs.log" 2>&1
-units=$(ls dv/unit)
-echo "PHASE runs $((SECONDS - start)) s"
+make_runs() {
+  mkdir -p "$build/results"
+  rm -rf "$build"/results/* "$build"/*.dat "$build/annotated" "$build/runs.done"
+  sources >"$build/runs.started"
+  COVERAGE=1 EXTRA_FLAGS="--coverage-line --coverage-user dv/coverage_off.vlt \
+-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0" \
+    BUILD=$build SEED=$seed JOBS=$jobs UNIT_TIMEOUT=$unit_limit dv/run_tests.sh | tee "$build/runs.log"
+  local verdict=${PIPESTATUS[0]}
+  cp "$build/runs.started" "$build/runs.done"
+  return "$verdict"
+}
+
+case $mode in
+  runs)
+    make_runs
+    exit
+    ;;
+  report)
+    if [ -f "$build/runs.done" ] && [ "$(cat "$build/runs.done")" = "$(sources)" ]; then
+      echo "reusing the coverage runs of $(date -r "$build/runs.done"): $(tail -1 "$build/runs.log")"
+    else
+      make_runs >/dev/null
+      echo "PHASE runs $((SECONDS - start)) s"
+    fi
+    ;;
+  *)
+    echo "usage: dv/coverage.sh [runs]"
+    exit 1
+    ;;
+esac
 
 # Every run must pass and leave its data file; tests in dv/known_failures.txt may fail but
 # still need their data
 failed=0
 dats=()
 [ -f "$build/results/top_runner.done" ] || { echo "FAIL top-level runner, see $build/top.out"; failed=1; }
-for unit in $units; do
+for unit in $(ls dv/unit); do
   [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
 done
 for status in "$build"/results/*.status; do

@@ -6,10 +6,9 @@ build=${BUILD:-build}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
 unit_limit=${UNIT_TIMEOUT:-3600}
-# make coverage runs the same tests through this script: it sets COVERAGE and EXTRA_FLAGS for the
-# top-level build (read by dv/tb/run_top.sh) and UNIT_COVERAGE_FLAGS for the unit builds, and
-# every run then writes its data file into the build folder
-unit_flags=${UNIT_COVERAGE_FLAGS:-}
+# dv/coverage.sh runs the same tests through this script with COVERAGE set, which the unit builds
+# and dv/tb/run_top.sh read, and every run then writes its data file into the build folder
+coverage=${COVERAGE:-}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
 
@@ -24,12 +23,10 @@ fi
 # largest builds start first. Each build compiles on one core, and the compiler cache keeps
 # their objects for the mutant runs.
 run_unit() {
-  local unit=$1 build=$2 seed=$3 limit=$4 flags=${5:-}
+  local unit=$1 build=$2 seed=$3 limit=$4 coverage=${5:-}
   local rc
   timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$build" SEED="$seed" \
-    UNIT_JOBS=1 UNIT_EXTRA_FLAGS="$flags" \
-    UNIT_EXTRA_RUN="${flags:++verilator+coverage+file+$build/unit_$unit.dat}" \
-    >"$build/results/unit_$unit.out" 2>&1
+    UNIT_JOBS=1 COVERAGE="$coverage" >"$build/results/unit_$unit.out" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
     echo pass >"$build/results/unit_$unit.status"
@@ -49,7 +46,7 @@ first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
   for unit in $units; do
     [[ " $first " == *" $unit "* ]] || echo "$unit"
   done
-} | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"' "'"$unit_flags"'"'
+} | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"' "'"$coverage"'"'
 
 if [ -n "$top_pid" ]; then
   wait "$top_pid"

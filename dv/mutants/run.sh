@@ -42,13 +42,14 @@ if [ -z "$selected" ]; then
   echo "no mutants for: $*"
   exit 1
 fi
-rm -f "$out"/*.status
+rm -f "$out"/*.status "$out"/*.coverage
 
-# One unit test in one tree; prints killed, survived or no-kill
+# One unit test in one tree, with coverage counters when the third argument is 1; prints killed,
+# survived or no-kill
 run_test() {
-  local tree=$1 test=$2 log=$3
+  local tree=$1 test=$2 coverage=$3 log=$4
   timeout --kill-after=30 "$limit" make -C "$tree" -s unit U="$test" BUILD=build SEED="$seed" \
-    UNIT_JOBS=1 >"$log" 2>&1
+    UNIT_JOBS=1 COVERAGE="${coverage#0}" >"$log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     echo "no-kill (time-out)"
@@ -59,24 +60,34 @@ run_test() {
   else
     echo killed
   fi
-  rm -rf "$tree/build/unit_$test"
+  rm -rf "$tree/build/unit_$test" "$tree/build/unit_$test.dat"
 }
 
-# A passing unmutated run reads as survived. A pass of the unit in make test stands in for it
-# when it is newer than every source the unit reads; anything else is run again here.
+# A passing unmutated run reads as survived. A pass of the unit in make test, or in its coverage
+# form, stands in for it when it is newer than every source the unit reads; anything else is run
+# again here. The mutants of the unit then build with the flags of that run, whose objects are in
+# the cache. CI runs the tests only on coverage builds, and a coverage build of a mutant that hits
+# the cache is faster than a cold plain one.
 run_baseline() {
   local test=$1 tree=$out/base_$1
-  local result=$build/results/unit_$test.status
-  if [ -f "$result" ] && grep -qx pass "$result" &&
-    [ -z "$(find rtl dv/unit/"$test" dv/checkers Makefile -newer "$result" -print -quit)" ]; then
-    echo survived >"$out/base_$test.status"
-    cp "$build/results/unit_$test.out" "$out/base_$test.log"
-    return
-  fi
+  local coverage result
+  for coverage in 0 1; do
+    result=$build/results/unit_$test.status
+    [ "$coverage" = 1 ] && result=$build/coverage/results/unit_$test.status
+    if [ -f "$result" ] && grep -qx pass "$result" &&
+      [ -z "$(find rtl dv/unit/"$test" dv/checkers dv/coverage_off.vlt Makefile -newer "$result" \
+        -print -quit)" ]; then
+      echo survived >"$out/base_$test.status"
+      echo "$coverage" >"$out/base_$test.coverage"
+      cp "${result%.status}.out" "$out/base_$test.log"
+      return
+    fi
+  done
   rm -rf "$tree"
   mkdir -p "$tree"
   cp -r rtl dv Makefile "$tree"/
-  limit=$base_limit run_test "$tree" "$test" "$out/base_$test.log" >"$out/base_$test.status"
+  echo 0 >"$out/base_$test.coverage"
+  limit=$base_limit run_test "$tree" "$test" 0 "$out/base_$test.log" >"$out/base_$test.status"
 }
 
 # Equivalence proof of one survivor; prints proved, or why the row is not settled
@@ -116,7 +127,7 @@ run_mutant() {
     echo "no-kill (line gone)" >"$out/$id.status"
     return
   fi
-  run_test "$tree" "$test" "$out/$id.log" >"$out/$id.status"
+  run_test "$tree" "$test" "$(cat "$out/base_$test.coverage")" "$out/$id.log" >"$out/$id.status"
   if grep -qx survived "$out/$id.status" && [ -f "dv/mutants/proofs/$id.sby" ]; then
     run_proof "$id" "$tree" "$out/$id.proof.log" >"$out/$id.status"
   fi

@@ -87,15 +87,20 @@ resolver tables come on top (see the known issues).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test coverage formal mutants
+make lint elab test COVERAGE=1 coverage formal mutants
 ```
+
+Every test runs once there, on the coverage builds. `make test COVERAGE=1` gives the verdict and
+the tally line of `make test`, and `make coverage` then reports from the data files of those runs.
+Plain `make test` is the faster form for daily work.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
 | `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line; tests in `dv/known_failures.txt` are reported but do not fail the run |
-| `make coverage` | the runs of `make test` again on builds with Verilator's line and user coverage; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails (see `doc/test_plan.rst`) |
+| `make test COVERAGE=1` | the same runs and tally on builds with Verilator's line and user coverage counters, in `build/coverage`, each run writing its own data file |
+| `make coverage` | the report of the `make test COVERAGE=1` runs, which it makes first unless a complete set of them was run with the same seed on the same files of `rtl/` and `dv/` and the same Makefile; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails or left no data (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see Formal below) |
 | `make mutants` | the 56 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
 | `make unit U=<unit>` | one unit testbench |
@@ -125,8 +130,13 @@ starts with an empty home folder. The mutant runs share that cache, so most muta
 only the generated files that hold their module (3 of 44 for spare-level row m13, rebuilt in about
 a ninth of the cold time). A mutant that folds a condition away can shift the split of the
 generated files and rebuild many of them, so m20, m37 and m38 took over 1200 s on a shared machine.
-The unmutated run of each unit is taken from `make test` when the unit passed there after the last
-change to any source it reads, and rows of the largest builds start first.
+The unmutated run of each unit is taken from `make test`, or else from `make test COVERAGE=1`,
+when the unit passed there after the last change to any source it reads, and rows of the largest
+builds start first. The mutants of a unit are built with the flags of the run that stood in for
+their baseline, coverage counters included, because those are the objects in the cache. In CI
+that is the coverage build, and a mutant built from the cache with the counters is still far
+shorter than a cold plain build (11 s of CPU for a scrubber mutant, against 8 s with a plain
+cache and 30 s cold).
 
 A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
 build error or a missing result is a failure. The time-outs are guards, well above the measured
@@ -136,7 +146,7 @@ run times:
 |---|---|
 | one top-level test | 1800 s |
 | one unit testbench, build and run | 3600 s |
-| one mutant row, build and run | 2400 s (3600 s for an unmutated run that `make test` did not provide) |
+| one mutant row, build and run | 2400 s (3600 s for an unmutated run that neither form of `make test` provided) |
 | one equivalence proof | 1200 s |
 
 ## Measured results
