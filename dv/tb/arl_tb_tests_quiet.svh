@@ -313,7 +313,7 @@ initial begin
   end
 end
 
-// Uncorrectable words with and without live data under full scrub passes (design review row 22)
+// Uncorrectable words with and without live data under scrub passes (design review row 22)
 localparam int DeadPoolPages = 62;
 localparam int BlocksPerPage = SparePageNodes / SpareBlockNodes;
 
@@ -342,27 +342,89 @@ task automatic plant_dead_word(int table_id, int addr, bit live, string what);
                      live ? "live" : "dead", table_id, addr, what));
 endtask
 
-// Walk from a word of the allocator or statistics RAMs to the end of the order, then stop
-task automatic scrub_allocator_pass(logic [7:0] first_table, logic [23:0] first_word, string what);
+// Scrub walks over the allocator and statistics RAMs. A word there takes four cycles, so a whole
+// pass from table 0x90 is about 164,000 cycles. The walks below visit only the words a test
+// planted, then move the scrubber to the last 16 words of table 0xA1 to end the pass. Reads
+// launched before a move of SCRUB_POSITION are still taken, so no visited word is lost.
+typedef struct {
+  logic [31:0] first;
+  logic [31:0] stop;
+} scrub_visit_t;
+
+localparam logic [31:0] ScrubOrderEnd = 32'hA100_0FF0;
+
+// Wait until the scrubber names a word at or beyond stop (tables 0x90 to 0xA1, whose ids rise
+// along the order), or has completed the pass that was running
+task automatic scrub_wait_past(logic [31:0] stop, logic [31:0] passes_before, string what,
+                               output bit pass_done, output logic [31:0] position);
+  /*verilator no_inline_task*/
+  logic [31:0] passes;
+  longint unsigned started = cycle;
+  bit past = 0;
+  pass_done = 0;
+  while (!past && !pass_done && cycle - started < 50_000) begin
+    repeat (100) @(posedge clk);
+    u_cpu.reg_read(ScrubPositionReg, position);
+    read_scrub_pass(passes);
+    past = position >= stop;
+    pass_done = passes != passes_before;
+  end
+  check(past || pass_done, $sformatf("%s: scrubber at %h after %0d cycles, short of %h", what,
+                                     position, cycle - started, stop));
+endtask
+
+// Jump to the end of the order unless the pass is over, then wait for SCRUB_PASSES to count it
+task automatic scrub_end_pass(logic [31:0] passes_before, bit pass_done, string what);
+  /*verilator no_inline_task*/
+  logic [31:0] passes = passes_before;
+  longint unsigned started = cycle;
+  if (!pass_done) u_cpu.reg_write(ScrubPositionReg, ScrubOrderEnd);
+  do begin
+    repeat (100) @(posedge clk);
+    read_scrub_pass(passes);
+  end while (passes == passes_before && cycle - started < 20_000);
+  check(passes == passes_before + 1, $sformatf("%s: SCRUB_PASSES went from %0d to %0d", what,
+                                               passes_before, passes));
+endtask
+
+// One pass with every slot given to the scrubber, over the given ranges in order, then stop
+task automatic scrub_allocator_pass(scrub_visit_t visits[$], string what);
   /*verilator no_inline_task*/
   logic [31:0] passes_before;
-  logic [31:0] passes_after;
+  logic [31:0] position = '0;
   longint unsigned started;
+  bit pass_done = 0;
   read_scrub_pass(passes_before);
-  u_cpu.reg_write(ScrubPositionReg, {first_table, first_word});
   u_cpu.reg_write(RegScrubInterval, ScrubIdle);
   started = cycle;
-  do begin
-    repeat (2000) @(posedge clk);
-    read_scrub_pass(passes_after);
-  end while (passes_after == passes_before && cycle - started < 400_000);
+  foreach (visits[n]) begin
+    if (pass_done) break;
+    // Never move back, or a word would be read twice in the pass
+    if (n == 0 || position < visits[n].first) u_cpu.reg_write(ScrubPositionReg, visits[n].first);
+    scrub_wait_past(visits[n].stop, passes_before, what, pass_done, position);
+  end
+  scrub_end_pass(passes_before, pass_done, what);
   u_cpu.reg_write(RegScrubInterval, 32'd0);
-  progress($sformatf("%s: SCRUB_PASSES %0d to %0d in %0d cycles", what, passes_before, passes_after,
+  progress($sformatf("%s: %0d ranges scrubbed in %0d cycles", what, visits.size(),
                      cycle - started));
-  check(passes_after == passes_before + 1, $sformatf("%s: SCRUB_PASSES went from %0d to %0d", what, passes_before,
-                                       passes_after));
   repeat (20) @(posedge clk);
 endtask
+
+// A few words on both sides of each planted word, in scrub order
+function automatic void dead_word_visits(ref scrub_visit_t visits[$]);
+  logic [31:0] positions[$];
+  visits.delete();
+  foreach (dead_words[n]) positions.push_back({8'(dead_words[n].table_id), 24'(dead_words[n].addr)});
+  positions.sort();
+  foreach (positions[n]) begin
+    scrub_visit_t visit;
+    visit.first = positions[n][23:0] > 2 ? positions[n] - 2 : {positions[n][31:24], 24'd0};
+    visit.stop = positions[n] + 2;
+    if (visits.size() > 0 && visit.first <= visits[visits.size() - 1].stop + 64)
+      visits[visits.size() - 1].stop = visit.stop;
+    else visits.push_back(visit);
+  end
+endfunction
 
 task automatic check_dead_pass(int pass);
   /*verilator no_inline_task*/
@@ -434,6 +496,7 @@ task automatic test_scrub_dead_words();
   int owned_block = -1;
   int read_ptr;
   int write_ptr;
+  scrub_visit_t visits[$];
   directed_bring_up(DeadPoolPages);
   watchdog_cycles = 2_000_000;
   wide_leaf_bytes(bytes);
@@ -483,8 +546,9 @@ task automatic test_scrub_dead_words();
   // Self-check: a live word taken for a dead one
   if ($test$plusargs("PLANT_LIVE_AS_DEAD")) dead_words[$].live = 0;
 
+  dead_word_visits(visits);
   for (int pass = 0; pass < 3; pass++) begin
-    scrub_allocator_pass(8'h90, 24'd0, $sformatf("pass %0d", pass));
+    scrub_allocator_pass(visits, $sformatf("pass %0d", pass));
     check_dead_pass(pass);
   end
 
@@ -516,6 +580,8 @@ end
 localparam int BurstLeaves = 48;
 localparam int BurstWords = 1200;
 localparam int BurstRingWords = 160;
+// Words read past the planted range before a walk jumps to the end of the order
+localparam int BurstMargin = 16;
 
 longint unsigned burst_list_addr = 0;
 int unsigned burst_list_reads = 0;
@@ -540,6 +606,7 @@ task automatic test_scrub_alloc_burst();
   logic [31:0] value;
   longint unsigned waited;
   int unsigned bad_rows = 0;
+  scrub_visit_t visits[$];
   directed_bring_up();
   watchdog_cycles = 2_000_000;
   wide_leaf_bytes(bytes);
@@ -625,17 +692,14 @@ task automatic test_scrub_alloc_burst();
   check(ledger.live_count() == 0, $sformatf("%0d blocks live after the release burst",
                                             ledger.live_count()));
 
-  // The pass ends at the last statistics word
+  // Once the walk has left the planted words, the pass ends at the last statistics words
   begin
-    logic [31:0] passes;
-    longint unsigned started = cycle;
-    do begin
-      repeat (2000) @(posedge clk);
-      read_scrub_pass(passes);
-    end while (passes == value && cycle - started < 400_000);
+    logic [31:0] position;
+    bit pass_done;
+    scrub_wait_past({8'h90, 24'(first_word + BurstWords + BurstMargin)}, value,
+                    "walk over the burst", pass_done, position);
+    scrub_end_pass(value, pass_done, "walk over the burst");
     u_cpu.reg_write(RegScrubInterval, 32'd0);
-    check(passes == value + 1, $sformatf("SCRUB_PASSES went from %0d to %0d over the walk", value,
-                                         passes));
   end
   repeat (20) @(posedge clk);
   u_cpu.reg_read(EccCorrectedReg, value);
@@ -659,7 +723,8 @@ task automatic test_scrub_alloc_burst();
 
   // A second pass over the same words finds nothing
   clear_ecc_counters();
-  scrub_allocator_pass(8'h90, 24'(first_word), "second pass");
+  visits = '{'{{8'h90, 24'(first_word)}, {8'h90, 24'(first_word + BurstWords + BurstMargin)}}};
+  scrub_allocator_pass(visits, "second pass");
   expect_register(EccCorrectedReg, '1, 0, "ECC_CORRECTED in the second pass");
   expect_register(EccUncorrectableReg, '1, 0, "ECC_UNCORRECTABLE in the second pass");
 
@@ -670,9 +735,10 @@ task automatic test_scrub_alloc_burst();
     int read_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.read_ptr_q);
     int write_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.write_ptr_q);
     int unsigned stale_before = pool_answers_stale;
-    logic [31:0] passes;
     logic [31:0] corrected;
-    longint unsigned started;
+    logic [31:0] position;
+    bit pass_done;
+    scrub_visit_t ring;
     clean_rows.delete();
     progress($sformatf("level 1 ring from %0d to %0d before the drain", read_ptr, write_ptr));
     check(((write_ptr - read_ptr) & 8191) >= BurstRingWords, $sformatf(
@@ -687,19 +753,22 @@ task automatic test_scrub_alloc_burst();
     end
     clear_ecc_counters();
     read_scrub_pass(value);
-    u_cpu.reg_write(ScrubPositionReg, {8'(alloc_fifo_table(1)), 24'(read_ptr)});
+
+    // The planted ring words, from the start of the table when they wrap
+    ring.first = {8'(alloc_fifo_table(1)), 24'(read_ptr)};
+    ring.stop = ring.first + BurstRingWords + BurstMargin;
+    if (read_ptr + BurstRingWords > 8192) begin
+      ring.first = {8'(alloc_fifo_table(1)), 24'd0};
+      ring.stop = {8'(alloc_fifo_table(1)), 24'd8192};
+    end
+    u_cpu.reg_write(ScrubPositionReg, ring.first);
     u_cpu.reg_write(RegScrubInterval, ScrubIdle);
     update_done(OpAdd, pool_slot(0), byte_route(0, 60, 7, 20'h001C0), 2, 0,
                 "add over the stale entries", seq);
     check(pool_answers_stale > stale_before, "the add after the burst met no stale recycle entry");
-    started = cycle;
-    do begin
-      repeat (2000) @(posedge clk);
-      read_scrub_pass(passes);
-    end while (passes == value && cycle - started < 400_000);
+    scrub_wait_past(ring.stop, value, "ring walk", pass_done, position);
+    scrub_end_pass(value, pass_done, "ring walk");
     u_cpu.reg_write(RegScrubInterval, 32'd0);
-    check(passes == value + 1, $sformatf("SCRUB_PASSES went from %0d to %0d over the ring walk",
-                                         value, passes));
     repeat (20) @(posedge clk);
 
     // Each word gives one scrub event, and a pop of a word that still held its error one more
@@ -723,7 +792,8 @@ task automatic test_scrub_alloc_burst();
     check(bad_rows == 0, $sformatf("%0d of %0d ring words still hold their error", bad_rows,
                                    BurstRingWords));
     clear_ecc_counters();
-    scrub_allocator_pass(8'(alloc_fifo_table(1)), 24'(read_ptr), "second ring pass");
+    visits = '{ring};
+    scrub_allocator_pass(visits, "second ring pass");
     expect_register(EccCorrectedReg, '1, 0, "ECC_CORRECTED in the second ring pass");
   end
   update_lookups(2000, 0, 90);
