@@ -57,7 +57,7 @@ else
 endif
 
 # Line, branch and cover-property coverage of the make test COVERAGE=1 runs, which are made
-# first unless they all finished after the last change to a source
+# first unless a complete set of them was run on the same sources with the same seed
 coverage:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) SEED=$(SEED) dv/coverage.sh
