@@ -134,9 +134,10 @@ The unmutated run of each unit is taken from `make test`, or else from `make tes
 when the unit passed there after the last change to any source it reads, and rows of the largest
 builds start first. The mutants of a unit are built with the flags of the run that stood in for
 their baseline, coverage counters included, because those are the objects in the cache. In CI
-that is the coverage build, and a mutant built from the cache with the counters is still far
-shorter than a cold plain build (11 s of CPU for a scrubber mutant, against 8 s with a plain
-cache and 30 s cold).
+that is the coverage build. The counters cost CPU time, but less than a cold unmutated build
+would: the eight fixed-level rows took 482 s of CPU from the coverage cache, against 394 s from a
+plain cache and 513 s when a cold plain unmutated run has to come first, all eight killed each
+time (measured on a shared machine).
 
 A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
 build error or a missing result is a failure. The time-outs are guards, well above the measured
