@@ -77,9 +77,14 @@ module arl_tb_port_checker (
   ))
   else arl_tb_pkg::report_error("axil_b_hold: AXI4-Lite B changed or dropped while stalled");
 
-  // Nothing is offered or accepted while rst_n is low
+  // Nothing is offered or accepted while rst_n is low. The first edge of a simulation samples
+  // flops that start at random values and that the reset has not reached yet, so the check starts
+  // at the second edge of a reset.
+  logic reset_seen_q = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    reset_seen_q <= !rst_n;
+    if (!rst_n && reset_seen_q) begin
       arl_tb_pkg::check(!req_ready && !res_valid && !irq,
                         "req_ready, res_valid or irq high during reset");
       arl_tb_pkg::check(!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid,
