@@ -165,11 +165,12 @@ Module                       Contents
 ``arl_spare_level`` x 3      ``arl_spare_pe`` (full-width compare, owner check, branch select)
                              and ``arl_spare_walk`` (update walk stage, two
                              ``arl_spare_node_edit``)
-``arl_spare_mem``            Spare pool of 64 pages, page owner table, crossbar to the three
-                             spare levels, per-level queues of spare table writes, per-level
-                             pending entries A and B of the update token, with
-                             ``arl_spare_page_port`` (access select of one page) and
-                             ``arl_spare_page_mux`` (page return mux)
+``arl_spare_mem``            Spare pool: page owner table, scrub ports, read paths to the three
+                             spare levels with ``arl_spare_page_mux`` (page return mux),
+                             ``arl_spare_write_queue`` (spare table-write buffers, per-level
+                             queues, pending entries A and B of the update token) and
+                             ``arl_spare_pages`` (64 pages with their RAMs and
+                             ``arl_spare_page_port``, the access select of one page)
 ``arl_nh_resolver``          Final action merge, ECMP group, member and next-hop tables
 ``arl_result_fifo``          80-entry result FIFO, registered ``res_valid``, credit return
 ``arl_cmd_proc``             Ring, list and release list fetch (``arl_cmd_fetch``), decode,
@@ -325,10 +326,10 @@ the node gets a child block, and both go down. A bound therefore never needs a n
 exists only in the pipeline. A node created by ``PathCreate`` is written whole, holds the one or
 two bounds that created it, and starts with every length 0.
 
-Pending writes stay in the level controller (``arl_level_mem``, ``arl_spare_mem`` per level) as at
-most two entries per memory: entry A for the low bound's node and entry B for the high bound's
-node, merged into A when both bounds share the node. Write slot A applies entry A and write slot
-B entry B as each slot passes that memory's access point. When the pass does not end in done the
+Pending writes stay in the level controller (``arl_level_mem``, and ``arl_spare_write_queue`` per
+spare level) as at most two entries per memory: entry A for the low bound's node and entry B for
+the high bound's node, merged into A when both bounds share the node. Write slot A applies entry
+A and write slot B entry B as each slot passes that memory's access point. When the pass does not end in done the
 head pulses ``drop`` and every entry is cleared unwritten.
 
 A spare stage that empties a node amends the pending node entry of the stage above through
@@ -905,7 +906,7 @@ of its five cycles on the read.
 The page return mux (``arl_spare_page_mux``) is an AND-OR tree. Its one-hot page select is
 decoded from the request's page bits and registered with the request, so the mux adds no decode
 to the cycle after the macro. The row, write data and enables of each page are chosen in
-``arl_spare_page_port``, which is the same module for all 64 pages because the spare memory
+``arl_spare_page_port``, which is the same module for all 64 pages because ``arl_spare_pages``
 decodes the page hits outside it. We split these out for synthesis. In a hierarchical run ABC
 maps every kept module on its own, so the pages reach it as many small jobs, where the same
 logic written inline in ``arl_spare_mem`` made one module too large for its speed script.

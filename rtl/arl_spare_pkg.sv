@@ -77,6 +77,19 @@ package arl_spare_pkg;
     spare_pending_t entry_b;
   } spare_pending_load_t;
 
+  // Node and action writes on their way from the write queues to the pages
+  typedef struct packed {
+    logic [TableWriteSeqWidth-1:0] seq;
+    logic [SpareNodeWidth-1:0] node;
+    logic [SpareNodeCodeWidth-1:0] code;
+  } spare_node_write_t;
+
+  typedef struct packed {
+    logic [TableWriteSeqWidth-1:0]   seq;
+    logic [SpareActionAddrWidth-1:0] addr;
+    logic [SpareActionCodeWidth-1:0] code;
+  } spare_action_write_t;
+
   // One bound as the node edit sees it
   typedef struct packed {
     logic active;

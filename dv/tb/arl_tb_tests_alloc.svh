@@ -710,20 +710,20 @@ task automatic spare_action_flip(int address);
   int row = address % PageActions;
   case (page)
     0: begin
-      u_dut.u_spare_mem.gen_page[0].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
-      u_dut.u_spare_mem.gen_page[0].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[0].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[0].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
     end
     1: begin
-      u_dut.u_spare_mem.gen_page[1].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
-      u_dut.u_spare_mem.gen_page[1].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[1].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[1].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
     end
     2: begin
-      u_dut.u_spare_mem.gen_page[2].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
-      u_dut.u_spare_mem.gen_page[2].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[2].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[2].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
     end
     3: begin
-      u_dut.u_spare_mem.gen_page[3].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
-      u_dut.u_spare_mem.gen_page[3].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[3].u_action_ram.gen_behavioral.mem[row][0] ^= 1'b1;
+      u_dut.u_spare_mem.u_pages.gen_page[3].u_action_ram.gen_behavioral.mem[row][1] ^= 1'b1;
     end
     default: report_error($sformatf("no backdoor path to spare action %h", address));
   endcase

@@ -214,14 +214,14 @@ task automatic ram_access(int table_id, int addr, bit write, inout logic [1023:0
     8'h70: begin
       int row_addr = addr - SpareTestPage * SparePageNodes;
       if (row_addr < 0 || row_addr >= SparePageNodes) found = 0;
-      else if (write) u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_mem.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr]);
+      else if (write) u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_node_ram.gen_behavioral.mem[row_addr]);
     end
     8'h71: begin
       int row_addr = addr - SpareTestPage * SparePageNodes * SpareBlockNodes;
       if (row_addr < 0 || row_addr >= SparePageNodes * SpareBlockNodes) found = 0;
-      else if (write) u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[0])-1:0];
-      else row = 1024'(u_dut.u_spare_mem.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr]);
+      else if (write) u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr] = row[$bits(u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[0])-1:0];
+      else row = 1024'(u_dut.u_spare_mem.u_pages.gen_page[SpareTestPage].u_action_ram.gen_behavioral.mem[row_addr]);
     end
     default: found = 0;
   endcase

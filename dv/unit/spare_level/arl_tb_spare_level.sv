@@ -740,19 +740,19 @@ module arl_tb_spare_level;
     row = node % SparePageNodes;
     unique case (node / SparePageNodes)
       PageLevel1: begin
-        u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
       PageLevel2: begin
-        u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
       default: begin
-        u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
     endcase
     node_fault[node] = (second == first) ? 1 : 2;
@@ -765,19 +765,19 @@ module arl_tb_spare_level;
     row = addr % SparePageActions;
     unique case (addr / SparePageActions)
       PageLevel1: begin
-        u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
       PageLevel2: begin
-        u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
       default: begin
-        u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+        u_mem.u_pages.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
         if (second != first)
-          u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+          u_mem.u_pages.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
       end
     endcase
     action_fault[addr] = (second == first) ? 1 : 2;
@@ -879,10 +879,10 @@ module arl_tb_spare_level;
   function automatic logic [SpareNodeCodeWidth-1:0] peek_node(input int unsigned page,
                                                                 input int unsigned row);
     unique case (page)
-      PageLevel1: return u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row];
-      PageLevel2: return u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row];
-      PageLevel3: return u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row];
-      default: return u_mem.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row];
+      PageLevel1: return u_mem.u_pages.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row];
+      PageLevel2: return u_mem.u_pages.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row];
+      PageLevel3: return u_mem.u_pages.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row];
+      default: return u_mem.u_pages.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row];
     endcase
   endfunction
 
@@ -890,20 +890,20 @@ module arl_tb_spare_level;
                            input logic [SpareNodeCodeWidth-1:0] code);
     /*verilator no_inline_task*/
     unique case (page)
-      PageLevel1: u_mem.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row] = code;
-      PageLevel2: u_mem.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row] = code;
-      PageLevel3: u_mem.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row] = code;
-      default: u_mem.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row] = code;
+      PageLevel1: u_mem.u_pages.gen_page[PageLevel1].u_node_ram.gen_behavioral.mem[row] = code;
+      PageLevel2: u_mem.u_pages.gen_page[PageLevel2].u_node_ram.gen_behavioral.mem[row] = code;
+      PageLevel3: u_mem.u_pages.gen_page[PageLevel3].u_node_ram.gen_behavioral.mem[row] = code;
+      default: u_mem.u_pages.gen_page[PageUnowned].u_node_ram.gen_behavioral.mem[row] = code;
     endcase
   endtask
 
   function automatic logic [SpareActionCodeWidth-1:0] peek_action(input int unsigned page,
                                                                   input int unsigned row);
     unique case (page)
-      PageLevel1: return u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row];
-      PageLevel2: return u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row];
-      PageLevel3: return u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row];
-      default: return u_mem.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row];
+      PageLevel1: return u_mem.u_pages.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row];
+      PageLevel2: return u_mem.u_pages.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row];
+      PageLevel3: return u_mem.u_pages.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row];
+      default: return u_mem.u_pages.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row];
     endcase
   endfunction
 
@@ -911,10 +911,10 @@ module arl_tb_spare_level;
                              input logic [SpareActionCodeWidth-1:0] code);
     /*verilator no_inline_task*/
     unique case (page)
-      PageLevel1: u_mem.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row] = code;
-      PageLevel2: u_mem.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row] = code;
-      PageLevel3: u_mem.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row] = code;
-      default: u_mem.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row] = code;
+      PageLevel1: u_mem.u_pages.gen_page[PageLevel1].u_action_ram.gen_behavioral.mem[row] = code;
+      PageLevel2: u_mem.u_pages.gen_page[PageLevel2].u_action_ram.gen_behavioral.mem[row] = code;
+      PageLevel3: u_mem.u_pages.gen_page[PageLevel3].u_action_ram.gen_behavioral.mem[row] = code;
+      default: u_mem.u_pages.gen_page[PageUnowned].u_action_ram.gen_behavioral.mem[row] = code;
     endcase
   endtask
 

@@ -554,28 +554,28 @@
     spare_pending_t parked;
     unique case (level)
       1: begin
-        parked = entry == 0 ? u_mem.gen_walk_pending[0].entry_a_q
-            : u_mem.gen_walk_pending[0].entry_b_q;
-        node_valid = entry == 0 ? u_mem.gen_walk_pending[0].node_a_valid_q
-            : u_mem.gen_walk_pending[0].node_b_valid_q;
-        action_valid = entry == 0 ? u_mem.gen_walk_pending[0].action_a_valid_q
-            : u_mem.gen_walk_pending[0].action_b_valid_q;
+        parked = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[0].entry_a_q
+            : u_mem.u_write_queue.gen_walk_pending[0].entry_b_q;
+        node_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[0].node_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[0].node_b_valid_q;
+        action_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[0].action_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[0].action_b_valid_q;
       end
       2: begin
-        parked = entry == 0 ? u_mem.gen_walk_pending[1].entry_a_q
-            : u_mem.gen_walk_pending[1].entry_b_q;
-        node_valid = entry == 0 ? u_mem.gen_walk_pending[1].node_a_valid_q
-            : u_mem.gen_walk_pending[1].node_b_valid_q;
-        action_valid = entry == 0 ? u_mem.gen_walk_pending[1].action_a_valid_q
-            : u_mem.gen_walk_pending[1].action_b_valid_q;
+        parked = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[1].entry_a_q
+            : u_mem.u_write_queue.gen_walk_pending[1].entry_b_q;
+        node_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[1].node_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[1].node_b_valid_q;
+        action_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[1].action_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[1].action_b_valid_q;
       end
       default: begin
-        parked = entry == 0 ? u_mem.gen_walk_pending[2].entry_a_q
-            : u_mem.gen_walk_pending[2].entry_b_q;
-        node_valid = entry == 0 ? u_mem.gen_walk_pending[2].node_a_valid_q
-            : u_mem.gen_walk_pending[2].node_b_valid_q;
-        action_valid = entry == 0 ? u_mem.gen_walk_pending[2].action_a_valid_q
-            : u_mem.gen_walk_pending[2].action_b_valid_q;
+        parked = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[2].entry_a_q
+            : u_mem.u_write_queue.gen_walk_pending[2].entry_b_q;
+        node_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[2].node_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[2].node_b_valid_q;
+        action_valid = entry == 0 ? u_mem.u_write_queue.gen_walk_pending[2].action_a_valid_q
+            : u_mem.u_write_queue.gen_walk_pending[2].action_b_valid_q;
       end
     endcase
     return parked;
@@ -585,9 +585,9 @@
     int unsigned row;
     row = node % SparePageNodes;
     unique case (node / SparePageNodes)
-      WalkPage1: return spare_node_t'(u_mem.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
-      WalkPage2: return spare_node_t'(u_mem.gen_page[WalkPage2].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
-      default: return spare_node_t'(u_mem.gen_page[WalkPage3].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
+      WalkPage1: return spare_node_t'(u_mem.u_pages.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
+      WalkPage2: return spare_node_t'(u_mem.u_pages.gen_page[WalkPage2].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
+      default: return spare_node_t'(u_mem.u_pages.gen_page[WalkPage3].u_node_ram.gen_behavioral.mem[row][SpareNodeWordWidth-1:0]);
     endcase
   endfunction
 
@@ -1050,8 +1050,8 @@
     int unsigned row;
     row = addr % SparePageActions;
     if (addr / SparePageActions != WalkPage1) fail("action flip outside the walk's level 1 page");
-    u_mem.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
-    u_mem.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+    u_mem.u_pages.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+    u_mem.u_pages.gen_page[WalkPage1].u_action_ram.gen_behavioral.mem[row][second] ^= 1'b1;
     action_fault[addr] = 2;
   endtask
 
@@ -1061,8 +1061,8 @@
     int unsigned row;
     row = node % SparePageNodes;
     if (node / SparePageNodes != WalkPage1) fail("flip outside the walk's level 1 page");
-    u_mem.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
-    u_mem.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
+    u_mem.u_pages.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][first] ^= 1'b1;
+    u_mem.u_pages.gen_page[WalkPage1].u_node_ram.gen_behavioral.mem[row][second] ^= 1'b1;
     node_fault[node] = 2;
   endtask
 

@@ -18,6 +18,8 @@ rtl/arl_spare_pe.sv
 rtl/arl_spare_level.sv
 rtl/arl_spare_page_port.sv
 rtl/arl_spare_page_mux.sv
+rtl/arl_spare_write_queue.sv
+rtl/arl_spare_pages.sv
 rtl/arl_spare_mem.sv
 rtl/arl_spare_node_edit.sv
 rtl/arl_spare_walk.sv

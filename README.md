@@ -284,8 +284,8 @@ weakness found by a probe, a review or by reasoning.
   allocator owner change, a software node write routed to a level that owns its page, and a scrub
   of an owned spare page. Verilator counts nothing inside package functions that it inlines, so
   five points of `arl_pkg.sv` stay at zero although every test runs them. The point in
-  `arl_spare_mem.sv` for a software node write to an owned page is not explained, because test
-  `update_software_spare_page` writes an owner before its nodes and should reach it.
+  `arl_spare_write_queue.sv` for a software node write to an owned page is not explained, because
+  test `update_software_spare_page` writes an owner before its nodes and should reach it.
 - The allocator's conservation properties hold only to depth 24 in `make formal` (bounded, not
   proved), and the harness assumes four timing rules of the walker that the allocator itself does
   not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the bounded run
