@@ -232,7 +232,8 @@ Table-write path
 
 A table write is posted first and carried by a slot later. The command processor puts the write
 on the ``cp_table_write`` bus for one cycle with a 4-bit seq. Every memory owner captures the
-writes with its own table id into a four-entry buffer (``arl_tw_buffer``). A commit may post up
+writes with its own table id into a four-entry buffer (``arl_tw_buffer``, or
+``arl_spare_tw_queue`` in the spare memory). A commit may post up
 to three writes (node, length and pointer of one level at one address) under one seq. The command
 processor then asks the front end for a table-write slot with that seq.
 
@@ -910,6 +911,25 @@ to the cycle after the macro. The row, write data and enables of each page are c
 decodes the page hits outside it. We split these out for synthesis. In a hierarchical run ABC
 maps every kept module on its own, so the pages reach it as many small jobs, where the same
 logic written inline in ``arl_spare_mem`` made one module too large for its speed script.
+
+Writes reach the pages with their pages already decoded, so that in a write's own cycle no path
+from a level's request runs through a page compare or the owner table. Each pending entry gets
+its node and action page as a one-hot register when it is loaded. The spare table writes wait in
+``arl_spare_tw_queue``, which works like ``arl_tw_buffer`` but keeps its oldest write in a head
+register and shows the next head a cycle ahead. From that next head we register the page
+one-hot and the target level of the node and action heads, looked up in the owner table as it
+will be after the cycle's owner writes. The owner write that the same slot will apply is the next
+owner head when it carries the same seq, because no other owner write can. A queue head of level
+2 or 3 decodes its page from the queue register. In the slot's cycle a page write enable is then
+the AND of the slot kind with a registered one-hot and an OR over the three levels. Both entries
+A and B are encoded while they wait, so the slot only picks a code.
+
+The scrub side follows the same idea. A scrub port's page hit is decoded from the scrub slot's
+target and from the held address in parallel with the port's checks, and the port's page return
+select is loaded in every free slot, because the mux output is used only after a scrub read.
+None of this moves an access in time. A write still lands in its slot's cycle at its level's
+access point, a table write is at its queue head the cycle after it was posted, and every read
+and scrub access takes the cycle it took before.
 
 ECC granules
 ------------

@@ -35,26 +35,40 @@ module arl_spare_mem
   logic owner_apply;
   logic [SparePageWidth-1:0] owner_write_page;
   spare_owner_t owner_write_value;
+  // The write valid bits are looked at by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0] node_write_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   spare_node_write_t [SpareLevels-1:0] node_write;
-  logic [SpareLevels-1:0] action_write_valid;
+  logic [SpareLevels-1:0][SparePages-1:0] node_write_pages;
   spare_action_write_t [SpareLevels-1:0] action_write;
+  logic [SpareLevels-1:0][SparePages-1:0] action_write_pages;
+  logic [SpareWriteSources-1:0] node_source_valid;
+  logic [SpareWriteSources-1:0][SpareNodeWidth-1:0] node_source_addr;
+  logic [SpareWriteSources-1:0] action_source_valid;
+  logic [SpareWriteSources-1:0][SpareActionAddrWidth-1:0] action_source_addr;
 
   arl_spare_write_queue u_write_queue (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cp_table_write      (cp_table_write),
-      .level_mem_node_req  (level_mem_node_req),
-      .level_mem_action_req(level_mem_action_req),
-      .level_mem_pending   (level_mem_pending),
-      .owner_q             (owner_q),
-      .owner_apply         (owner_apply),
-      .owner_write_page    (owner_write_page),
-      .owner_write_value   (owner_write_value),
-      .node_write_valid    (node_write_valid),
-      .node_write          (node_write),
-      .action_write_valid  (action_write_valid),
-      .action_write        (action_write)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cp_table_write       (cp_table_write),
+      .level_mem_node_req   (level_mem_node_req),
+      .level_mem_action_req (level_mem_action_req),
+      .level_mem_pending    (level_mem_pending),
+      .owner_q              (owner_q),
+      .alloc_mem_owner_write(alloc_mem_owner_write),
+      .owner_apply          (owner_apply),
+      .owner_write_page     (owner_write_page),
+      .owner_write_value    (owner_write_value),
+      .node_write_valid     (node_write_valid),
+      .node_write           (node_write),
+      .node_write_pages     (node_write_pages),
+      .action_write         (action_write),
+      .action_write_pages   (action_write_pages),
+      .node_source_valid    (node_source_valid),
+      .node_source_addr     (node_source_addr),
+      .action_source_valid  (action_source_valid),
+      .action_source_addr   (action_source_addr)
   );
 
   // Page owner table
@@ -74,12 +88,19 @@ module arl_spare_mem
   // Scrub accesses, one port per level for the pages that the level owns
   logic [SpareLevels-1:0] scrub_node_read;
   logic [SpareLevels-1:0] scrub_node_write;
+  // Only the row of a scrub address goes to the pages, which get the page decoded
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0][SpareNodeWidth-1:0] scrub_node_addr;
   logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] scrub_node_wdata;
   logic [SpareLevels-1:0] scrub_action_read;
   logic [SpareLevels-1:0] scrub_action_write;
   logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] scrub_action_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] scrub_action_wdata;
+  logic [SpareLevels-1:0][SparePages-1:0] scrub_node_pages;
+  logic [SpareLevels-1:0][SpareRowWidth-1:0] scrub_node_row;
+  logic [SpareLevels-1:0][SparePages-1:0] scrub_action_pages;
+  logic [SpareLevels-1:0][SpareActionRowWidth-1:0] scrub_action_row;
 
   // Pages
   logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
@@ -97,17 +118,17 @@ module arl_spare_mem
       .owner_q             (owner_q),
       .level_mem_node_req  (level_mem_node_req),
       .level_mem_action_req(level_mem_action_req),
-      .node_write_valid    (node_write_valid),
       .node_write          (node_write),
-      .action_write_valid  (action_write_valid),
+      .node_write_pages    (node_write_pages),
       .action_write        (action_write),
-      .scrub_node_read     (scrub_node_read),
+      .action_write_pages  (action_write_pages),
+      .scrub_node_pages    (scrub_node_pages),
       .scrub_node_write    (scrub_node_write),
-      .scrub_node_addr     (scrub_node_addr),
+      .scrub_node_row      (scrub_node_row),
       .scrub_node_wdata    (scrub_node_wdata),
-      .scrub_action_read   (scrub_action_read),
+      .scrub_action_pages  (scrub_action_pages),
       .scrub_action_write  (scrub_action_write),
-      .scrub_action_addr   (scrub_action_addr),
+      .scrub_action_row    (scrub_action_row),
       .scrub_action_wdata  (scrub_action_wdata),
       .page_node_rdata     (page_node_rdata),
       .page_action_rdata   (page_action_rdata),
@@ -130,7 +151,7 @@ module arl_spare_mem
     return level == 0;
   endfunction
 
-  localparam int unsigned ScrubTouches = 3 * SpareLevels;
+  localparam int unsigned ScrubTouches = SpareWriteSources + 2 * SpareLevels;
 
   // One-hot page select of the page return muxes
   function automatic logic [SparePages-1:0] page_select(input logic [SparePageWidth-1:0] page);
@@ -165,24 +186,28 @@ module arl_spare_mem
     assign action_read_page =
         level_mem_action_access[level].target.addr[SpareActionAddrWidth-1-:SparePageWidth];
 
-    // Touches: the write of every level, then the new pending entries A and B of every level
+    // Touches: every write source, then the new pending entries A and B of every level
+    assign node_touch_valid[SpareWriteSources-1:0] = node_source_valid;
+    assign node_touch_addr[SpareWriteSources-1:0] = node_source_addr;
+    assign action_touch_valid[SpareWriteSources-1:0] = action_source_valid;
+    assign action_touch_addr[SpareWriteSources-1:0] = action_source_addr;
+
     for (genvar writer = 0; writer < SpareLevels; writer++) begin : gen_touch
-      assign node_touch_valid[writer] = node_write_valid[writer];
-      assign node_touch_addr[writer] = node_write[writer].node;
-      assign node_touch_valid[SpareLevels+writer] = level_mem_pending[writer].load_a
+      localparam int unsigned LoadA = SpareWriteSources + writer;
+      localparam int unsigned LoadB = SpareWriteSources + SpareLevels + writer;
+
+      assign node_touch_valid[LoadA] = level_mem_pending[writer].load_a
           && level_mem_pending[writer].entry_a.node_valid;
-      assign node_touch_addr[SpareLevels+writer] = level_mem_pending[writer].entry_a.node;
-      assign node_touch_valid[2*SpareLevels+writer] = level_mem_pending[writer].load_b
+      assign node_touch_addr[LoadA] = level_mem_pending[writer].entry_a.node;
+      assign node_touch_valid[LoadB] = level_mem_pending[writer].load_b
           && level_mem_pending[writer].entry_b.node_valid;
-      assign node_touch_addr[2*SpareLevels+writer] = level_mem_pending[writer].entry_b.node;
-      assign action_touch_valid[writer] = action_write_valid[writer];
-      assign action_touch_addr[writer] = action_write[writer].addr;
-      assign action_touch_valid[SpareLevels+writer] = level_mem_pending[writer].load_a
+      assign node_touch_addr[LoadB] = level_mem_pending[writer].entry_b.node;
+      assign action_touch_valid[LoadA] = level_mem_pending[writer].load_a
           && level_mem_pending[writer].entry_a.action_valid;
-      assign action_touch_addr[SpareLevels+writer] = level_mem_pending[writer].entry_a.action_addr;
-      assign action_touch_valid[2*SpareLevels+writer] = level_mem_pending[writer].load_b
+      assign action_touch_addr[LoadA] = level_mem_pending[writer].entry_a.action_addr;
+      assign action_touch_valid[LoadB] = level_mem_pending[writer].load_b
           && level_mem_pending[writer].entry_b.action_valid;
-      assign action_touch_addr[2*SpareLevels+writer] = level_mem_pending[writer].entry_b.action_addr;
+      assign action_touch_addr[LoadB] = level_mem_pending[writer].entry_b.action_addr;
     end
 
     assign node_read_allowed = scrubs_page(
@@ -198,14 +223,27 @@ module arl_spare_mem
         level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
     ) && !page_action_write[action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]];
 
+    // Scrub page decode. The return select is loaded in every free slot, and a cycle without
+    // a scrub read leaves its mux output unused, so the select needs no wait for the read checks.
+    assign scrub_node_pages[level] = (scrub_node_read[level] ? page_select(
+        node_read_page
+    ) : '0) | (scrub_node_write[level] ? page_select(
+        node_held_addr[SpareNodeWidth-1-:SparePageWidth]
+    ) : '0);
+    assign scrub_action_pages[level] = (scrub_action_read[level] ? page_select(
+        action_read_page
+    ) : '0) | (scrub_action_write[level] ? page_select(
+        action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]
+    ) : '0);
+    assign scrub_node_row[level] = scrub_node_addr[level][SpareRowWidth-1:0];
+    assign scrub_action_row[level] = scrub_action_addr[level][SpareActionRowWidth-1:0];
+
     always_ff @(posedge clk) begin
-      if (scrub_node_read[level]) begin
-        node_rdata_select_q <=
-            page_select(scrub_node_addr[level][SpareNodeWidth-1-:SparePageWidth]);
+      if (level_mem_node_access[level].free) begin
+        node_rdata_select_q <= page_select(node_read_page);
       end
-      if (scrub_action_read[level]) begin
-        action_rdata_select_q <=
-            page_select(scrub_action_addr[level][SpareActionAddrWidth-1-:SparePageWidth]);
+      if (level_mem_action_access[level].free) begin
+        action_rdata_select_q <= page_select(action_read_page);
       end
     end
 

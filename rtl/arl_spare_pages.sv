@@ -12,17 +12,17 @@ module arl_spare_pages
     input spare_owner_t [SparePages-1:0] owner_q,
     input spare_node_req_t [SpareLevels-1:0] level_mem_node_req,
     input spare_action_req_t [SpareLevels-1:0] level_mem_action_req,
-    input logic [SpareLevels-1:0] node_write_valid,
     input spare_node_write_t [SpareLevels-1:0] node_write,
-    input logic [SpareLevels-1:0] action_write_valid,
+    input logic [SpareLevels-1:0][SparePages-1:0] node_write_pages,
     input spare_action_write_t [SpareLevels-1:0] action_write,
-    input logic [SpareLevels-1:0] scrub_node_read,
+    input logic [SpareLevels-1:0][SparePages-1:0] action_write_pages,
+    input logic [SpareLevels-1:0][SparePages-1:0] scrub_node_pages,
     input logic [SpareLevels-1:0] scrub_node_write,
-    input logic [SpareLevels-1:0][SpareNodeWidth-1:0] scrub_node_addr,
+    input logic [SpareLevels-1:0][SpareRowWidth-1:0] scrub_node_row,
     input logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] scrub_node_wdata,
-    input logic [SpareLevels-1:0] scrub_action_read,
+    input logic [SpareLevels-1:0][SparePages-1:0] scrub_action_pages,
     input logic [SpareLevels-1:0] scrub_action_write,
-    input logic [SpareLevels-1:0][SpareActionAddrWidth-1:0] scrub_action_addr,
+    input logic [SpareLevels-1:0][SpareActionRowWidth-1:0] scrub_action_row,
     input logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] scrub_action_wdata,
     output logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages],
     output logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages],
@@ -59,21 +59,17 @@ module arl_spare_pages
   logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_read_row;
   logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_write_row;
   logic [SpareLevels-1:0][SpareNodeCodeWidth-1:0] level_node_write_code;
-  logic [SpareLevels-1:0][SpareRowWidth-1:0] level_node_scrub_row;
   logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_read_row;
   logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_write_row;
   logic [SpareLevels-1:0][SpareActionCodeWidth-1:0] level_action_write_code;
-  logic [SpareLevels-1:0][SpareActionRowWidth-1:0] level_action_scrub_row;
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level_rows
     assign level_node_read_row[level] = level_mem_node_req[level].node[SpareRowWidth-1:0];
     assign level_node_write_row[level] = node_write[level].node[SpareRowWidth-1:0];
     assign level_node_write_code[level] = node_write[level].code;
-    assign level_node_scrub_row[level] = scrub_node_addr[level][SpareRowWidth-1:0];
     assign level_action_read_row[level] = level_mem_action_req[level].addr[SpareActionRowWidth-1:0];
     assign level_action_write_row[level] = action_write[level].addr[SpareActionRowWidth-1:0];
     assign level_action_write_code[level] = action_write[level].code;
-    assign level_action_scrub_row[level] = scrub_action_addr[level][SpareActionRowWidth-1:0];
   end
 
   for (genvar page = 0; page < SparePages; page++) begin : gen_page
@@ -100,20 +96,18 @@ module arl_spare_pages
     assign page_action_read[page] = owned && level_mem_action_req[reader].valid
         && (level_mem_action_req[reader].addr[SpareActionAddrWidth-1-:SparePageWidth] == page);
 
-    // Write select, level 1 first
+    // Write select, level 1 first. The pages of every write come decoded from its queue.
     always_comb begin
       page_node_write[page] = 1'b0;
       node_writer = '0;
       page_action_write[page] = 1'b0;
       action_writer = '0;
       for (int level = SpareLevels - 1; level >= 0; level--) begin
-        if (node_write_valid[level]
-            && (node_write[level].node[SpareNodeWidth-1-:SparePageWidth] == page)) begin
+        if (node_write_pages[level][page]) begin
           page_node_write[page] = 1'b1;
           node_writer = LevelIndexWidth'(level);
         end
-        if (action_write_valid[level]
-            && (action_write[level].addr[SpareActionAddrWidth-1-:SparePageWidth] == page)) begin
+        if (action_write_pages[level][page]) begin
           page_action_write[page] = 1'b1;
           action_writer = LevelIndexWidth'(level);
         end
@@ -121,10 +115,8 @@ module arl_spare_pages
     end
 
     // Scrub access of the reader's port, which never meets a read or write of the page
-    assign node_scrub = (scrub_node_read[reader] || scrub_node_write[reader])
-        && (scrub_node_addr[reader][SpareNodeWidth-1-:SparePageWidth] == page);
-    assign action_scrub = (scrub_action_read[reader] || scrub_action_write[reader])
-        && (scrub_action_addr[reader][SpareActionAddrWidth-1-:SparePageWidth] == page);
+    assign node_scrub   = scrub_node_pages[reader][page];
+    assign action_scrub = scrub_action_pages[reader][page];
 
     // The wide selects sit in a module of their own, which synthesis maps once for all pages
     arl_spare_page_port u_port (
@@ -137,7 +129,7 @@ module arl_spare_pages
         .level_node_write_row    (level_node_write_row),
         .level_node_write_code   (level_node_write_code),
         .level_node_scrub_write  (scrub_node_write),
-        .level_node_scrub_row    (level_node_scrub_row),
+        .level_node_scrub_row    (scrub_node_row),
         .level_node_scrub_wdata  (scrub_node_wdata),
         .node_ram_req            (node_ram_req),
         .node_ram_write          (node_ram_write),
@@ -151,7 +143,7 @@ module arl_spare_pages
         .level_action_write_row  (level_action_write_row),
         .level_action_write_code (level_action_write_code),
         .level_action_scrub_write(scrub_action_write),
-        .level_action_scrub_row  (level_action_scrub_row),
+        .level_action_scrub_row  (scrub_action_row),
         .level_action_scrub_wdata(scrub_action_wdata),
         .action_ram_req          (action_ram_req),
         .action_ram_write        (action_ram_write),

@@ -77,6 +77,10 @@ package arl_spare_pkg;
     spare_pending_t entry_b;
   } spare_pending_load_t;
 
+  // Node and action writes on their way from the write queues to the pages. Each level has three
+  // sources: pending entry A, pending entry B and its table-write queue.
+  localparam int unsigned SpareWriteSources = 3 * SpareLevels;
+
   // Node and action writes on their way from the write queues to the pages
   typedef struct packed {
     logic [TableWriteSeqWidth-1:0] seq;

@@ -1,27 +1,36 @@
 // Spare write queues
 //
-// Table writes for the spare pool wait in their buffers until the table-write slot passes spare
+// Table writes for the spare pool wait in their queues until the table-write slot passes spare
 // level 1, where the owner table is written and each node or action write is routed to the level
 // that owns its page. Writes for levels 2 and 3 wait in a queue per level for the same slot, and
-// the update token's entries A and B wait per level for write slots A and B.
+// the update token's entries A and B wait per level for write slots A and B. Every waiting write
+// has its page decoded, and a head write its owner looked up, before its slot arrives, so the slot
+// only picks among decoded writes.
 module arl_spare_write_queue
   import arl_pkg::*;
   import arl_spare_pkg::*;
+  import arl_walk_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  table_write_t                             cp_table_write,
-    input  spare_node_req_t     [   SpareLevels-1:0] level_mem_node_req,
-    input  spare_action_req_t   [   SpareLevels-1:0] level_mem_action_req,
-    input  spare_pending_load_t [   SpareLevels-1:0] level_mem_pending,
-    input  spare_owner_t        [    SparePages-1:0] owner_q,
-    output logic                                     owner_apply,
-    output logic                [SparePageWidth-1:0] owner_write_page,
-    output spare_owner_t                             owner_write_value,
-    output logic                [   SpareLevels-1:0] node_write_valid,
-    output spare_node_write_t   [   SpareLevels-1:0] node_write,
-    output logic                [   SpareLevels-1:0] action_write_valid,
-    output spare_action_write_t [   SpareLevels-1:0] action_write
+    input logic clk,
+    input logic rst_n,
+    input table_write_t cp_table_write,
+    input spare_node_req_t [SpareLevels-1:0] level_mem_node_req,
+    input spare_action_req_t [SpareLevels-1:0] level_mem_action_req,
+    input spare_pending_load_t [SpareLevels-1:0] level_mem_pending,
+    input spare_owner_t [SparePages-1:0] owner_q,
+    input owner_write_t alloc_mem_owner_write,
+    output logic owner_apply,
+    output logic [SparePageWidth-1:0] owner_write_page,
+    output spare_owner_t owner_write_value,
+    output logic [SpareLevels-1:0] node_write_valid,
+    output spare_node_write_t [SpareLevels-1:0] node_write,
+    output logic [SpareLevels-1:0][SparePages-1:0] node_write_pages,
+    output spare_action_write_t [SpareLevels-1:0] action_write,
+    output logic [SpareLevels-1:0][SparePages-1:0] action_write_pages,
+    output logic [SpareWriteSources-1:0] node_source_valid,
+    output logic [SpareWriteSources-1:0][SpareNodeWidth-1:0] node_source_addr,
+    output logic [SpareWriteSources-1:0] action_source_valid,
+    output logic [SpareWriteSources-1:0][SpareActionAddrWidth-1:0] action_source_addr
 );
 
   localparam logic [7:0] NodeTableId = {UnitSpare, MemSpareNode};
@@ -31,31 +40,48 @@ module arl_spare_write_queue
   localparam int unsigned NodeWriteWidth = $bits(spare_node_write_t);
   localparam int unsigned ActionWriteWidth = $bits(spare_action_write_t);
 
-  // Table-write buffers. The command processor rejects addresses beyond a table's depth, so the
-  // upper address bits of a buffered write are not looked at here.
+  // One-hot page decode
+  function automatic logic [SparePages-1:0] page_select(input logic [SparePageWidth-1:0] page);
+    return SparePages'(1) << page;
+  endfunction
+
+  // Table-write queues. The command processor rejects addresses beyond a table's depth, so the
+  // upper address bits of a queued write are not looked at here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TableWriteAddrWidth-1:0] node_head_addr;
   logic [TableWriteAddrWidth-1:0] action_head_addr;
   logic [TableWriteAddrWidth-1:0] owner_head_addr;
+  logic [TableWriteAddrWidth-1:0] node_next_addr;
+  logic [TableWriteAddrWidth-1:0] action_next_addr;
+  logic [TableWriteAddrWidth-1:0] owner_next_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic node_head_valid;
   logic [TableWriteSeqWidth-1:0] node_head_seq;
   logic [SpareNodeWordWidth-1:0] node_head_data;
+  logic node_next_valid;
+  logic [TableWriteSeqWidth-1:0] node_next_seq;
   logic node_take;
 
   logic action_head_valid;
   logic [TableWriteSeqWidth-1:0] action_head_seq;
   logic [ActionWidth-1:0] action_head_data;
+  logic action_next_valid;
+  logic [TableWriteSeqWidth-1:0] action_next_seq;
   logic action_take;
 
   logic owner_head_valid;
   logic [TableWriteSeqWidth-1:0] owner_head_seq;
   logic [SpareOwnerWidth-1:0] owner_head_data;
+  logic owner_next_valid;
+  logic [TableWriteSeqWidth-1:0] owner_next_seq;
+  logic [SpareOwnerWidth-1:0] owner_next_data;
 
-  arl_tw_buffer #(
+  // The node and action queues' next data is not needed ahead of the slot
+  /* verilator lint_off PINCONNECTEMPTY */
+  arl_spare_tw_queue #(
       .Width  (SpareNodeWordWidth),
       .TableId(NodeTableId)
-  ) u_node_buffer (
+  ) u_node_queue (
       .clk           (clk),
       .rst_n         (rst_n),
       .cp_table_write(cp_table_write),
@@ -63,13 +89,17 @@ module arl_spare_write_queue
       .head_seq      (node_head_seq),
       .head_addr     (node_head_addr),
       .head_data     (node_head_data),
+      .next_valid    (node_next_valid),
+      .next_seq      (node_next_seq),
+      .next_addr     (node_next_addr),
+      .next_data     (),
       .pop           (node_take)
   );
 
-  arl_tw_buffer #(
+  arl_spare_tw_queue #(
       .Width  (ActionWidth),
       .TableId(ActionTableId)
-  ) u_action_buffer (
+  ) u_action_queue (
       .clk           (clk),
       .rst_n         (rst_n),
       .cp_table_write(cp_table_write),
@@ -77,13 +107,18 @@ module arl_spare_write_queue
       .head_seq      (action_head_seq),
       .head_addr     (action_head_addr),
       .head_data     (action_head_data),
+      .next_valid    (action_next_valid),
+      .next_seq      (action_next_seq),
+      .next_addr     (action_next_addr),
+      .next_data     (),
       .pop           (action_take)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  arl_tw_buffer #(
+  arl_spare_tw_queue #(
       .Width  (SpareOwnerWidth),
       .TableId(OwnerTableId)
-  ) u_owner_buffer (
+  ) u_owner_queue (
       .clk           (clk),
       .rst_n         (rst_n),
       .cp_table_write(cp_table_write),
@@ -91,6 +126,10 @@ module arl_spare_write_queue
       .head_seq      (owner_head_seq),
       .head_addr     (owner_head_addr),
       .head_data     (owner_head_data),
+      .next_valid    (owner_next_valid),
+      .next_seq      (owner_next_seq),
+      .next_addr     (owner_next_addr),
+      .next_data     (owner_next_data),
       .pop           (owner_apply)
   );
 
@@ -123,27 +162,62 @@ module arl_spare_write_queue
     return '0;
   endfunction
 
-  logic [LevelIndexWidth-1:0] node_target;
-  logic [LevelIndexWidth-1:0] action_target;
+  // The target of the next head is looked up a cycle ahead, in the owner table as it will be
+  // after this cycle's writes (the allocator's wins, as in the table). The owner write that the
+  // same slot will apply is the next owner head when its seq matches, because no other owner
+  // write can carry that seq.
+  spare_owner_t [SparePages-1:0] owner_next;
+  logic [SparePageWidth-1:0] owner_next_page;
+  logic [SparePageWidth-1:0] node_next_page;
+  logic [SparePageWidth-1:0] action_next_page;
+  logic node_next_bypass;
+  logic action_next_bypass;
+  logic [LevelIndexWidth-1:0] node_target_q;
+  logic [LevelIndexWidth-1:0] action_target_q;
+  logic [SparePages-1:0] node_head_pages_q;
+
+  always_comb begin
+    owner_next = owner_q;
+    if (owner_apply) begin
+      owner_next[owner_write_page] = owner_write_value;
+    end
+    if (alloc_mem_owner_write.valid) begin
+      owner_next[alloc_mem_owner_write.page] = alloc_mem_owner_write.owner;
+    end
+  end
+
+  assign owner_next_page = owner_next_addr[SparePageWidth-1:0];
+  assign node_next_page = node_next_addr[SpareNodeWidth-1-:SparePageWidth];
+  assign action_next_page = action_next_addr[SpareActionAddrWidth-1-:SparePageWidth];
+  assign node_next_bypass = owner_next_valid && (owner_next_seq == node_next_seq);
+  assign action_next_bypass = owner_next_valid && (owner_next_seq == action_next_seq);
+
+  always_ff @(posedge clk) begin
+    if (node_next_valid) begin
+      node_target_q <= write_level(
+          node_next_page,
+          owner_next,
+          node_next_bypass,
+          owner_next_page,
+          spare_owner_t'(owner_next_data)
+      );
+      node_head_pages_q <= page_select(node_next_page);
+    end
+    if (action_next_valid) begin
+      action_target_q <= write_level(
+          action_next_page,
+          owner_next,
+          action_next_bypass,
+          owner_next_page,
+          spare_owner_t'(owner_next_data)
+      );
+    end
+  end
+
   logic [SpareNodeCodeWidth-1:0] node_head_code;
   logic [SpareActionCodeWidth-1:0] action_head_code;
   spare_node_write_t node_head_write;
   spare_action_write_t action_head_write;
-
-  assign node_target = write_level(
-      node_head_addr[SpareNodeWidth-1-:SparePageWidth],
-      owner_q,
-      owner_apply,
-      owner_write_page,
-      owner_write_value
-  );
-  assign action_target = write_level(
-      action_head_addr[SpareActionAddrWidth-1-:SparePageWidth],
-      owner_q,
-      owner_apply,
-      owner_write_page,
-      owner_write_value
-  );
 
   arl_secded_enc #(
       .DataWidth(SpareNodeWordWidth)
@@ -166,28 +240,56 @@ module arl_spare_write_queue
   assign action_head_write.addr = action_head_addr[SpareActionAddrWidth-1:0];
   assign action_head_write.code = action_head_code;
 
-  // Writes waiting for their level's access point
-  logic [SpareLevels-1:0] node_table_valid;
-  spare_node_write_t [SpareLevels-1:0] node_table_write;
-  logic [SpareLevels-1:0] action_table_valid;
-  spare_action_write_t [SpareLevels-1:0] action_table_write;
-  logic [SpareLevels-1:0] node_walk_valid;
-  spare_node_write_t [SpareLevels-1:0] node_walk_write;
-  logic [SpareLevels-1:0] action_walk_valid;
-  spare_action_write_t [SpareLevels-1:0] action_walk_write;
+  // Write sources of each level: entry A, entry B and the table write
+  localparam int unsigned SourceA = 0;
+  localparam int unsigned SourceB = 1;
+  localparam int unsigned SourceTable = 2;
+  localparam int unsigned LevelSources = 3;
 
-  // A write slot and a table-write slot never sit at one level in the same cycle
+  logic [SpareLevels-1:0][LevelSources-1:0] node_fire;
+  spare_node_write_t [SpareLevels-1:0][LevelSources-1:0] node_candidate;
+  logic [SpareLevels-1:0][LevelSources-1:0][SparePages-1:0] node_candidate_pages;
+  logic [SpareLevels-1:0][LevelSources-1:0] action_fire;
+  spare_action_write_t [SpareLevels-1:0][LevelSources-1:0] action_candidate;
+  logic [SpareLevels-1:0][LevelSources-1:0][SparePages-1:0] action_candidate_pages;
+
+  // A write slot and a table-write slot never sit at one level in the same cycle, and write slots
+  // A and B never together, so at most one source of a level fires
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_write_select
-    assign node_write_valid[level] = node_table_valid[level] || node_walk_valid[level];
-    assign node_write[level] = node_walk_valid[level] ? node_walk_write[level]
-        : node_table_write[level];
-    assign action_write_valid[level] = action_table_valid[level] || action_walk_valid[level];
-    assign action_write[level] = action_walk_valid[level] ? action_walk_write[level]
-        : action_table_write[level];
+    always_comb begin
+      node_write_valid[level] = 1'b0;
+      node_write[level] = node_candidate[level][SourceTable];
+      node_write_pages[level] = '0;
+      action_write[level] = action_candidate[level][SourceTable];
+      action_write_pages[level] = '0;
+      for (int source = 0; source < LevelSources; source++) begin
+        if (node_fire[level][source]) begin
+          node_write_valid[level] = 1'b1;
+          node_write[level] = node_candidate[level][source];
+        end
+        node_write_pages[level] |= node_candidate_pages[level][source]
+            & {SparePages{node_fire[level][source]}};
+        if (action_fire[level][source]) begin
+          action_write[level] = action_candidate[level][source];
+        end
+        action_write_pages[level] |= action_candidate_pages[level][source]
+            & {SparePages{action_fire[level][source]}};
+      end
+    end
+
+    for (genvar source = 0; source < LevelSources; source++) begin : gen_source
+      assign node_source_valid[level*LevelSources+source] = node_fire[level][source];
+      assign node_source_addr[level*LevelSources+source] = node_candidate[level][source].node;
+      assign action_source_valid[level*LevelSources+source] = action_fire[level][source];
+      assign action_source_addr[level*LevelSources+source] = action_candidate[level][source].addr;
+    end
   end
 
-  assign node_table_valid[0] = node_take && (node_target == '0);
-  assign node_table_write[0] = node_head_write;
+  // Node table writes of level 1 go straight to the pages, and every other table write waits in
+  // its level's queue for the slot
+  assign node_fire[0][SourceTable] = node_take && (node_target_q == '0);
+  assign node_candidate[0][SourceTable] = node_head_write;
+  assign node_candidate_pages[0][SourceTable] = node_head_pages_q;
 
   for (genvar level = 1; level < SpareLevels; level++) begin : gen_node_pending
     logic push;
@@ -199,10 +301,13 @@ module arl_spare_write_queue
     /* verilator lint_on UNUSEDSIGNAL */
     spare_node_write_t head;
 
-    assign push = node_take && (node_target == LevelIndexWidth'(level));
-    assign node_table_valid[level] = level_mem_node_req[level].table_write && !empty
+    assign push = node_take && (node_target_q == LevelIndexWidth'(level));
+    assign node_fire[level][SourceTable] = level_mem_node_req[level].table_write && !empty
         && (head.seq == level_mem_node_req[level].seq);
-    assign node_table_write[level] = head;
+    assign node_candidate[level][SourceTable] = head;
+    assign node_candidate_pages[level][SourceTable] = page_select(
+        head.node[SpareNodeWidth-1-:SparePageWidth]
+    );
 
     arl_fifo #(
         .Width(NodeWriteWidth),
@@ -213,7 +318,7 @@ module arl_spare_write_queue
         .push     (push),
         .push_data(node_head_write),
         .full     (full),
-        .pop      (node_table_valid[level]),
+        .pop      (node_fire[level][SourceTable]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
@@ -230,10 +335,13 @@ module arl_spare_write_queue
     /* verilator lint_on UNUSEDSIGNAL */
     spare_action_write_t head;
 
-    assign push = action_take && (action_target == LevelIndexWidth'(level));
-    assign action_table_valid[level] = level_mem_action_req[level].table_write && !empty
+    assign push = action_take && (action_target_q == LevelIndexWidth'(level));
+    assign action_fire[level][SourceTable] = level_mem_action_req[level].table_write && !empty
         && (head.seq == level_mem_action_req[level].seq);
-    assign action_table_write[level] = head;
+    assign action_candidate[level][SourceTable] = head;
+    assign action_candidate_pages[level][SourceTable] = page_select(
+        head.addr[SpareActionAddrWidth-1-:SparePageWidth]
+    );
 
     arl_fifo #(
         .Width(ActionWriteWidth),
@@ -244,7 +352,7 @@ module arl_spare_write_queue
         .push     (push),
         .push_data(action_head_write),
         .full     (full),
-        .pop      (action_table_valid[level]),
+        .pop      (action_fire[level][SourceTable]),
         .pop_data (head),
         .empty    (empty),
         .count    (count)
@@ -252,7 +360,8 @@ module arl_spare_write_queue
   end
 
   // Pending writes of the update token, entry A and entry B per level. Write slot A applies entry
-  // A as it passes the level's node and action access points, and write slot B entry B.
+  // A as it passes the level's node and action access points, and write slot B entry B. Each entry
+  // keeps its pages decoded from the load on.
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_walk_pending
     logic node_a_valid_q;
     logic node_b_valid_q;
@@ -263,18 +372,19 @@ module arl_spare_write_queue
     spare_pending_t entry_a_q;
     spare_pending_t entry_b_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic node_apply_a;
-    logic node_apply_b;
-    logic action_apply_a;
-    logic action_apply_b;
-    logic [SpareNodeWordWidth-1:0] node_data;
-    logic [SpareNodeCodeWidth-1:0] node_code;
-    logic [SpareActionCodeWidth-1:0] action_code;
+    logic [SparePages-1:0] node_a_pages_q;
+    logic [SparePages-1:0] node_b_pages_q;
+    logic [SparePages-1:0] action_a_pages_q;
+    logic [SparePages-1:0] action_b_pages_q;
+    logic [SpareNodeCodeWidth-1:0] node_a_code;
+    logic [SpareNodeCodeWidth-1:0] node_b_code;
+    logic [SpareActionCodeWidth-1:0] action_a_code;
+    logic [SpareActionCodeWidth-1:0] action_b_code;
 
-    assign node_apply_a   = level_mem_node_req[level].write_a && node_a_valid_q;
-    assign node_apply_b   = level_mem_node_req[level].write_b && node_b_valid_q;
-    assign action_apply_a = level_mem_action_req[level].write_a && action_a_valid_q;
-    assign action_apply_b = level_mem_action_req[level].write_b && action_b_valid_q;
+    assign node_fire[level][SourceA]   = level_mem_node_req[level].write_a && node_a_valid_q;
+    assign node_fire[level][SourceB]   = level_mem_node_req[level].write_b && node_b_valid_q;
+    assign action_fire[level][SourceA] = level_mem_action_req[level].write_a && action_a_valid_q;
+    assign action_fire[level][SourceB] = level_mem_action_req[level].write_b && action_b_valid_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -292,52 +402,85 @@ module arl_spare_write_queue
           node_a_valid_q   <= level_mem_pending[level].entry_a.node_valid;
           action_a_valid_q <= level_mem_pending[level].entry_a.action_valid;
         end else begin
-          if (node_apply_a) node_a_valid_q <= 1'b0;
-          if (action_apply_a) action_a_valid_q <= 1'b0;
+          if (node_fire[level][SourceA]) node_a_valid_q <= 1'b0;
+          if (action_fire[level][SourceA]) action_a_valid_q <= 1'b0;
         end
         if (level_mem_pending[level].load_b) begin
           node_b_valid_q   <= level_mem_pending[level].entry_b.node_valid;
           action_b_valid_q <= level_mem_pending[level].entry_b.action_valid;
         end else begin
-          if (node_apply_b) node_b_valid_q <= 1'b0;
-          if (action_apply_b) action_b_valid_q <= 1'b0;
+          if (node_fire[level][SourceB]) node_b_valid_q <= 1'b0;
+          if (action_fire[level][SourceB]) action_b_valid_q <= 1'b0;
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (level_mem_pending[level].load_a) entry_a_q <= level_mem_pending[level].entry_a;
-      if (level_mem_pending[level].load_b) entry_b_q <= level_mem_pending[level].entry_b;
+      if (level_mem_pending[level].load_a) begin
+        entry_a_q <= level_mem_pending[level].entry_a;
+        node_a_pages_q <= page_select(
+            level_mem_pending[level].entry_a.node[SpareNodeWidth-1-:SparePageWidth]
+        );
+        action_a_pages_q <= page_select(
+            level_mem_pending[level].entry_a.action_addr[SpareActionAddrWidth-1-:SparePageWidth]
+        );
+      end
+      if (level_mem_pending[level].load_b) begin
+        entry_b_q <= level_mem_pending[level].entry_b;
+        node_b_pages_q <= page_select(
+            level_mem_pending[level].entry_b.node[SpareNodeWidth-1-:SparePageWidth]
+        );
+        action_b_pages_q <= page_select(
+            level_mem_pending[level].entry_b.action_addr[SpareActionAddrWidth-1-:SparePageWidth]
+        );
+      end
     end
 
-    assign node_data = node_apply_b ? entry_b_q.data : entry_a_q.data;
+    // Both entries are encoded, so the slot only picks a code
+    arl_secded_enc #(
+        .DataWidth(SpareNodeWordWidth)
+    ) u_node_a_enc (
+        .data(entry_a_q.data),
+        .code(node_a_code)
+    );
 
     arl_secded_enc #(
         .DataWidth(SpareNodeWordWidth)
-    ) u_node_enc (
-        .data(node_data),
-        .code(node_code)
+    ) u_node_b_enc (
+        .data(entry_b_q.data),
+        .code(node_b_code)
     );
 
     arl_secded_enc #(
         .DataWidth(ActionWidth)
-    ) u_action_enc (
-        .data(action_apply_b ? entry_b_q.action : entry_a_q.action),
-        .code(action_code)
+    ) u_action_a_enc (
+        .data(entry_a_q.action),
+        .code(action_a_code)
     );
 
-    assign node_walk_valid[level] = node_apply_a || node_apply_b;
-    assign node_walk_write[level] = '{
+    arl_secded_enc #(
+        .DataWidth(ActionWidth)
+    ) u_action_b_enc (
+        .data(entry_b_q.action),
+        .code(action_b_code)
+    );
+
+    assign node_candidate[level][SourceA] = '{seq: '0, node: entry_a_q.node, code: node_a_code};
+    assign node_candidate[level][SourceB] = '{seq: '0, node: entry_b_q.node, code: node_b_code};
+    assign node_candidate_pages[level][SourceA] = node_a_pages_q;
+    assign node_candidate_pages[level][SourceB] = node_b_pages_q;
+    assign action_candidate[level][SourceA] = '{
             seq: '0,
-            node: node_apply_b ? entry_b_q.node : entry_a_q.node,
-            code: node_code
+            addr: entry_a_q.action_addr,
+            code: action_a_code
         };
-    assign action_walk_valid[level] = action_apply_a || action_apply_b;
-    assign action_walk_write[level] = '{
+    assign action_candidate[level][SourceB] = '{
             seq: '0,
-            addr: action_apply_b ? entry_b_q.action_addr : entry_a_q.action_addr,
-            code: action_code
+            addr: entry_b_q.action_addr,
+            code: action_b_code
         };
+    assign action_candidate_pages[level][SourceA] = action_a_pages_q;
+    assign action_candidate_pages[level][SourceB] = action_b_pages_q;
   end
 
 endmodule

@@ -28,6 +28,7 @@ rtl/arl_fixed_level.sv
 rtl/arl_spare_pe.sv
 rtl/arl_spare_page_port.sv
 rtl/arl_spare_page_mux.sv
+rtl/arl_spare_tw_queue.sv
 rtl/arl_spare_write_queue.sv
 rtl/arl_spare_pages.sv
 rtl/arl_spare_mem.sv

@@ -2,6 +2,8 @@
 
 bind arl_fifo arl_fifo_checker #(.Depth(Depth)) u_fifo_checker (.*);
 bind arl_tw_buffer arl_tw_buffer_checker u_tw_buffer_checker (.*);
+bind arl_spare_tw_queue arl_spare_tw_queue_checker u_spare_tw_queue_checker (.*);
+bind arl_spare_write_queue arl_spare_write_queue_checker u_spare_write_queue_checker (.*);
 bind arl_sram_sp arl_sram_sp_checker #(
     .Depth(Depth),
     .RowsPerTile(RowsPerTile)

@@ -24,6 +24,10 @@ bind arl_spare_mem arl_spare_mem_checker u_checker (
     .page_node_write    (page_node_write)
 );
 
+bind arl_spare_write_queue arl_spare_write_queue_checker u_checker (.*);
+
+bind arl_spare_tw_queue arl_spare_tw_queue_checker u_checker (.*);
+
 bind arl_fifo arl_fifo_checker #(
     .Depth(Depth)
 ) u_checker (

@@ -18,6 +18,7 @@ rtl/arl_spare_pe.sv
 rtl/arl_spare_level.sv
 rtl/arl_spare_page_port.sv
 rtl/arl_spare_page_mux.sv
+rtl/arl_spare_tw_queue.sv
 rtl/arl_spare_write_queue.sv
 rtl/arl_spare_pages.sv
 rtl/arl_spare_mem.sv
@@ -27,6 +28,8 @@ dv/checkers/arl_fifo_checker.sv
 dv/checkers/arl_tw_buffer_checker.sv
 dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
+dv/checkers/arl_spare_write_queue_checker.sv
+dv/checkers/arl_spare_tw_queue_checker.sv
 dv/checkers/arl_spare_walk_checker.sv
 dv/checkers/arl_scrubber_checker.sv
 dv/checkers/arl_scrubber_bind.sv
