@@ -254,28 +254,35 @@ module arl_spare_write_queue
   logic [SpareLevels-1:0][LevelSources-1:0][SparePages-1:0] action_candidate_pages;
 
   // A write slot and a table-write slot never sit at one level in the same cycle, and write slots
-  // A and B never together, so at most one source of a level fires
+  // A and B never together, so at most one source of a level fires. The word is picked by the
+  // slot kind alone, ahead of the checks that make a source fire, because a page takes it only
+  // where a firing source's page bit is set.
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_write_select
     always_comb begin
-      node_write_valid[level] = 1'b0;
       node_write[level] = node_candidate[level][SourceTable];
-      node_write_pages[level] = '0;
+      if (level_mem_node_req[level].write_a) node_write[level] = node_candidate[level][SourceA];
+      if (level_mem_node_req[level].write_b) node_write[level] = node_candidate[level][SourceB];
       action_write[level] = action_candidate[level][SourceTable];
+      if (level_mem_action_req[level].write_a) begin
+        action_write[level] = action_candidate[level][SourceA];
+      end
+      if (level_mem_action_req[level].write_b) begin
+        action_write[level] = action_candidate[level][SourceB];
+      end
+    end
+
+    always_comb begin
+      node_write_pages[level]   = '0;
       action_write_pages[level] = '0;
       for (int source = 0; source < LevelSources; source++) begin
-        if (node_fire[level][source]) begin
-          node_write_valid[level] = 1'b1;
-          node_write[level] = node_candidate[level][source];
-        end
         node_write_pages[level] |= node_candidate_pages[level][source]
             & {SparePages{node_fire[level][source]}};
-        if (action_fire[level][source]) begin
-          action_write[level] = action_candidate[level][source];
-        end
         action_write_pages[level] |= action_candidate_pages[level][source]
             & {SparePages{action_fire[level][source]}};
       end
     end
+
+    assign node_write_valid[level] = |node_fire[level];
 
     for (genvar source = 0; source < LevelSources; source++) begin : gen_source
       assign node_source_valid[level*LevelSources+source] = node_fire[level][source];
