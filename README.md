@@ -152,7 +152,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
@@ -202,8 +202,9 @@ period as input or output delay, which is pessimistic for ports inside `arl_top`
 | allocator outputs (ECC event registered) | same | 111.5 ps | 67.8 ps |
 | spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | 756 ps or more | 1378.8 ps or more |
 | spare action page read (page mux, SECDED, to the level) | same | not reported | 50.7 ps or more |
-| spare write slot request to a page macro enable | same | not reported | -701.6 ps (40 % port budget) |
-| spare table-write buffer to a page's tile select | same | -543.3 ps | not reported |
+| spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | 25.4 ps | 9.3 ps |
+| spare write queue, registers (worst: request port to the early owner lookup's target register) | same | 433.5 ps | 342.1 ps |
+| spare pages, page write one-hot to a page macro | `arl_spare_pages`, hierarchical, area script | not reported (register pins only) | not finished |
 | resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 499.5 ps | 399.9 ps |
 | compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 384 ps and 343 ps | not run |
 | level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 341 ps | not run |
@@ -256,14 +257,20 @@ weakness found by a probe, a review or by reasoning.
   per-unit slack inside `arl_top` are therefore unknown. The next step would be to synthesize
   each unique module once and stitch the netlists. `make pnr` does not exist.
 - The spare memory, synthesized alone at full size with hierarchy and the area script
-  (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), meets
-  1876 ps on its page read paths but not on its write paths. A write slot's request port to a
-  page macro's enable misses by 701.6 ps buffered (56 cells, with the 40 % port budget, so about
-  0 ps when a flop drives the port inside `arl_top`, an estimate), the same port to the scrub
-  page-select register by 227.4 ps, and the node scrub ports' write-back by up to 41.9 ps. The
-  table-write path from the node buffer's read pointer through the owner lookup to a page's tile
-  select misses by 543.3 ps as synthesized, with one unbuffered 405 ps stage, and was not timed
-  buffered. These paths were not fixed.
+  (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), met
+  1876 ps on its page read paths but not on its write paths: a write slot's request port to a
+  page macro's enable missed by 701.6 ps buffered, the same port to the scrub page-select register
+  by 227.4 ps, the node scrub ports' write-back by up to 41.9 ps, and the table-write path through
+  the owner lookup to a page's tile select by 543.3 ps as synthesized. The write decode and the
+  owner lookup now happen before the slot (see `doc/microarchitecture.rst`, Memories), and the
+  write queue was timed alone (see Timing). `arl_spare_pages` was synthesized alone as well
+  (788,837 cells, hierarchical, area script), but its buffered timing to the page macros had not
+  finished, so the write path from a request port to a macro is not measured end to end. The
+  whole spare memory was not synthesized again, so the scrub paths, which run through
+  `arl_spare_mem`, are not timed after the change. A scrub read still looks up its page's owner from the scrub slot's
+  target in the cycle of the macro enable, because `arl_scrub_port` needs the owner check to
+  decide the read. In the write queue, spare level 1's table-write take drives the queue and
+  FIFO enables as well as the page one-hots, which puts about 140 ps of buffers on that path.
 - The result FIFO keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
