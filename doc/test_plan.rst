@@ -28,8 +28,9 @@ Verilator 5.052 also never counts the ``if`` arm whose body is a ``return``,
 because it places the arm's counter after the jump. A small module that we
 built with both forms counted the arm written with a result variable and
 left the same arm written as ``return`` at zero, with the function's last line
-counted on every call. ``write_level`` and ``scrubs_page`` in
-``arl_spare_mem.sv`` return early for an owned page, so their points for a
+counted on every call. ``write_level`` in ``arl_spare_write_queue.sv`` and
+``scrubs_page`` in ``arl_spare_mem.sv`` return early for an owned page, so
+their points for a
 software node write to an owned page and for a scrub of an owned page read
 zero. ``update_software_spare_page`` still reaches the first one, since it
 bulk-loads the owner entry of page 2 before the node and action words of that
