@@ -170,7 +170,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
-| protocol models | no error, no deadlock | `messages_page` passes (772,871 states, 1,544,548 rules fired, 146 s) and `pipeline` passes (1,060,926 states, 6,153,912 rules fired, 220 s), and all nine rule-off runs fail as they must; `messages_ring` did not finish within the script's 300 s limit (1.66 M states explored at 271 s, states still queued), so the target failed; one run of 1,905 s with Rumur 2025.02.02 on a shared machine with a load average near 40 on 8 cores | `make model` |
+| protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
 with the window rule for lookups accepted while a command is in flight: skewed and uniform tables
@@ -454,10 +454,6 @@ weakness found by a probe, a review or by reasoning.
   takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
   granted. The default run, in `make test`, returns the page to the pool five times and does not
   park it. The spare allocator unit test parks a page in every run.
-- `make model` failed in its one run on this tree, because `messages_ring` did not finish within
-  the script's five-minute limit on a machine loaded well past its eight cores. It passed
-  before the update path was built, and the models have not changed since. It was not rerun on
-  an idle machine.
 - In `update_measure_retries` only one stale-entry retry falls in the measured window, because
   a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
   ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
