@@ -208,7 +208,7 @@ fixed, after which the unit passed seeds 1 to 20 again:
 | `key_front_end` | 7, 9, 10, 11, 13, 14, 16 | the same reset start, and a damaged-entry phase in which no token pair read an uncorrectable entry |
 | `scrubber` | 3, 5, 10, 12, 13, 19 | reads in flight across two port runs, a dead word read again before its cleared word went back (which ports with `WaitForWriteBack`, the only ones given dead words, cannot do), and wraps of the last table cut short while busy units held older reads |
 | `update_walker` | 3, 5, 12, 14, 17 | fewer than five token-only ECC aborts of one kind, whose kind was drawn at random |
-| `spare_alloc` | 4 | not fixed, see the known issues |
+| `spare_alloc` | 4 | 45 stale retries in a row against the setup's limit of 40, see the known issues |
 
 `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle that waits on host
 read latency end a run (seed 3 saw the six-entry list queue drain while all of it was requested).
@@ -485,9 +485,15 @@ weakness found by a probe, a review or by reasoning.
   the pragma needs 56 s of CPU and 524 MB before its C++ compile, so no test ran on it and the
   comparison is still open.
 - The spare allocator unit test fails with seed 4: its setup could not own 18 level 1 blocks in
-  40 attempts, and two scrub checks that need those blocks fail after it. Seeds 1 to 3 and 5 to 20
-  pass. It was not investigated, and it is not in `dv/known_failures.txt`, because `make test`
-  runs seed 1, which passes.
+  the 40 passes it allows, and two scrub checks that need those blocks fail after it. Seeds 1 to 3
+  and 5 to 20 pass. A copy of the test that allows 400 passes and prints every answer that is not
+  a grant passes with seed 4: its first 45 passes were each answered stale once, and the 46th
+  owned the blocks. The random round before it leaves level 1's recycle FIFO with stale and current
+  entries in many alternating runs, and a stale answer drains only the run of stale heads in front
+  of the next current entry, so every such run costs one retried pass. The number of retries of
+  one command is bounded only by the FIFO's contents, which makes this a weakness of the drain
+  rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
+  passes, and the test's limit of 40 passes was left as it is.
 - The seed sweep of the top-level tests is incomplete (see Seed sweep): seeds 11 to 20 of those six
   tests did not run, nor any seed of the other top-level tests (only `update_pool_empty` with seed
   1), although every one of them draws its lookups, host latency and resolver tables at random.
