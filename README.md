@@ -488,11 +488,11 @@ weakness found by a probe, a review or by reasoning.
   the 40 passes it allows, and two scrub checks that need those blocks fail after it. Seeds 1 to 3
   and 5 to 20 pass. A copy of the test that allows 400 passes and prints every answer that is not
   a grant passes with seed 4: its first 45 passes were each answered stale once, and the 46th
-  owned the blocks. The random round before it leaves level 1's recycle FIFO with stale and current
-  entries in many alternating runs, and a stale answer drains only the run of stale heads in front
-  of the next current entry, so every such run costs one retried pass. The number of retries of
-  one command is bounded only by the FIFO's contents, which makes this a weakness of the drain
-  rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
+  owned the blocks. The drain rule explains it: a stale answer drains only the stale heads in front
+  of the next current entry, so a recycle FIFO in which stale and current entries alternate in many
+  runs costs one retried pass per run (the FIFO's contents were not dumped to confirm it). The
+  retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
+  the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
   passes, and the test's limit of 40 passes was left as it is.
 - The seed sweep of the top-level tests is incomplete (see Seed sweep): seeds 11 to 20 of those six
   tests did not run, nor any seed of the other top-level tests (only `update_pool_empty` with seed
