@@ -31,7 +31,7 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 UNIT_EXTRA_FLAGS ?=
 UNIT_EXTRA_RUN ?=
 
-.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth formal
+.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -93,6 +93,12 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [PARAMS=Name=Value]"; exit 1; }
 	syn/synth_unit.sh $(UNIT) $(BUILD)/synth_$(UNIT) $(PARAMS)
 
-# The whole block at full size with the ASAP7 macros, timed per unit at the slow corner, outside CI
+# The whole block at full size with the ASAP7 macros, each distinct module synthesized once, then
+# linked and timed at the slow corner, outside CI
 synth:
 	syn/synth_top.sh $(BUILD)/synth_top
+
+# Floorplan and global placement of one fixed level's memory from the netlists of make synth, outside CI
+LEVEL ?= 5
+place-level:
+	syn/place_level.sh $(BUILD)/synth_top $(BUILD)/place_level$(LEVEL) $(LEVEL)

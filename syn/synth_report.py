@@ -1,113 +1,230 @@
 #!/usr/bin/env python3
-"""Summary of a whole-block synthesis: cells, macros, SRAM bits, area and per-unit timing."""
+"""Summary of a whole-block synthesis: cells, macros, SRAM bits, area and timing per unit."""
 
+import glob
+import gzip
+import json
+import os
 import re
 import sys
 
 MACRO = re.compile(r"^(fakeram7|fakeregfile)_(\d+)x(\d+)$")
-CELL_LINE = re.compile(r"^\s+(\d+)\s+([0-9.eE+]+)\s+(\S+)\s*$")
+CELL_LINE = re.compile(r"^\s+(\d+)\s+([0-9.eE+-]+)\s+(\S+)\s*$")
+ROW = re.compile(r"^(\S.*?|  \S.*?)\s+(-?\d+\.\d)\s+(\d+)\s+(-?\d+\.\d)\s+(\d+)  (\S+) -> (\S+)$")
+NO_PATH = re.compile(r"^(\S.*?|  \S.*?)\s+no path$")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)")
+
+
+class ReportError(Exception):
+    pass
 
 
 def read_stat(path):
-    cells = {}
-    total = None
-    area = None
+    """Leaf cell totals of the whole hierarchy and the chip area of the top module."""
     with open(path) as stat:
         lines = stat.readlines()
-    # A hierarchical netlist ends with the totals of the whole design, submodules included
     hierarchy = [index for index, line in enumerate(lines) if "=== design hierarchy ===" in line]
-    if hierarchy:
-        lines = lines[hierarchy[-1]:]
-    for line in lines:
+    if not hierarchy:
+        raise ReportError(f"{path}: no design hierarchy section")
+    total = None
+    area = None
+    cells = {}
+    for line in lines[hierarchy[-1]:]:
         match = CELL_LINE.match(line)
         if match:
-            count, cell_area, name = int(match[1]), float(match[2]), match[3]
+            count, name = int(match[1]), match[3]
             if name == "cells":
-                if total is None:
-                    total = (count, cell_area)
+                total = count
             elif total is not None and name not in cells:
-                cells[name] = (count, cell_area)
-        if area is None and "Chip area" in line:
+                cells[name] = count
+        if "Chip area for top module" in line:
             area = float(line.split()[-1])
+    if total is None or area is None:
+        raise ReportError(f"{path}: no cell total or chip area")
     return total, area, cells
+
+
+def macro_areas(libs):
+    """Area of every macro from its liberty file."""
+    areas = {}
+    for lib in libs:
+        opener = gzip.open if lib.endswith(".gz") else open
+        with opener(lib, "rt") as text:
+            cell = None
+            for line in text:
+                match = re.match(r"\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", line)
+                if match:
+                    cell = match[1]
+                match = re.match(r"\s*area\s*:\s*([0-9.]+)", line)
+                if match and cell and MACRO.match(cell) and cell not in areas:
+                    areas[cell] = float(match[1])
+    return areas
 
 
 def read_resources(path):
     figures = {}
-    try:
-        with open(path) as resources:
-            for line in resources:
-                if "Maximum resident set size" in line:
-                    figures["peak memory"] = f"{int(line.split()[-1]) / 1e6:.1f} GB"
-                elif line.startswith("synthesis wall time"):
-                    figures["wall time"] = f"{int(line.split()[-2]) / 60:.1f} min"
-                elif "Exit status" in line:
-                    figures["exit status"] = line.split()[-1]
-    except FileNotFoundError:
-        pass
+    with open(path) as resources:
+        for line in resources:
+            if "Maximum resident set size" in line:
+                figures["largest module run"] = f"{int(line.split()[-1]) / 1e6:.1f} GB"
+            elif line.startswith("synthesis wall time"):
+                figures["wall time"] = f"{int(line.split()[-2]) / 60:.1f} min"
+            elif "Exit status" in line:
+                figures["exit status"] = line.split()[-1]
+    if figures.get("exit status") != "0" or "wall time" not in figures:
+        raise ReportError(f"{path}: module runs did not all finish")
     return figures
 
 
+def module_times(work, manifest):
+    """Run time of every module's synthesis, in seconds."""
+    times = {}
+    for entry in manifest:
+        log = os.path.join(work, "modules", entry["module"], "synth.log")
+        with open(log) as text:
+            found = ELAPSED.findall(text.read())
+        if not found:
+            raise ReportError(f"{log}: no elapsed time")
+        hours, minutes, seconds = found[-1]
+        times[entry["module"]] = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return times
+
+
+def read_timing(path, needed):
+    """Table rows of a timing run as (label, slack or None, line)."""
+    with open(path) as timing:
+        lines = [line.rstrip("\n") for line in timing]
+    for line in lines:
+        if line.startswith("Error") or "[ERROR" in line:
+            raise ReportError(f"{path}: {line}")
+    for marker in needed + ["Endpoint group", "Timing complete"]:
+        if not any(line.startswith(marker) for line in lines):
+            raise ReportError(f"{path}: no line starting with '{marker}'")
+    start = next(index for index, line in enumerate(lines) if line.startswith("Endpoint group"))
+    rows = []
+    for line in lines[start + 1:]:
+        if line == "Timing complete":
+            break
+        match = ROW.match(line)
+        if match:
+            rows.append((match[1], float(match[2]), line))
+            continue
+        match = NO_PATH.match(line)
+        if match:
+            rows.append((match[1], None, line))
+            continue
+        raise ReportError(f"{path}: unparsed line: {line}")
+    if not rows:
+        raise ReportError(f"{path}: empty table")
+    return lines[start], rows
+
+
+def unit_table(rows):
+    """Per unit: worst slack of all its endpoints, of paths from itself and from other units."""
+    units = {}
+    order = []
+    for label, slack, _ in rows:
+        match = re.match(r"^(\S+) \(\d+ pins\)$", label)
+        if match:
+            unit = match[1]
+            units[unit] = {"all": slack}
+            order.append(unit)
+            continue
+        for kind in ("from itself", "from other units"):
+            if label.strip().endswith(" " + kind):
+                unit = label.strip()[:-len(kind) - 1]
+                units[unit][kind] = slack
+    return order, units
+
+
+def slack_text(slack):
+    return "no path" if slack is None else f"{slack:.1f}"
+
+
+def print_timing(title, header, rows):
+    print(title)
+    print(header)
+    for _, _, line in rows:
+        print(line)
+    print()
+    order, units = unit_table(rows)
+    print(f"{'unit':44s} {'all':>9s} {'itself':>9s} {'others':>9s}")
+    for unit in order:
+        figures = units[unit]
+        print(f"{unit:44s} {slack_text(figures['all']):>9s} "
+              f"{slack_text(figures.get('from itself')):>9s} "
+              f"{slack_text(figures.get('from other units')):>9s}")
+    slacks = [slack for _, slack, _ in rows if slack is not None]
+    failing = sum(1 for slack in slacks if slack < 0)
+    worst = min(rows, key=lambda row: float("inf") if row[1] is None else row[1])
+    print(f"Worst slack {worst[1]:.1f} ps ({worst[0].strip()}), "
+          f"{failing} of {len(slacks)} groups failing")
+    between = [(figures["from other units"], unit) for unit, figures in units.items()
+               if figures.get("from other units") is not None]
+    if not between:
+        raise ReportError(f"{title}: no path between units")
+    slack, unit = min(between)
+    print(f"Worst slack between units {slack:.1f} ps (into {unit})")
+    print()
+
+
 def main():
-    stat_path, resources_path = sys.argv[1:3]
-    timing_paths = sys.argv[3:]
-    total, area, cells = read_stat(stat_path)
+    work = sys.argv[1]
+    libs = os.environ["ARL_LIBS"].split()
+    with open(os.path.join(work, "split", "manifest.json")) as text:
+        manifest = json.load(text)
+    total, area, cells = read_stat(os.path.join(work, "synth_stat.txt"))
+    resources = read_resources(os.path.join(work, "synth_resources.txt"))
+    times = module_times(work, manifest)
+    areas = macro_areas(libs)
+    timings = [("Timing as synthesized (OpenSTA)", "top_timing.txt", ["Constraint check passed"]),
+               ("Timing with the macro nets buffered by gain, no placement (OpenROAD)",
+                "top_timing_buffered.txt", ["Constraint check passed", "Buffered before timing"])]
+    tables = [(title, *read_timing(os.path.join(work, name), needed))
+              for title, name, needed in timings]
 
     macro_count = 0
     macro_area = 0.0
     sram_bits = 0
     macro_lines = []
-    for name, (count, cell_area) in sorted(cells.items()):
+    for name, count in sorted(cells.items()):
         match = MACRO.match(name)
         if not match:
             continue
-        rows, width = int(match[2]), int(match[3])
+        if name not in areas:
+            raise ReportError(f"no liberty area for {name}")
+        bits = count * int(match[2]) * int(match[3])
         macro_count += count
-        macro_area += cell_area
-        sram_bits += count * rows * width
-        macro_lines.append(f"  {name:22s} {count:7d}  {count * rows * width / 1e6:8.2f} Mbit")
+        macro_area += count * areas[name]
+        sram_bits += bits
+        macro_lines.append(f"  {name:22s} {count:7d}  {bits / 1e6:8.2f} Mbit")
 
+    instances = sum(entry["instances"] for entry in manifest)
+    slowest = sorted(times.items(), key=lambda item: -item[1])[:5]
     print("arl_top, ASAP7 slow corner, 533 MHz (1876 ps), synthesis only")
     print()
-    print(f"Cells:          {total[0]:,} ({total[0] - macro_count:,} standard cells, "
+    print(f"Modules:        {len(manifest)} distinct modules synthesized once each, "
+          f"for {instances} instances")
+    print(f"Cells:          {total:,} ({total - macro_count:,} standard cells, "
           f"{macro_count:,} macros)")
     print(f"SRAM:           {sram_bits / 1e6:.2f} Mbit in macros")
     print(f"Area:           {area:,.0f} um^2 ({macro_area:,.0f} um^2 macros, "
           f"{area - macro_area:,.0f} um^2 standard cells)")
-    for key, value in read_resources(resources_path).items():
-        print(f"Synthesis {key + ':':14s}{value}")
+    for key, value in resources.items():
+        print(f"Synthesis {key + ':':20s}{value}")
+    print("Longest module runs: " +
+          ", ".join(f"{module} {seconds / 60:.1f} min" for module, seconds in slowest))
     print()
     print("Macros:")
     print("\n".join(macro_lines))
     print()
+    for title, header, rows in tables:
+        print_timing(title, header, rows)
 
-    titles = ["Timing as synthesized (OpenSTA)",
-              "Timing with the macro nets buffered by gain, no placement (OpenROAD)"]
-    for title, timing_path in zip(titles, timing_paths):
-        print_timing(title, timing_path)
-
-
-def print_timing(title, path):
-    print(title)
-    slacks = []
-    try:
-        with open(path) as timing:
-            table = False
-            for line in timing:
-                if line.startswith("Endpoint group"):
-                    table = True
-                if table:
-                    print(line.rstrip())
-                    try:
-                        slacks.append(float(line[61:69]))
-                    except ValueError:
-                        pass
-    except FileNotFoundError:
-        print("  no result")
-    if slacks:
-        failing = sum(1 for slack in slacks if slack < 0)
-        print(f"Worst slack {min(slacks):.1f} ps, {failing} of {len(slacks)} groups failing")
-    print()
 
 if __name__ == "__main__":
-    main()
+    try:
+        main()
+    except (ReportError, OSError, KeyError, ValueError) as error:
+        print(f"synthesis report failed: {error}", file=sys.stderr)
+        sys.exit(1)

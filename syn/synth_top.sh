@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Synthesize arl_top with the ASAP7 macros and time every unit instance at the slow corner
+# Synthesize arl_top module by module with the ASAP7 macros and time the linked block
 # usage: syn/synth_top.sh <build dir>
-# ARL_SYNTH_SKIP=1 reuses the netlist already in the build directory and only times it.
+# ARL_SYNTH_JOBS sets the parallel module runs (4), ARL_SYNTH_TIMEOUT the minutes allowed to one
+# module (90), and ARL_SYNTH_SKIP=1 reuses the module netlists already in the build directory.
 set -euo pipefail
 
 if [ $# -ne 1 ]; then
@@ -12,41 +13,94 @@ fi
 mkdir -p "$1"
 work=$(realpath "$1")
 root=$(realpath "$(dirname "$0")/..")
+jobs=${ARL_SYNTH_JOBS:-4}
 timeout_minutes=${ARL_SYNTH_TIMEOUT:-90}
+export TMPDIR=/tmp
 
-# ABC runs for hours on the flattened block, so we keep the hierarchy of every module above the
-# platform's minimum size and ABC maps each of them on its own, with the area script. Its paths
-# come out slower than those of make synth-unit.
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT=arl_top
-  WORK_HOME="$work" NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=1)
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES=1 "$@"
+}
+flow_value() {
+  flow UNIT=arl_top WORK_HOME="$work/top" -s "print-$1" | sed -n "s/^$1: //p"
+}
 
 cd "$root"
-results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
-reports=$("${flow[@]}" -s print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p')
-libs=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-lefs=$("${flow[@]}" -s print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
-  sed -n 's/^[A-Z_]*LEFS\?: //p' | tr '\n' ' ')
+top_results=$(flow_value RESULTS_DIR)
+libs=$(flow_value LIB_FILES)
+lefs="$(flow_value TECH_LEF) $(flow_value SC_LEF) $(flow_value ADDITIONAL_LEFS)"
 
-# Synthesis, stopped after the time limit so that a run too big for the machine says so
+# Module runs
+# The front end makes a module of every instance, so the elaborated design is split into its
+# distinct modules and each goes through the flow's synthesis once, with its children as black
+# boxes. Only the netlists are kept, so no logic is optimized across a module boundary.
+synth_module() {
+  local module=$1
+  local home="$work/modules/$module"
+  local results
+  results=$(flow UNIT="$module" WORK_HOME="$home" -s print-RESULTS_DIR |
+    sed -n 's/^RESULTS_DIR: //p')
+  rm -rf "$home"
+  mkdir -p "$results"
+  mv "$work/split/$module.rtlil" "$results/1_1_yosys_canonicalize.rtlil"
+  if timeout "${timeout_minutes}m" \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES=1 \
+    UNIT="$module" WORK_HOME="$home" do-yosys >"$home/synth.log" 2>&1; then
+    echo "$module done"
+  else
+    echo "$module FAILED, see $home/synth.log"
+    return 1
+  fi
+}
+export -f synth_module flow
+export work root timeout_minutes
+
 if [ "${ARL_SYNTH_SKIP:-0}" != 1 ]; then
-  "${flow[@]}" clean_synth
+  rm -rf "$work/split" "$work/modules"
   start=$(date +%s)
+  flow UNIT=arl_top WORK_HOME="$work/top" clean_synth
+  flow UNIT=arl_top WORK_HOME="$work/top" do-yosys-canonicalize >"$work/elaborate.log" 2>&1 ||
+    { tail -20 "$work/elaborate.log" >&2; exit 1; }
+  python3 "$root/syn/unique_modules.py" "$top_results/1_1_yosys_canonicalize.rtlil" arl_top \
+    "$work/split" | tee "$work/modules.txt"
+
+  # Largest first, so that the longest runs start at once
+  python3 -c 'import json, sys
+for entry in sorted(json.load(open(sys.argv[1])), key=lambda entry: -entry["lines"]):
+    print(entry["module"])' "$work/split/manifest.json" >"$work/module_order.txt"
   /usr/bin/time -v -o "$work/synth_resources.txt" \
-    timeout "${timeout_minutes}m" "${flow[@]}" synth ||
-    { echo "synthesis failed or ran past ${timeout_minutes} minutes" >&2; exit 1; }
+    xargs -P "$jobs" -I{} bash -c 'synth_module {}' <"$work/module_order.txt" \
+    >"$work/module_runs.txt" 2>&1 ||
+    { grep FAILED "$work/module_runs.txt" >&2; echo "module synthesis failed" >&2; exit 1; }
   echo "synthesis wall time: $(($(date +%s) - start)) s" >>"$work/synth_resources.txt"
 fi
 
+# Linked netlist of the whole block, from every distinct module's netlist
+netlist="$work/arl_top.v"
+: >"$netlist"
+while read -r module; do
+  module_netlist=$(ls "$work/modules/$module"/results/*/*/*/1_2_yosys.v)
+  cat "$module_netlist" >>"$netlist"
+done <"$work/module_order.txt"
+
+# Whole-block statistics, which also fail on any module left undefined
+liberty_args=$(printf -- '-liberty %s ' $libs)
+yosys -q -p "
+  read_liberty -lib $libs
+  read_verilog -noblackbox $netlist
+  hierarchy -check -top arl_top
+  tee -q -o $work/synth_stat.txt stat $liberty_args -top arl_top
+" >"$work/stat.log" 2>&1 || { tail -20 "$work/stat.log" >&2; exit 1; }
+
 # Timing as synthesized and, side by side, with the macro nets buffered by gain
-export ARL_LIBS=$libs ARL_NETLIST="$results/1_2_yosys.v" ARL_SDC="$root/syn/constraint.sdc" \
-  ARL_TOP=arl_top
+export ARL_LIBS=$libs ARL_NETLIST=$netlist ARL_SDC="$root/syn/constraint.sdc" ARL_TOP=arl_top
 ARL_DETAIL="$work/top_paths.rpt" \
   sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/top_timing.txt" 2>&1 &
+synthesized=$!
 ARL_DETAIL="$work/top_paths_buffered.rpt" ARL_LEFS=$lefs ARL_BUFFER_GAIN=4 \
   openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
   >"$work/top_timing_buffered.txt" 2>&1 &
-wait
+buffered=$!
+wait $synthesized || { echo "timing as synthesized failed" >&2; exit 1; }
+wait $buffered || { echo "buffered timing failed" >&2; exit 1; }
 
-# Summary: cells, macros, SRAM bits and area from the synthesis statistics, then the timing
-python3 "$root/syn/synth_report.py" "$reports/synth_stat.txt" "$work/synth_resources.txt" \
-  "$work/top_timing.txt" "$work/top_timing_buffered.txt" | tee "$work/report.txt"
+python3 "$root/syn/synth_report.py" "$work" | tee "$work/report.txt"

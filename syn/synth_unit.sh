@@ -2,7 +2,7 @@
 # Synthesize one unit with the ASAP7 flow and time it per pipeline stage at the slow corner
 # usage: syn/synth_unit.sh <module> <build dir> [Parameter=Value ...]
 # ARL_SYNTH_HIERARCHICAL=1 keeps the hierarchy of the larger modules and ARL_ABC_AREA=1 maps with
-# the area script, as make synth does.
+# the area script.
 set -euo pipefail
 
 if [ $# -lt 2 ]; then

@@ -3,7 +3,8 @@
 # Output-port timing groups in the cell libraries are known and harmless
 suppress_msg 1212
 
-# Libraries, netlist and constraints; with LEFs given (OpenROAD), the macro nets are buffered
+# Libraries, netlist and constraints; with LEFs given (OpenROAD), the macro nets are buffered.
+# With a placed database given instead (OpenROAD), wire loads are estimated from the placement.
 proc load_design {} {
   if {[info exists ::env(ARL_LEFS)]} {
     foreach lef $::env(ARL_LEFS) {
@@ -13,8 +14,12 @@ proc load_design {} {
   foreach lib $::env(ARL_LIBS) {
     read_liberty $lib
   }
-  read_verilog $::env(ARL_NETLIST)
-  link_design $::env(ARL_TOP)
+  if {[info exists ::env(ARL_ODB)]} {
+    read_db $::env(ARL_ODB)
+  } else {
+    read_verilog $::env(ARL_NETLIST)
+    link_design $::env(ARL_TOP)
+  }
   read_sdc $::env(ARL_SDC)
 
   # Stop on any data port the constraint file missed. The reset is a false path and gets a
@@ -31,6 +36,11 @@ proc load_design {} {
   if {[info exists ::env(ARL_LEFS)]} {
     repair_design -pre_placement -buffer_gain $::env(ARL_BUFFER_GAIN)
     puts "Buffered before timing"
+  }
+  if {[info exists ::env(ARL_ODB)]} {
+    source $::env(ARL_RC)
+    estimate_parasitics -placement
+    puts "Parasitics from placement"
   }
 }
 
@@ -105,5 +115,11 @@ proc summarize {label args} {
   set detail [open $::env(ARL_DETAIL) a]
   puts $detail "==== [string trim $label]"
   close $detail
-  report_checks -path_delay max {*}$args -format full -digits 1 >> $::env(ARL_DETAIL)
+
+  # Report the path already found, because report_checks would search the whole design again
+  sta::set_report_path_format full
+  sta::set_report_path_digits 1
+  sta::redirect_file_append_begin $::env(ARL_DETAIL)
+  sta::report_path_ends [list $path_end]
+  sta::redirect_file_end
 }

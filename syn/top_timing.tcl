@@ -28,16 +28,19 @@ proc scope_of {name depth} {
   return $last
 }
 
-# Data endpoints: register D pins and every macro input but its clock
+# Data endpoints: register D pins and every macro input but its clock. Launch points: the
+# registers and macros themselves.
 set units [dict create]
 set parts [dict create]
 set unit_macros [dict create]
+set unit_launch [dict create]
 set data_pins {}
 foreach cell [all_registers -cells] {
   set name [flat_name $cell]
   set pin [get_pins -of_objects $cell -filter "lib_pin_name == D"]
   dict lappend units [scope_of $name 1] $pin
   dict lappend parts [scope_of $name 2] $pin
+  dict lappend unit_launch [scope_of $name 1] $cell
   lappend data_pins $pin
 }
 set macro_count 0
@@ -51,17 +54,34 @@ foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
   }
   dict lappend units [scope_of $name 1] {*}$data
   dict lappend parts [scope_of $name 2] {*}$data
-  lappend data_pins {*}$data
   dict lappend unit_macros [scope_of $name 1] $cell
+  dict lappend unit_launch [scope_of $name 1] $cell
+  lappend data_pins {*}$data
   incr macro_count
 }
 puts "Macros: $macro_count"
+set inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 
 file delete -force $::env(ARL_DETAIL)
 print_header
 foreach unit [lsort -dictionary [dict keys $units]] {
   set pins [dict get $units $unit]
   summarize "$unit ([llength $pins] pins)" -to $pins
+
+  # Paths that start in the unit, and paths that come in from another unit. Paths from the block
+  # inputs have their own group below.
+  set own {}
+  if {[dict exists $unit_launch $unit]} {
+    set own [dict get $unit_launch $unit]
+  }
+  set others {}
+  dict for {source launch} $unit_launch {
+    if {$source ne $unit} {
+      lappend others {*}$launch
+    }
+  }
+  summarize "  $unit from itself" -from $own -to $pins
+  summarize "  $unit from other units" -from $others -to $pins
   if {[dict exists $unit_macros $unit]} {
     summarize "  $unit from macros" -from [dict get $unit_macros $unit]
   }
@@ -71,6 +91,6 @@ foreach unit [lsort -dictionary [dict keys $units]] {
     }
   }
 }
-set inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 summarize "input to register" -from $inputs -to $data_pins
 summarize "to output" -to [all_outputs]
+puts "Timing complete"
