@@ -120,20 +120,16 @@ def read_timing(path, needed):
 
 
 def unit_table(rows):
-    """Per unit: worst slack of all its endpoints, of paths from itself and from other units."""
+    """Per unit: worst slack of all its endpoints and of the paths it sends to other units."""
     units = {}
     order = []
     for label, slack, _ in rows:
         match = re.match(r"^(\S+) \(\d+ pins\)$", label)
         if match:
-            unit = match[1]
-            units[unit] = {"all": slack}
-            order.append(unit)
-            continue
-        for kind in ("from itself", "from other units"):
-            if label.strip().endswith(" " + kind):
-                unit = label.strip()[:-len(kind) - 1]
-                units[unit][kind] = slack
+            units[match[1]] = {"all": slack}
+            order.append(match[1])
+        elif label.strip().endswith(" to other units"):
+            units[label.strip()[:-len(" to other units")]]["out"] = slack
     return order, units
 
 
@@ -148,23 +144,21 @@ def print_timing(title, header, rows):
         print(line)
     print()
     order, units = unit_table(rows)
-    print(f"{'unit':44s} {'all':>9s} {'itself':>9s} {'others':>9s}")
+    print(f"{'unit':44s} {'all':>9s} {'to others':>10s}")
     for unit in order:
-        figures = units[unit]
-        print(f"{unit:44s} {slack_text(figures['all']):>9s} "
-              f"{slack_text(figures.get('from itself')):>9s} "
-              f"{slack_text(figures.get('from other units')):>9s}")
+        print(f"{unit:44s} {slack_text(units[unit]['all']):>9s} "
+              f"{slack_text(units[unit].get('out')):>10s}")
     slacks = [slack for _, slack, _ in rows if slack is not None]
     failing = sum(1 for slack in slacks if slack < 0)
-    worst = min(rows, key=lambda row: float("inf") if row[1] is None else row[1])
+    worst = min((row for row in rows if row[1] is not None), key=lambda row: row[1])
     print(f"Worst slack {worst[1]:.1f} ps ({worst[0].strip()}), "
           f"{failing} of {len(slacks)} groups failing")
-    between = [(figures["from other units"], unit) for unit, figures in units.items()
-               if figures.get("from other units") is not None]
+    between = [(figures["out"], unit) for unit, figures in units.items()
+               if figures.get("out") is not None]
     if not between:
         raise ReportError(f"{title}: no path between units")
     slack, unit = min(between)
-    print(f"Worst slack between units {slack:.1f} ps (into {unit})")
+    print(f"Worst slack between units {slack:.1f} ps (from {unit})")
     print()
 
 

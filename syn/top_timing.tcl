@@ -68,20 +68,20 @@ foreach unit [lsort -dictionary [dict keys $units]] {
   set pins [dict get $units $unit]
   summarize "$unit ([llength $pins] pins)" -to $pins
 
-  # Paths that start in the unit, and paths that come in from another unit. Paths from the block
-  # inputs have their own group below.
+  # Paths that leave the unit for another one. Searching from the unit's own launch points keeps
+  # each search to the unit's fan-out cone, where a search into the unit from every other one
+  # would cover the whole block each time.
+  set others {}
+  dict for {target endpoints} $units {
+    if {$target ne $unit} {
+      lappend others {*}$endpoints
+    }
+  }
   set own {}
   if {[dict exists $unit_launch $unit]} {
     set own [dict get $unit_launch $unit]
   }
-  set others {}
-  dict for {source launch} $unit_launch {
-    if {$source ne $unit} {
-      lappend others {*}$launch
-    }
-  }
-  summarize "  $unit from itself" -from $own -to $pins
-  summarize "  $unit from other units" -from $others -to $pins
+  summarize "  $unit to other units" -from $own -to $others
   if {[dict exists $unit_macros $unit]} {
     summarize "  $unit from macros" -from [dict get $unit_macros $unit]
   }
