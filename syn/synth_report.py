@@ -10,6 +10,7 @@ import sys
 
 MACRO = re.compile(r"^(fakeram7|fakeregfile)_(\d+)x(\d+)$")
 CELL_LINE = re.compile(r"^\s+(\d+)\s+([0-9.eE+-]+)\s+(\S+)\s*$")
+CHILD_LINE = re.compile(r"^\s+(\d+)\s+(-)\s+(\S+)\s*$")
 ROW = re.compile(r"^(\S.*?|  \S.*?)\s+(-?\d+\.\d)\s+(\d+)\s+(-?\d+\.\d)\s+(\d+)  (\S+) -> (\S+)$")
 NO_PATH = re.compile(r"^(\S.*?|  \S.*?)\s+no path$")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)")
@@ -19,29 +20,40 @@ class ReportError(Exception):
     pass
 
 
-def read_stat(path):
-    """Leaf cell totals of the whole hierarchy and the chip area of the top module."""
-    with open(path) as stat:
-        lines = stat.readlines()
-    hierarchy = [index for index, line in enumerate(lines) if "=== design hierarchy ===" in line]
-    if not hierarchy:
-        raise ReportError(f"{path}: no design hierarchy section")
-    total = None
-    area = None
+def read_stat(work, manifest):
+    """Leaf cells by type and area of the whole block, from each distinct module's statistics
+    times the module's instance count."""
+    designs = {entry["module"] for entry in manifest}
     cells = {}
-    for line in lines[hierarchy[-1]:]:
-        match = CELL_LINE.match(line)
-        if match:
-            count, name = int(match[1]), match[3]
-            if name == "cells":
-                total = count
-            elif total is not None and name not in cells:
-                cells[name] = count
-        if "Chip area for top module" in line:
-            area = float(line.split()[-1])
-    if total is None or area is None:
-        raise ReportError(f"{path}: no cell total or chip area")
-    return total, area, cells
+    area = 0.0
+    for entry in manifest:
+        paths = glob.glob(os.path.join(work, "modules", entry["module"], "reports", "*", "*", "*",
+                                       "synth_stat.txt"))
+        if len(paths) != 1:
+            raise ReportError(f"no synthesis statistics for {entry['module']}")
+        module_area = None
+        total = None
+        own = {}
+        with open(paths[0]) as stat:
+            for line in stat:
+                match = CELL_LINE.match(line) or CHILD_LINE.match(line)
+                if match:
+                    count, name = int(match[1]), match[3]
+                    if name == "cells":
+                        total = count
+                    elif total is not None and name not in designs:
+                        own[name] = own.get(name, 0) + count
+                elif line.strip().startswith("Chip area for module"):
+                    module_area = float(line.split()[-1])
+        if total is None or module_area is None:
+            raise ReportError(f"{paths[0]}: no cell total or chip area")
+        children = total - sum(own.values())
+        if children < 0:
+            raise ReportError(f"{paths[0]}: cell types do not add up to the total")
+        for name, count in own.items():
+            cells[name] = cells.get(name, 0) + count * entry["instances"]
+        area += module_area * entry["instances"]
+    return sum(cells.values()), area, cells
 
 
 def macro_areas(libs):
@@ -167,7 +179,7 @@ def main():
     libs = os.environ["ARL_LIBS"].split()
     with open(os.path.join(work, "split", "manifest.json")) as text:
         manifest = json.load(text)
-    total, area, cells = read_stat(os.path.join(work, "synth_stat.txt"))
+    total, area, cells = read_stat(work, manifest)
     resources = read_resources(os.path.join(work, "synth_resources.txt"))
     times = module_times(work, manifest)
     areas = macro_areas(libs)
