@@ -103,7 +103,8 @@ make lint elab test coverage formal mutants
 | `make sizing` | the SRAM sizing run, outside CI |
 | `make cases` | regenerates the committed case sets in `dv/tests/cases/` |
 | `make synth-unit UNIT=<module> [PARAMS=Name=Value]` | one module through the flow's synthesis with per-stage timing at the slow corner, outside CI |
-| `make synth` | the whole block at full size with the ASAP7 macros, timed per unit instance at the slow corner, outside CI (see Timing below) |
+| `make synth` | the whole block at full size with the ASAP7 macros, each distinct module synthesized once, then linked and timed at the slow corner, paths between units included, outside CI (see Timing below) |
+| `make place-level [LEVEL=5]` | floorplan, macro placement and global placement of one fixed level's memory from the netlists of `make synth`, timed with wire loads from the placement, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
 (standard library only), and ccache, which `.ci/run` installs when it is missing.
@@ -152,7 +153,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit; the whole block is not timed (see Timing and the known issues) | `make synth-unit`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit. The whole block as synthesized, before buffering, fails 165 of 255 endpoint groups, mostly on unbuffered macro nets, and its RAM done flags miss the release fetch address register by 214.8 ps. The whole block was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
@@ -186,8 +187,94 @@ keeps as black boxes. OpenSTA times data pins only, because the resets are not b
 placement. Each figure is given twice. "As synthesized" is the netlist as it leaves Yosys, where
 the nets into the macros are unbuffered because ABC cannot see a macro pin's load, so a tile
 address net shows a single stage of up to tens of ns. "Buffered" is the same netlist after
-OpenROAD's `repair_design -pre_placement`, with no wire load. Unit ports carry 40 % of the
-period as input or output delay, which is pessimistic for ports inside `arl_top`.
+OpenROAD's `repair_design -pre_placement`, with no wire load. In a unit run the unit's ports
+carry 40 % of the period as input or output delay, which is pessimistic for ports inside
+`arl_top`.
+
+#### Whole block
+
+`make synth` elaborates `arl_top` with the flow's slang front end, which makes a module of each
+of the 592 instances. `syn/unique_modules.py` compares them, after renumbering the internal names
+that the front end numbers across the whole design, and keeps the 205 distinct modules. One spare
+page port and its two RAM wrappers stand for all 64 pages, for example, while the six fixed
+levels keep their own memories, engines and scrub ports because their parameters differ. Each
+distinct module goes once through the flow's synthesis with the speed script, with its children
+as black boxes. The netlists are concatenated into one hierarchical netlist of `arl_top`, which
+OpenSTA and OpenROAD link and time. Because each module is mapped on its own,
+nothing is optimized across a module boundary, so a constant on a unit port is not propagated
+into the unit.
+
+| figure | value | measured by |
+|---|---|---|
+| distinct modules | 205, for 592 instances | `make synth` |
+| cells | 2,762,500, of which 2,751,077 standard cells and 11,423 macros | `make synth` |
+| macros | 10,591 `fakeram7_2048x39`, 512 `fakeram7_256x256` and 320 `fakeregfile_128x64`, 882.1 Mbit | `make synth` |
+| area | 37.34 mm², of which 37.02 mm² macros and 0.32 mm² standard cells | `make synth` |
+| run time | 97 minutes for elaboration and module synthesis, up to 20 module runs side by side on an 8-core machine shared with other jobs (load average near 50) | `make synth` |
+| longest module | level 5's node RAM wrapper (`arl_sram_sp`, 279 tiles), 81 minutes, 1.3 GB | `make synth` |
+
+The cell counts and areas are those of each distinct module times its number of instances.
+Yosys passed 12 GB while reading the linked netlist back and was stopped, so the script does not
+count the netlist whole.
+Macros hold more bits than the tables (788 Mbit with SECDED, see SRAM sizes) because every RAM
+wrapper rounds its width up to whole 39-bit macro columns and its depth up to whole 2,048-word
+tiles (`arl_sram_sp`).
+
+Endpoints are grouped by the unit they sit in. For every unit we also time the paths that start
+in it and end in another unit, searching from the unit's own registers and macros, which covers
+every path between units. Inside `arl_top` only the block's own ports carry the 40 % budgets.
+
+Measured by `make synth` (its OpenSTA step), as synthesized:
+
+| unit | worst endpoint, as synthesized | worst path to another unit, as synthesized |
+|---|---|---|
+| `g_fixed[0].u_fixed_level` | 411.7 ps | -211.9 ps |
+| `g_fixed[1].u_fixed_level` | 411.7 ps | -155.8 ps |
+| `g_fixed[2].u_fixed_level` | 434.0 ps | -921.0 ps |
+| `g_fixed[3].u_fixed_level` | -1101.5 ps | -6361.9 ps |
+| `g_fixed[4].u_fixed_level` | -8420.6 ps | -124003.4 ps |
+| `g_fixed[5].u_fixed_level` | -124003.4 ps | -366.8 ps |
+| `g_spare[0].u_spare_level` | 638.2 ps | -306.5 ps |
+| `g_spare[1].u_spare_level` | 638.2 ps | -346.1 ps |
+| `g_spare[2].u_spare_level` | 638.0 ps | 2.1 ps |
+| `u_cmd_proc` | -626.2 ps | -2763.6 ps |
+| `u_key_front_end` | 610.8 ps | -137.5 ps |
+| `u_nh_resolver` | -3273.8 ps | -159.9 ps |
+| `u_regs` | 476.6 ps | -109.7 ps |
+| `u_reset_sync` | 1737.3 ps | no path |
+| `u_result_fifo` | 673.4 ps | 1560.8 ps |
+| `u_scrub_hold` | 122.8 ps | -2754.8 ps |
+| `u_scrubber` | 416.6 ps | 1352.3 ps |
+| `u_spare_alloc` | -3260.0 ps | -214.8 ps |
+| `u_spare_mem` | -387.6 ps | -161.9 ps |
+| `u_update_walker` | 887.5 ps | -123737.3 ps |
+| `u_vrf_stats` | 391.3 ps | -179.3 ps |
+
+The block's inputs reach registers with 416.6 ps to spare and its outputs with 234.6 ps. Of 255
+groups, 165 fail as synthesized. Most of them are address and enable nets into many
+macros, which leave synthesis unbuffered (the worst, level 4's slot register into level 5's node
+macros, has one 124.7 ns stage with 3,906 loads). One path between units is logic, and it fails
+without a long net: the clear and init done flags of the RAMs (`clear_done`, `init_done`) and
+`u_regs`'s enable reach `u_cmd_proc`'s release fetch address register (`addr_q`) through 39 to
+41 cells, with -214.8 ps at worst (from `u_spare_alloc`). The buffered run of the same netlist
+(`openroad`, `repair_design`) did not finish within the time of this work, so there are no
+buffered whole-block figures yet.
+
+These paths were not timed:
+
+- Hold paths. The fast corner was not run and the clock is ideal.
+- The reset. `rst_n` is a false path, and the recovery and removal checks of the asynchronous
+  resets were not run.
+- Wire loads of any kind, because nothing is placed.
+
+`make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
+netlists of `make synth`, floorplans it with the flow's macro placement, places it globally and
+times it again with wire loads estimated from the placement.
+It has not been run yet, because the machine was busy with the whole-block timing until the end
+of the work on it.
+
+#### Units alone
+
 
 | path | unit run | slack as synthesized | slack buffered |
 |---|---|---|---|
@@ -214,9 +301,7 @@ flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of
 1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The page mux is an AND-OR tree with a
 registered one-hot select (`arl_spare_page_mux`). The allocator's release check used to write the
 state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
-a cycle later, with a forward for a read of the same block. `make synth` synthesizes the whole
-block at full size (11,103 macros, 788 Mbit) and times every unit instance the same two ways, but
-it has not finished on the build machine (see the known issues).
+a cycle later, with a forward for a read of the same block.
 
 ### Formal
 
@@ -248,13 +333,16 @@ end, the fixed and spare levels and the resolver.
 Each line below is a failing test, a missing feature, an unmet or unmeasured target, or a
 weakness found by a probe, a review or by reasoning.
 
-- `make synth` does not finish at full size on the build machine, after two attempts. The flat run
-  did not finish ABC's speed script on the spare memory in over two hours. The hierarchical run
-  (`SYNTH_HIERARCHICAL=1` with the area script) was stopped after 54 minutes still in Yosys's
-  optimization, because `read_slang` makes a module of every instance (725), so identical RAM
-  wrappers are optimized and mapped once per instance. The whole-block cell count, area and
-  per-unit slack inside `arl_top` are therefore unknown. The next step would be to synthesize
-  each unique module once and stitch the netlists. `make pnr` does not exist.
+- `make synth` synthesizes each distinct module on its own, so no logic is optimized across a
+  module boundary and constants at unit ports stay in the netlist. It times setup only, at the
+  slow corner with an ideal clock and no wire load, and leaves out hold, the reset's recovery and
+  removal checks and the fast corner. Elaboration and module runs took 97 minutes on the shared
+  build machine. The whole-block timing with the macro nets buffered (`openroad` step of
+  `make synth`) did not finish within this work, so whole-block slack is known only as
+  synthesized. `make place-level` has not been run, and `make pnr` does not exist.
+- The done flags of the RAM clears and inits (`clear_done`, `init_done`) and `u_regs`'s enable
+  reach `u_cmd_proc`'s release fetch address register through 39 to 41 cells and miss 1876 ps by
+  up to 214.8 ps as synthesized (`make synth`). This path between units was not fixed.
 - The spare memory, synthesized alone at full size with hierarchy and the area script
   (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), meets
   1876 ps on its page read paths but not on its write paths. A write slot's request port to a
