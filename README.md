@@ -153,7 +153,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit. The whole block as synthesized, before buffering, fails 165 of 255 endpoint groups, mostly on unbuffered macro nets, and its RAM done flags miss the release fetch address register by 214.8 ps. The whole block was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths miss by up to 701.6 ps at its unit ports; synthesis only, unit by unit. The whole block as synthesized, before buffering, fails 165 of 255 endpoint groups, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth. The whole block was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs by k-induction pass; the allocator's conservation holds to depth 24 (bounded) | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
@@ -251,12 +251,14 @@ Measured by `make synth` (its OpenSTA step), as synthesized:
 | `u_vrf_stats` | 391.3 ps | -179.3 ps |
 
 The block's inputs reach registers with 416.6 ps to spare and its outputs with 234.6 ps. Of 255
-groups, 165 fail as synthesized. Most of them are address and enable nets into many
-macros, which leave synthesis unbuffered (the worst, level 4's slot register into level 5's node
-macros, has one 124.7 ns stage with 3,906 loads). One path between units is logic, and it fails
-without a long net: the clear and init done flags of the RAMs (`clear_done`, `init_done`) and
+groups, 165 fail as synthesized. In 154 of them the worst path has a stage above 200 ps, an
+address or enable net into many macros that leaves synthesis unbuffered (the worst, level 4's
+slot register into level 5's node macros, has one 124.7 ns stage with 3,906 loads). The other 11
+fail on logic depth. The clear and init done flags of the RAMs (`clear_done`, `init_done`) and
 `u_regs`'s enable reach `u_cmd_proc`'s release fetch address register (`addr_q`) through 39 to
-41 cells, with -214.8 ps at worst (from `u_spare_alloc`). The buffered run of the same netlist
+41 cells, with -214.8 ps at worst (from `u_spare_alloc`). Inside `u_cmd_proc`, the list fetch's
+read pointer reaches the release fetch's address register in 48 cells (-626.2 ps) and its own
+address register in 46 cells (-473.6 ps). The buffered run of the same netlist
 (`openroad`, `repair_design`) did not finish within the time of this work, so there are no
 buffered whole-block figures yet.
 
@@ -269,8 +271,7 @@ These paths were not timed:
 
 `make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
 netlists of `make synth`, floorplans it with the flow's macro placement, places it globally and
-times it again with wire loads estimated from the placement.
-It has not been run yet, because the machine was busy with the whole-block timing until the end
+times it again with wire loads estimated from the placement. It has not been run yet, because the machine was busy with the whole-block timing until the end
 of the work on it.
 
 #### Units alone
@@ -342,7 +343,9 @@ weakness found by a probe, a review or by reasoning.
   synthesized. `make place-level` has not been run, and `make pnr` does not exist.
 - The done flags of the RAM clears and inits (`clear_done`, `init_done`) and `u_regs`'s enable
   reach `u_cmd_proc`'s release fetch address register through 39 to 41 cells and miss 1876 ps by
-  up to 214.8 ps as synthesized (`make synth`). This path between units was not fixed.
+  up to 214.8 ps as synthesized (`make synth`). Inside `u_cmd_proc`, the list fetch's read pointer
+  misses by 626.2 ps into the release fetch's address register and by 473.6 ps into its own.
+  These paths were not fixed, and their buffered slack is not known.
 - The spare memory, synthesized alone at full size with hierarchy and the area script
   (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), meets
   1876 ps on its page read paths but not on its write paths. A write slot's request port to a
