@@ -271,8 +271,8 @@ These paths were not timed:
 
 `make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
 netlists of `make synth`, floorplans it with the flow's macro placement, places it globally and
-times it again with wire loads estimated from the placement. It has not been run yet, because the machine was busy with the whole-block timing until the end
-of the work on it.
+times it again with wire loads estimated from the placement. It has not been run yet, because
+the machine was busy with the whole-block timing until the end of the work on it.
 
 #### Units alone
 
