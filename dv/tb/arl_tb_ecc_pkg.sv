@@ -49,6 +49,27 @@ package arl_tb_ecc_pkg;
                      entry.uncorrectable ? "uncorrectable" : "corrected", entry.source);
   endfunction
 
+  // Code word as the SECDED encoder writes it: the data in the low bits, then 8 check bits for
+  // every 64-bit granule
+  localparam logic [EccCheckWidth-1:0][EccGranuleWidth-1:0] SecdedMasks =
+      arl_secded_pkg::hsiao_row_masks();
+
+  function automatic logic [1023:0] secded_code(logic [TableWriteDataWidth-1:0] data, int width);
+    logic [1023:0] code = '0;
+    for (int position = 0; position < width; position++) code[position] = data[position];
+    for (int granule = 0; granule * EccGranuleWidth < width; granule++) begin
+      logic [EccGranuleWidth-1:0] part = '0;
+      int low = granule * EccGranuleWidth;
+      for (int offset = 0; offset < EccGranuleWidth && low + offset < width; offset++) begin
+        part[offset] = data[low+offset];
+      end
+      for (int row = 0; row < EccCheckWidth; row++) begin
+        code[width+EccCheckWidth*granule+row] = ^(part & SecdedMasks[row]);
+      end
+    end
+    return code;
+  endfunction
+
   // Lookup model with planted uncorrectable words. A lookup that reads one of
   // them ends with error; every other lookup keeps the exact answer.
   class arl_tb_fault_model extends arl_tb_model;

@@ -77,7 +77,8 @@ task automatic load_resolver();
   list_entry_t list[$];
   tables_now = new();
   tables_now.generate_tables(256, 16, list);
-  u_cpu.bulk_load(list, 256, "resolver tables");
+  load_list(list, 256, "resolver tables");
+  resolver_list = list;
   // Self-check of the testbench: a wrong expectation must make the test fail
   if ($test$plusargs("PLANT_MODEL_FAULT")) begin
     foreach (tables_now.next_hop[n]) tables_now.next_hop[n] ^= 32'h1;
@@ -99,7 +100,8 @@ task automatic load_image(string case_name, string file_name);
     report_error($sformatf("cannot read %s", path));
     finish_test();
   end
-  u_cpu.bulk_load(list, 512, path);
+  load_list(list, 512, path);
+  image_list = list;
 endtask
 
 task automatic load_case(string case_name);
@@ -219,6 +221,13 @@ task automatic test_lookup(string case_name);
   bring_up();
   load_resolver();
   load_case(case_name);
+
+  // The ring load must leave exactly the rows that other tests write directly
+  begin
+    list_entry_t loaded[$] = {resolver_list, image_list};
+    check_direct_load(loaded, {case_name, " ring load"});
+  end
+
   run_lookups(4000, 0, 90);
   run_lookups(3000, 1, 100);
 endtask
@@ -824,6 +833,7 @@ initial begin
   #1;
   if (test_name == "backpressure") begin
     test_known = 1;
+    load_direct = 1;
     test_backpressure();
     finish_test();
   end
@@ -833,6 +843,7 @@ initial begin
   #1;
   if (test_name == "reset_mid_traffic") begin
     test_known = 1;
+    load_direct = 1;
     test_reset();
     finish_test();
   end
@@ -860,6 +871,7 @@ initial begin
   #1;
   if (test_name == "add_delete_skip") begin
     test_known = 1;
+    load_direct = 1;
     test_add_delete();
     finish_test();
   end
@@ -869,6 +881,7 @@ initial begin
   #1;
   if (test_name == "measure") begin
     test_known = 1;
+    load_direct = 1;
     test_measure();
     finish_test();
   end
@@ -878,11 +891,13 @@ initial begin
   #1;
   if (test_name == "vrf_stats") begin
     test_known = 1;
+    load_direct = 1;
     test_stats();
     finish_test();
   end
 end
 
+`include "arl_tb_tests_direct.svh"
 `include "arl_tb_tests_update.svh"
 `include "arl_tb_tests_ecc.svh"
 `include "arl_tb_tests_alloc.svh"

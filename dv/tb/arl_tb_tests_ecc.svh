@@ -66,21 +66,26 @@ always @(posedge clk or negedge rst_n) begin
 end
 
 // Backdoor access to the coded RAM rows
-function automatic int coded_width(int table_id);
+function automatic int table_data_width(int table_id);
   case (table_id)
-    8'h00: return ecc_code_width(RootEntryWidth);
-    8'h10, 8'h20, 8'h30, 8'h40, 8'h50: return ecc_code_width(FixedNodeWidth);
-    8'h60: return ecc_code_width(FixedNodeWidth + LeafExtWidth);
-    8'h11, 8'h21, 8'h31, 8'h41, 8'h51, 8'h61: return ecc_code_width(LengthWordWidth);
-    8'h12, 8'h22, 8'h32, 8'h42, 8'h52, 8'h62: return ecc_code_width(PointerWordWidth);
-    8'h13, 8'h23, 8'h33, 8'h43, 8'h53, 8'h63, 8'h71: return ecc_code_width(ActionWidth);
-    8'h70: return ecc_code_width(SpareNodeWordWidth);
-    8'h80: return ecc_code_width(EcmpMemberWidth + 1);
-    8'h81: return ecc_code_width(NextHopIndexWidth);
-    8'h82: return ecc_code_width(NextHopWidth);
-    8'h83, 8'h84: return ecc_code_width(512);
+    8'h00: return RootEntryWidth;
+    8'h10, 8'h20, 8'h30, 8'h40, 8'h50: return FixedNodeWidth;
+    8'h60: return FixedNodeWidth + LeafExtWidth;
+    8'h11, 8'h21, 8'h31, 8'h41, 8'h51, 8'h61: return LengthWordWidth;
+    8'h12, 8'h22, 8'h32, 8'h42, 8'h52, 8'h62: return PointerWordWidth;
+    8'h13, 8'h23, 8'h33, 8'h43, 8'h53, 8'h63, 8'h71: return ActionWidth;
+    8'h70: return SpareNodeWordWidth;
+    8'h80: return EcmpMemberWidth + 1;
+    8'h81: return NextHopIndexWidth;
+    8'h82: return NextHopWidth;
+    8'h83, 8'h84: return 512;
     default: return 0;
   endcase
+endfunction
+
+function automatic int coded_width(int table_id);
+  int width = table_data_width(table_id);
+  return width == 0 ? 0 : ecc_code_width(width);
 endfunction
 
 // Every RAM row holds one coded word at the table's own word address. Spare pages
@@ -1172,6 +1177,7 @@ initial begin
   #1;
   if (test_name == "ecc_correctable") begin
     test_known = 1;
+    load_direct = 1;
     test_ecc_correctable();
     finish_test();
   end
@@ -1181,6 +1187,7 @@ initial begin
   #1;
   if (test_name == "ecc_uncorrectable") begin
     test_known = 1;
+    load_direct = 1;
     test_ecc_uncorrectable();
     finish_test();
   end
@@ -1190,6 +1197,7 @@ initial begin
   #1;
   if (test_name == "scrub_correct") begin
     test_known = 1;
+    load_direct = 1;
     test_scrub_correct();
     finish_test();
   end
@@ -1199,6 +1207,7 @@ initial begin
   #1;
   if (test_name == "scrub_updates") begin
     test_known = 1;
+    load_direct = 1;
     test_scrub_updates();
     finish_test();
   end
@@ -1208,6 +1217,7 @@ initial begin
   #1;
   if (test_name == "stats_one_vrf") begin
     test_known = 1;
+    load_direct = 1;
     test_vrf_counters(1);
     finish_test();
   end
@@ -1217,6 +1227,7 @@ initial begin
   #1;
   if (test_name == "stats_random_vrfs") begin
     test_known = 1;
+    load_direct = 1;
     test_vrf_counters(0);
     finish_test();
   end
@@ -1226,6 +1237,7 @@ initial begin
   #1;
   if (test_name == "ecmp_replace") begin
     test_known = 1;
+    load_direct = 1;
     test_ecmp_replace();
     finish_test();
   end

@@ -149,7 +149,7 @@ task automatic test_update_parked_page();
                     leaf % 4 == 0 ? 20'(200 + leaf / 4 + 8 * set) : 0, list);
     end
   end
-  u_cpu.bulk_load(list, 64, "parked page leaves");
+  load_list(list, 64, "parked page leaves");
   park_traffic(percent);
 
   // Level 1 nodes full at two bounds in children 0 to 27 of every setup leaf
@@ -265,6 +265,7 @@ initial begin
   #1;
   if (test_name == "update_parked_page") begin
     test_known = 1;
+    load_direct = 1;
     test_update_parked_page();
     finish_test();
   end

@@ -308,6 +308,7 @@ initial begin
   #1;
   if (test_name == "reset_alone_quiet") begin
     test_known = 1;
+    load_direct = 1;
     test_reset_alone_quiet();
     finish_test();
   end

@@ -1738,6 +1738,7 @@ initial begin
   #1;
   if (test_name == "update_random_skewed") begin
     test_known = 1;
+    load_direct = 1;
     test_update_random("skewed_mixed", 0, '{1});
     finish_test();
   end
@@ -1747,6 +1748,7 @@ initial begin
   #1;
   if (test_name == "update_random_uniform") begin
     test_known = 1;
+    load_direct = 1;
     test_update_random("uniform_mixed", 1, '{3});
     finish_test();
   end
@@ -1756,6 +1758,7 @@ initial begin
   #1;
   if (test_name == "update_host_default") begin
     test_known = 1;
+    load_direct = 1;
     test_update_host_default();
     finish_test();
   end
@@ -1891,6 +1894,7 @@ initial begin
   #1;
   if (test_name == "update_scrub_pending") begin
     test_known = 1;
+    load_direct = 1;
     test_update_scrub_pending();
     finish_test();
   end
@@ -1900,6 +1904,7 @@ initial begin
   #1;
   if (test_name == "update_measure") begin
     test_known = 1;
+    load_direct = 1;
     test_update_measure();
     finish_test();
   end
