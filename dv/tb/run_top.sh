@@ -12,22 +12,20 @@ results=${1:-}
 # Extra build flags and one coverage data file per test, both set by dv/coverage.sh
 extra_flags=${EXTRA_FLAGS:-}
 
-# Longest tests first, so the last ones to finish are short
-tests=${TESTS:-"update_pool_empty update_random_skewed update_random_uniform update_churn
-  lookup_skewed lookup_uniform corner_routes commit_root commit_subtree backpressure
-  reset_mid_traffic axi_error bad_command add_delete_skip measure
-  update_host_default update_equal_bound
-  update_counter_zero update_pair_forward update_slot_nesting update_commit_order
-  update_stale_release update_release_regrant update_skipped_commit
-  update_block_reuse update_free_grace update_failed_skip update_ecc_abort
-  update_scrub_pending update_measure update_directed_image vrf_stats
-  ecc_correctable ecc_uncorrectable scrub_correct scrub_updates stats_one_vrf stats_random_vrfs
-  ecmp_replace axi_error_commit_list update_software_spare_page update_owner_order
-  update_measure_retries update_replace_two_slots update_ecc_abort_action
-  add_fail_fetch_error reset_mid_bulk_load reset_first_cycle scrub_alloc_stats
-  bulk_load_stop_skip pool_size_before_enable commit_fail_release update_software_parent_release
-  reset_alone_quiet scrub_dead_words scrub_alloc_burst
-  update_parked_page"}
+# Longest tests first by CPU time on the plain build, so the last ones to finish are short
+tests=${TESTS:-"update_parked_page lookup_uniform axi_error_commit_list axi_error bad_command
+  lookup_skewed update_churn update_random_skewed update_random_uniform update_measure_retries
+  reset_first_cycle commit_subtree commit_root reset_mid_bulk_load update_pool_empty
+  scrub_alloc_burst update_slot_nesting scrub_alloc_stats update_software_spare_page
+  update_scrub_pending backpressure update_measure ecc_correctable update_ecc_abort_action
+  reset_alone_quiet corner_routes update_equal_bound update_software_parent_release
+  add_fail_fetch_error update_replace_two_slots update_host_default scrub_dead_words
+  update_ecc_abort update_counter_zero pool_size_before_enable update_failed_skip measure
+  update_free_grace commit_fail_release bulk_load_stop_skip update_pair_forward
+  update_commit_order update_block_reuse update_skipped_commit update_stale_release
+  update_directed_image vrf_stats reset_mid_traffic update_release_regrant scrub_updates
+  ecmp_replace update_owner_order stats_random_vrfs add_delete_skip ecc_uncorrectable
+  stats_one_vrf scrub_correct"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
