@@ -125,6 +125,55 @@ the time in the design and its checkers, spread over Verilator's evaluation func
 Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no option
 to drop.
 
+Most top-level tests start from the `skewed_mixed` or `uniform_mixed` image. Through the command
+ring, the resolver tables and the 8,244 words of `skewed_mixed` are in place only at cycle
+141,826, because at most four table writes are in flight. Tests whose subject is neither the bulk
+load nor the ring therefore write both straight into the behavioural arrays of the RAM wrappers,
+through the hierarchical paths that the ECC tests use (`load_list` in
+`dv/tb/arl_tb_tests_direct.svh`, with `load_direct` set where the test is started). Every word is
+stored with its SECDED check bits in the row that its table write would fill, and a later word to
+the same address wins, as in a bulk load. A bulk load sets no register of its own, so the direct
+load leaves the same state except for the positions of the command and completion rings, which
+the CPU model tracks either way. `lookup_skewed` and `lookup_uniform` still load through the ring
+and then compare every row of each table written (about 6.6 million rows) with the words of the
+direct load, and fail on any difference. The bulk-load, reset-in-load, commit, AXI error and
+bad-command tests keep the ring load as well. When the encoder of the direct load was broken on a
+copy of the testbench (no check bits for a last granule narrower than 64 bits), `lookup_skewed`
+failed on 3,760 rows and `stats_one_vrf` on its lookups. Like the ECC tests, the direct load needs
+the behavioural arrays, so it cannot run on a build with the ASAP7 macros.
+
+The CPU time of each changed test, seed 1, was taken with `/usr/bin/time` around the simulation
+binary run with the arguments of `dv/tb/run_top.sh`, on a machine shared with other runs. The
+plain build is that of `make test` and the coverage build that of `make test COVERAGE=1`, which CI
+runs. In the columns before the change, every test loaded its tables through the ring. With the
+direct load, all 57 top-level tests took 701 s of CPU on the plain build, and
+`dv/tb/run_top.sh` lists them longest first by those times.
+
+| test | plain build, before (s) | plain build, after (s) | coverage build, before (s) | coverage build, after (s) |
+|---|---|---|---|---|
+| `reset_mid_traffic` | 63.1 | 5.1 | 110.5 | 6.8 |
+| `update_random_uniform` | 54.7 | 18.4 | 91.1 | 31.7 |
+| `update_parked_page` | 51.8 | 53.1 | 85.1 | 78.0 |
+| `update_random_skewed` | 52.4 | 20.1 | 84.4 | 29.0 |
+| `update_scrub_pending` | 35.1 | 11.1 | 65.2 | 15.8 |
+| `reset_alone_quiet` | 43.1 | 9.1 | 64.5 | 13.4 |
+| `update_measure` | 38.5 | 10.4 | 63.5 | 11.7 |
+| `lookup_uniform` (ring load and row check) | 46.5 | 43.0 | 61.8 | 57.0 |
+| `measure` | 37.1 | 6.9 | 61.2 | 8.5 |
+| `ecc_uncorrectable` | 31.7 | 2.6 | 59.5 | 4.1 |
+| `backpressure` | 36.9 | 10.5 | 57.4 | 12.8 |
+| `scrub_correct` | 28.3 | 2.0 | 56.0 | 4.4 |
+| `stats_random_vrfs` | 29.8 | 4.6 | 54.9 | 6.8 |
+| `lookup_skewed` (ring load and row check) | 34.6 | 35.9 | 52.1 | 51.8 |
+| `ecc_correctable` | 38.2 | 10.1 | 50.5 | 17.4 |
+| `vrf_stats` | 30.4 | 5.3 | 48.5 | 7.6 |
+| `update_host_default` | 33.9 | 8.2 | 48.5 | 11.9 |
+| `add_delete_skip` | 30.7 | 4.1 | 47.6 | 6.5 |
+| `scrub_updates` | 32.9 | 4.7 | 47.6 | 8.1 |
+| `stats_one_vrf` | 31.2 | 2.5 | 47.0 | 4.2 |
+| `ecmp_replace` | 30.4 | 4.7 | 45.9 | 6.9 |
+| all 21 | 811 | 272 | 1303 | 394 |
+
 Unit testbenches compile at -O1 through ccache, whose cache is kept in `build/ccache` because CI
 starts with an empty home folder. The mutant runs share that cache, so most mutants compile again
 only the generated files that hold their module (3 of 44 for spare-level row m13, rebuilt in about
