@@ -864,8 +864,12 @@ task automatic check_vrf_counters(int vrf, bit exact, bit clear, string what);
   /*verilator no_inline_task*/
   longint unsigned base_count = vrf_cleared.exists(vrf) ? vrf_cleared[vrf] : 0;
   longint unsigned base_default = vrf_cleared.exists(vrf) ? vrf_cleared_default[vrf] : 0;
-  longint unsigned low_count = (vrf_done.exists(vrf) ? vrf_done[vrf] : 0) - base_count;
-  longint unsigned low_default = (vrf_done.exists(vrf) ? vrf_done_default[vrf] : 0) - base_default;
+  // A clearing snapshot can take lookups that the model had not yet seen answered, so the
+  // answered count can lie below the cleared count and the lower bound stops at zero
+  longint unsigned done_count = vrf_done.exists(vrf) ? vrf_done[vrf] : 0;
+  longint unsigned done_default = vrf_done.exists(vrf) ? vrf_done_default[vrf] : 0;
+  longint unsigned low_count = done_count > base_count ? done_count - base_count : 0;
+  longint unsigned low_default = done_default > base_default ? done_default - base_default : 0;
   longint unsigned lookups;
   longint unsigned defaults;
   longint unsigned high_count;
