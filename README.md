@@ -267,9 +267,11 @@ run took from half a minute to 8 minutes there, with the load, so the top-level 
 through its 20 seeds. In the time there was, the six random update, lookup and statistics tests
 (`update_random_skewed`, `update_random_uniform`, `update_churn`, `lookup_skewed`, `lookup_uniform`
 and `stats_random_vrfs`) ran with seeds 1 to 10, and `update_pool_empty` with seed 1. Seeds 5, 8
-and 10 failed in every one of them at cycle 0, through a fault of the testbench's port checker (see
-the known issues), and every other seed that ran passed. The runs that did not happen are listed in
-the known issues.
+and 10 failed in every one of them at cycle 0, through a fault of the testbench's port checker,
+which looked at the first clock edge of a reset, where flops still hold their random start values.
+Its reset check now starts at the second edge, as the checkers' do, and `lookup_skewed` and
+`update_churn` then passed with seed 5; the other runs of seeds 5, 8 and 10 were not repeated.
+Every other seed that ran passed. The runs that did not happen are listed in the known issues.
 
 ### Timing
 
@@ -644,13 +646,8 @@ weakness found by a probe, a review or by reasoning.
   1), although every one of them draws its lookups, host latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
-  checkers therefore start at the second edge, and with some seeds `res_valid` is random before the
-  first edge. The testbench's own port checker still looks at the first edge, so with seeds 5, 8
-  and 10 every top-level test of the seed sweep failed at cycle 0, with an AXI4 manager valid and
-  `req_ready`, `res_valid`, `irq` or an AXI4-Lite ready or valid high during reset, and no other
-  error. In hardware the asynchronous reset clears these flops at once, so this is a testbench
-  fault, which is not fixed yet: the port checker would need to leave out the first edge like the
-  other checkers.
+  checkers and of the testbench's port checker therefore start at the second edge, and with some
+  seeds `res_valid` is random before the first edge.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset. The testbench's host memory model has since
   been fixed: it could serve a later burst of one read ID first, or pick an index past the end of
