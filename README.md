@@ -216,10 +216,10 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
-| coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (766 of 771) and 98.9 % of branch points (1,293 of 1,307) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` |
+| coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 49 killed and 7 proved equivalent, none waived, in a fresh-clone run of `.ci/run` | `make mutants` |
-| CI time | lint, elab and test within ten minutes, the whole run within half an hour | on an idle 8-core machine in a fresh clone with an empty HOME: lint 22 s, elab 38 s, test 308 s (6.1 minutes for the three), coverage 456 s, formal 153 s, mutants 652 s, 27 minutes in all; about 14.5 minutes estimated for lint, elab and test on two cores (see the known issues) | `.ci/run` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of 58 rows, none waived | `make mutants`, fresh-clone `.ci/run` |
+| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases; pinned to two cores only on an earlier tree, whose run stopped in the test phase (see the known issues) | `.ci/run`, 2026-12-21 |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -408,8 +408,9 @@ a cycle later, with a forward for a read of the same block.
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
 mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In a fresh-clone run of `.ci/run` it took 153 s, before the result FIFO proof and the
-allocator's induction were added. The proofs read the RTL with
+run. In a fresh-clone run of `.ci/run` on an idle 8-core machine it took 604 s, all of it the
+allocator's induction (`alloc_prove`, 604 s), while the other 16 tasks ran beside it in at most
+157 s each. The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
 generation to 2 bits and the command sequence number to 4 bits, and builds the behavioral array
 of `arl_sram_1r1w` from flops so that a harness can name each word. It changes nothing else.
@@ -543,14 +544,16 @@ weakness found by a probe, a review or by reasoning.
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- CI time is above the ten-minute aim on the two-core CI machine, after two attempts. On 8 cores
-  lint, elab and test take 6.1 minutes and the whole run 27 minutes. Pinned to two cores (`taskset -c 0,1`,
-  `JOBS=2`) in a fresh clone with an empty compiler cache, on a machine shared with other runs,
-  lint took 25 s, elab 47 s and test 1,012 s (1,601 s of CPU, down from 1,875 s), so lint, elab
-  and test took about 18 minutes there and about 14.5 minutes are estimated for an idle two-core
-  machine, against the ten-minute aim, and the whole run with coverage, formal and mutants is
-  estimated well past half an hour there. Most of the top-level simulation time is the design
-  itself and its checkers. The figures of the 8-core run are in the measured results.
+- The whole CI run has not been measured on two cores. A fresh clone pinned to two cores
+  (`taskset -c 0,1`, so `JOBS=2`) with an empty HOME and compiler cache, run on the tree before
+  the direct table loads of the top-level tests and before the fix of the VRF counter check's
+  lower bound, took 31 s for lint, 73 s for elab and 1,824 s for the test phase on the coverage
+  builds, and stopped there because `stats_one_vrf` failed on that bound (since fixed). The
+  direct loads took the CPU time of the 21 changed tests on the coverage build from 1,303 s to
+  394 s. From these figures and the 8-core run, the whole run on two cores is estimated at about
+  an hour (test phase about 23 minutes, formal about 12, mutants about 30), within the 80-minute
+  aim but not measured, and lint, elab and test at about 25 minutes, above the ten-minute aim.
+  The allocator's induction alone takes 604 s of one core in `make formal`.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
