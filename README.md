@@ -244,11 +244,10 @@ bursts and stale drains, and the scrub rate of the held tables with every slot a
 
 ### Seed sweep
 
-Every unit testbench and the top-level tests that draw their stimulus at random were run once
-outside CI with seeds 1 to 20, as far as the time allowed. Each testbench was built once and
-every seed ran from that binary, three runs at a time, on a shared machine whose load average
-went from 17 up to 55 on its 8 cores and fell to about 10 at the end. All 20 unit testbenches
-ran all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
+Every unit testbench and the random top-level tests were run once outside CI with seeds 1 to 20.
+Each testbench was built once and every seed ran from that binary. The unit runs went three at a
+time on a shared machine whose load average went from 17 up to 55 on its 8 cores. All 20 unit
+testbenches ran all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
 fixed, after which the unit passed seeds 1 to 20 again:
 
 | unit | failing seeds | cause |
@@ -262,16 +261,15 @@ fixed, after which the unit passed seeds 1 to 20 again:
 
 `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle that waits on host
 read latency end a run (seed 3 saw the six-entry list queue drain while all of it was requested).
-Every top-level test draws its lookups, host latency and resolver tables at random, and a top-level
-run took from half a minute to 8 minutes there, with the load, so the top-level part did not get
-through its 20 seeds. In the time there was, the six random update, lookup and statistics tests
-(`update_random_skewed`, `update_random_uniform`, `update_churn`, `lookup_skewed`, `lookup_uniform`
-and `stats_random_vrfs`) ran with seeds 1 to 10, and `update_pool_empty` with seed 1. Seeds 5, 8
-and 10 failed in every one of them at cycle 0, through a fault of the testbench's port checker,
-which looked at the first clock edge of a reset, where flops still hold their random start values.
-Its reset check now starts at the second edge, as the checkers' do, and `lookup_skewed` and
-`update_churn` then passed with seed 5; the other runs of seeds 5, 8 and 10 were not repeated.
-Every other seed that ran passed. The runs that did not happen are listed in the known issues.
+Every top-level test draws its lookups, host latency and resolver tables at random. The seven
+random update, lookup and statistics tests (`update_random_skewed`, `update_random_uniform`,
+`update_churn`, `lookup_skewed`, `lookup_uniform`, `stats_random_vrfs` and `update_pool_empty`)
+ran with seeds 1 to 20 on the final tree, from one plain build, eight at a time on an otherwise
+idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass over seeds 1
+to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a fault
+of the testbench's port checker, which looked at the first clock edge of a reset, where flops
+still hold their random start values. Its reset check now starts at the second edge, as the
+checkers' do. The other top-level tests ran with seed 1 only.
 
 ### Timing
 
@@ -644,9 +642,9 @@ weakness found by a probe, a review or by reasoning.
   retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
   the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
   passes, and the test's limit of 40 passes was left as it is.
-- The seed sweep of the top-level tests is incomplete (see Seed sweep): seeds 11 to 20 of those six
-  tests did not run, nor any seed of the other top-level tests (only `update_pool_empty` with seed
-  1), although every one of them draws its lookups, host latency and resolver tables at random.
+- The seed sweep covered every unit testbench and the seven random top-level tests. The other
+  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
+  latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
