@@ -245,9 +245,10 @@ bursts and stale drains, and the scrub rate of the held tables with every slot a
 ### Seed sweep
 
 Every unit testbench and the random top-level tests were run once outside CI with seeds 1 to 20.
-Each testbench was built once and every seed ran from that binary. The unit runs went three at a
-time on a shared machine whose load average went from 17 up to 55 on its 8 cores. All 20 unit
-testbenches ran all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
+Each testbench was built once and every seed ran from that binary. The unit runs, on the tree
+before this round's file splits and spare memory change, went three at a time on a shared
+machine whose load average went from 17 up to 55 on its 8 cores. All 20 unit testbenches ran
+all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
 fixed, after which the unit passed seeds 1 to 20 again:
 
 | unit | failing seeds | cause |
