@@ -148,8 +148,10 @@ The CPU time of each changed test, seed 1, was taken with `/usr/bin/time` around
 binary run with the arguments of `dv/tb/run_top.sh`, on a machine shared with other runs. The
 plain build is that of `make test` and the coverage build that of `make test COVERAGE=1`, which CI
 runs. In the columns before the change, every test loaded its tables through the ring. With the
-direct load, all 57 top-level tests passed and took 701 s of CPU on the plain build and 1,034 s on
-the coverage build, and `dv/tb/run_top.sh` lists them longest first by the plain build's times.
+direct load, all 57 top-level tests of that list passed and took 701 s of CPU on the plain build
+and 1,034 s on the coverage build, and `dv/tb/run_top.sh` lists them longest first by the plain
+build's times. The later test `scrub_rate` stands first, because it was the longest (119 s of wall
+time) in the coverage runs of the fresh-clone `.ci/run`.
 
 | test | plain build, before (s) | plain build, after (s) | coverage build, before (s) | coverage build, after (s) |
 |---|---|---|---|---|
