@@ -365,9 +365,10 @@ spare level 3's ``next_slot`` error and ``next_action`` error and takes an error
 abort as well. It has the answer at H+3, well before the verdict at H+8. On done it
 pulses the allocator's settle and then requests the write slots; otherwise it pulses ``drop`` and
 the allocator's cancel. On retry it runs the same command again once the allocator reports no
-block in grace and no stale FIFO entry. A route of length 0 takes one write slot to the front
-end's root and default table. Frees of a settled pass leave grace when write slot B has left the
-resolver, LookupLatency cycles after it was launched.
+block in grace and no stale FIFO entry. A failed pass completes the command instead, and the
+next command's pass waits for the same report. A route of length 0 takes one write slot to the
+front end's root and default table. Frees of a settled pass leave grace when write slot B has left
+the resolver, LookupLatency cycles after it was launched.
 
 Grace is what keeps a lookup from following a pointer into a block that has been handed out
 again. A lookup that still holds an old pointer was launched before the slot that removed the
@@ -408,9 +409,18 @@ grace end and completion        G_w+62       write B has left the resolver
 =============================== ============ =================================================
 
 This gives 129 cycles from command to completion, inside the 133 cycles of the command rate,
-and the executor starts the next command in the cycle after the completion. On retry the head
-pulses drop and cancel, waits for ``alloc_walker_retry_ready`` (ignoring the cycle of the cancel,
-which the allocator has not seen yet) and starts again with the same token.
+and the executor starts the next command in the cycle after the completion.
+
+Every cancel opens a wait (``cancel_wait_q``) that closes after a cycle with
+``alloc_walker_retry_ready`` high. Ready is ignored in the cycle of the cancel, which the
+allocator has not seen yet. No pass starts while the wait is open. On retry the head waits in
+``WalkerWait`` and starts again with the same token. After a failed pass the head completes the
+command at the cancel and goes idle. The executor can hand over the next command in the next
+cycle, and the head registers its bounds as usual, but then waits in ``WalkerWait`` as well. For
+example, when an add that took two tentative grants fails with rebuild needed, ready stays low
+until the allocator has pushed both grants back into their FIFOs, and the next command's pass
+starts in the cycle after ready rises rather than two cycles after the handover. The allocator's
+proof assumes this rule, and ``walker.sby`` proves it for the head.
 
 The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
 uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write

@@ -3,8 +3,9 @@
 // high bound, and run one read pass of the token pair through the pipeline. The walk stages judge
 // the pair as it passes, and VerdictDelay cycles after the high bound has left spare level 3 their
 // sticky statuses give the verdict. A done pass is settled with the allocator and written by one
-// write pair, any other verdict drops the pass, and a retry runs it again once the allocator has
-// no block in grace.
+// write pair, any other verdict drops the pass and cancels it, and a retry runs it again. After
+// any cancel the next pass, a retry or the next command's, starts only once the allocator is
+// ready again.
 
 module arl_update_walker
   import arl_pkg::*;
@@ -57,7 +58,7 @@ module arl_update_walker
     WalkerSettle,
     WalkerWrite,
     WalkerGrace,
-    WalkerRetry
+    WalkerWait
   } walker_e;
 
   walker_e                        state_q;
@@ -69,6 +70,7 @@ module arl_update_walker
   logic                           drop_q;
   logic                           settle_q;
   logic                           cancel_q;
+  logic                           cancel_wait_q;
   logic                           grace_end_q;
   logic                           done_q;
   logic          [           7:0] status_q;
@@ -154,20 +156,26 @@ module arl_update_walker
     end
   end
 
+  // The allocator sees a cancel one cycle late, so its ready is ignored in the cancel cycle
+  logic start_allowed;
+
+  assign start_allowed = !cancel_wait_q || (alloc_walker_retry_ready && !cancel_q);
+
   // Pass sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= WalkerIdle;
-      delay_q     <= '0;
-      start_q     <= 1'b0;
-      drop_q      <= 1'b0;
-      settle_q    <= 1'b0;
-      cancel_q    <= 1'b0;
-      grace_end_q <= 1'b0;
-      done_q      <= 1'b0;
-      status_q    <= CplDone;
-      token_q     <= '0;
-      low_zero_q  <= 1'b0;
+      state_q       <= WalkerIdle;
+      delay_q       <= '0;
+      start_q       <= 1'b0;
+      drop_q        <= 1'b0;
+      settle_q      <= 1'b0;
+      cancel_q      <= 1'b0;
+      cancel_wait_q <= 1'b0;
+      grace_end_q   <= 1'b0;
+      done_q        <= 1'b0;
+      status_q      <= CplDone;
+      token_q       <= '0;
+      low_zero_q    <= 1'b0;
     end else begin
       start_q     <= 1'b0;
       drop_q      <= 1'b0;
@@ -175,6 +183,7 @@ module arl_update_walker
       cancel_q    <= 1'b0;
       grace_end_q <= 1'b0;
       done_q      <= 1'b0;
+      if (start_allowed) cancel_wait_q <= 1'b0;
 
       unique case (state_q)
         WalkerIdle: begin
@@ -198,8 +207,12 @@ module arl_update_walker
           token_q.replacement_length <= command_q.replacement_length;
           token_q.replacement_action <= command_q.replacement_action;
           low_zero_q                 <= low_bound == '0;
-          start_q                    <= 1'b1;
-          state_q                    <= WalkerStart;
+          if (start_allowed) begin
+            start_q <= 1'b1;
+            state_q <= WalkerStart;
+          end else begin
+            state_q <= WalkerWait;
+          end
         end
 
         WalkerStart: begin
@@ -224,15 +237,17 @@ module arl_update_walker
             settle_q <= 1'b1;
             state_q  <= WalkerSettle;
           end else if (pass_retry) begin
-            drop_q   <= 1'b1;
-            cancel_q <= 1'b1;
-            state_q  <= WalkerRetry;
+            drop_q        <= 1'b1;
+            cancel_q      <= 1'b1;
+            cancel_wait_q <= 1'b1;
+            state_q       <= WalkerWait;
           end else begin
-            drop_q   <= 1'b1;
-            cancel_q <= 1'b1;
-            done_q   <= 1'b1;
-            status_q <= fail_status;
-            state_q  <= WalkerIdle;
+            drop_q        <= 1'b1;
+            cancel_q      <= 1'b1;
+            cancel_wait_q <= 1'b1;
+            done_q        <= 1'b1;
+            status_q      <= fail_status;
+            state_q       <= WalkerIdle;
           end
         end
 
@@ -259,9 +274,9 @@ module arl_update_walker
           end
         end
 
-        // The allocator sees the cancel one cycle late, so its ready is ignored in that cycle
-        WalkerRetry: begin
-          if (alloc_walker_retry_ready && !cancel_q) begin
+        // Retry, or a new command after a failed pass, until the allocator is ready
+        WalkerWait: begin
+          if (start_allowed) begin
             start_q <= 1'b1;
             state_q <= WalkerStart;
           end

@@ -19,6 +19,7 @@ module arl_alloc_neighbour_checker
     input logic                                        walker_alloc_cancel,
     input logic                                        walker_alloc_grace_end,
     input logic                                        alloc_walker_retry_ready,
+    input logic                                        walker_walk_start,
     input logic                  [   SparePageWidth:0] regs_pool_size,
     input alloc_release_t                              cp_alloc_release,
     input alloc_release_result_t                       alloc_cp_release_result,
@@ -147,9 +148,12 @@ module arl_alloc_neighbour_checker
   settle_bank_free :
   assert property (walker_alloc_settle |-> !fill_bank_busy);
 
-  // Retry only once the allocator is ready again
+  // Walker wait after a cancel. The walker starts no pass, a retry or the next command's, until
+  // the allocator is ready again, and a pass's requests, frees and end all follow its start.
   quiet_until_retry :
   assert property (walker_active |-> !retry_wait_q);
+  start_after_ready :
+  assert property (walker_walk_start |-> !retry_wait_q);
 
   // Grace ends in settle order, at most two settled passes in grace
   grace_end_after_settle :

@@ -120,8 +120,8 @@ module arl_update_walker_checker
   assert property (!(walker_walk_control.start && walker_walk_control.drop));
 
   // Pass controls towards the allocator, as proved in walker.sby. A pass ends exactly at its
-  // verdict point, every settle gets one grace end, a retry waits for the allocator, and the next
-  // pass keeps its distance from the last settle and grace end.
+  // verdict point, every settle gets one grace end, the pass after any cancel waits for the
+  // allocator, and the next pass keeps its distance from the last settle and grace end.
   localparam int unsigned SettleGap = 64;
   localparam int unsigned GraceGap = 13;
 
@@ -141,7 +141,7 @@ module arl_update_walker_checker
       since_grace_end_q <= GraceGap;
     end else begin
       grace_groups_q <= grace_groups_q + int'(walker_alloc_settle) - int'(walker_alloc_grace_end);
-      if (walker_alloc_cancel && !walker_cp_done) retry_wait_q <= 1'b1;
+      if (walker_alloc_cancel) retry_wait_q <= 1'b1;
       else if (alloc_walker_retry_ready) retry_wait_q <= 1'b0;
       if (walker_alloc_settle) since_settle_q <= 1;
       else if (since_settle_q < SettleGap) since_settle_q <= since_settle_q + 1;

@@ -1,8 +1,8 @@
 // Proof harness of arl_update_walker: the pass controls that the allocator relies on.
 // The executor gives one command at a time and the front end, the walk stages and the allocator
 // answer freely. The walker must end each pass at its verdict point, settle and cancel apart,
-// follow every settle with one grace end, wait for the allocator after a cancel, and keep the next
-// pass away from the allocator's settle copy and grace drain.
+// follow every settle with one grace end, wait for the allocator after every cancel, and keep the
+// next pass away from the allocator's settle copy and grace drain.
 module arl_formal_walker
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -58,8 +58,8 @@ module arl_formal_walker
       .command_open_q           (command_open_q)
   );
 
-  // History. Only a cancel that retries waits for the allocator: a pass that fails ends its
-  // command with the cancel.
+  // History. The wait for the allocator opens in the cycle after any cancel, a retry's or a failed
+  // pass's, and closes after a cycle with ready.
   logic pass_end;
   logic high_seen;
   logic [VerdictDelay:0] high_seen_q;
@@ -95,7 +95,7 @@ module arl_formal_walker
       end
       high_seen_q <= {high_seen_q[VerdictDelay-1:0], high_seen};
       grace_groups_q <= grace_groups_q + 2'(walker_alloc_settle) - 2'(walker_alloc_grace_end);
-      if (walker_alloc_cancel && !walker_cp_done) begin
+      if (walker_alloc_cancel) begin
         retry_wait_q <= 1'b1;
       end else if (alloc_walker_retry_ready) begin
         retry_wait_q <= 1'b0;
@@ -166,7 +166,13 @@ module arl_formal_walker
     assert (!rst_n || (state != 4'd3 || !token_granted_q)
         && (state < 4'd4 || state > 4'd9 || token_granted_q));
     start_state_a : assert (!rst_n || walker_walk_control.start == (state == 4'd2));
-    retry_state_a : assert (!rst_n || !retry_wait_q || state == 4'd9);
+    retry_state_a :
+    assert (!rst_n || retry_wait_q == (u_env.u_walker.cancel_wait_q && !u_env.u_walker.cancel_q));
+    wait_state_a :
+    assert (!rst_n || !u_env.u_walker.cancel_wait_q
+        || ((state == 4'd0 || state == 4'd1 || state == 4'd9) && !u_env.u_walker.grace_end_q
+        && token_granted_q && since_grace_end_q >= GapWidth'(GraceGap)));
+    wait_open_a : assert (!rst_n || state != 4'd9 || u_env.u_walker.cancel_wait_q);
     late_gap_a :
     assert (!rst_n || !(state == 4'd6 || state == 4'd9)
         || since_grace_end_q >= GapWidth'(GraceGap));

@@ -121,6 +121,7 @@ bind arl_spare_alloc arl_alloc_neighbour_checker u_alloc_neighbour_checker (
     .walker_alloc_cancel(walker_alloc_cancel),
     .walker_alloc_grace_end(walker_alloc_grace_end),
     .alloc_walker_retry_ready(alloc_walker_retry_ready),
+    .walker_walk_start(arl_top.walker_walk_control.start),
     .regs_pool_size(regs_pool_size),
     .cp_alloc_release(cp_alloc_release),
     .alloc_cp_release_result(alloc_cp_release_result),

@@ -5,7 +5,8 @@
 // verdict from the statuses seen up to VerdictDelay cycles after the high slot, and the cycle in
 // which every pulse is due. Token slots leave spare level 3 with error flags, on the slot or on
 // its action read two cycles later, and an error on either token slot must give ECC abort while
-// an error on any other slot must not.
+// an error on any other slot must not. After every cancel the allocator holds its ready low for
+// a while, and the next pass, a retry or the next command's, must not start before it.
 // Testbench code: processes drive at the falling edge with blocking assignments and share counters
 // between processes, so these style checks do not apply here.
 /* verilator lint_off BLKSEQ */
@@ -259,6 +260,24 @@ module arl_tb_update_walker;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Allocator ready after a failed pass. The command thread lowers ready after the cancel and
+  // names the first cycle with ready high again, which this process then raises.
+
+  logic ready_wait_open = 1'b0;
+  int unsigned ready_cycle = 0;
+  logic cancel_ready = 1'b0;
+  logic force_cancel_ready = 1'b0;
+  int unsigned held_commands = 0;
+  int unsigned held_cycles = 0;
+
+  always @(negedge clk) begin
+    if (ready_wait_open) begin
+      alloc_walker_retry_ready = (cycle >= ready_cycle);
+      if (cycle >= ready_cycle) ready_wait_open = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // One pass, from its start to its verdict. Returns the verdict the model expects.
 
   task automatic run_pass(input walk_command_t command, input bounds_t bounds,
@@ -338,7 +357,8 @@ module arl_tb_update_walker;
     seen = '0;
     while (cycle <= high_cycle + VerdictDelay + 1) begin
       // The allocator's ready in the cancel cycle must be ignored, so it is random there
-      alloc_walker_retry_ready = (cycle == high_cycle + VerdictDelay + 1) ? 1'($urandom % 2) : 1'b0;
+      cancel_ready = force_cancel_ready || ($urandom % 2 == 0);
+      alloc_walker_retry_ready = (cycle == high_cycle + VerdictDelay + 1) ? cancel_ready : 1'b0;
       for (int bit_index = 0; bit_index < 5; bit_index++) begin
         logic [4:0] one;
         one = 5'b1 << bit_index;
@@ -378,24 +398,45 @@ module arl_tb_update_walker;
   // ---------------------------------------------------------------------------------------------
   // One command: random passes ending in a random verdict
 
+  // A command that follows a failed pass may come at once, in the cycle after the completion, and
+  // its pass starts only in the cycle after the allocator's ready. A failed final pass leaves ready
+  // low for ready_delay cycles after its cancel.
   task automatic run_command(input walk_command_t command, input int unsigned retries,
-                             input outcome_e final_outcome);
+                             input outcome_e final_outcome, input logic at_once,
+                             input int unsigned ready_delay);
     /*verilator no_inline_task*/
     bounds_t bounds;
     outcome_e verdict;
     int unsigned accept_cycle;
+    int unsigned start_cycle;
     int unsigned pass_count;
     logic no_root;
     bounds = model_bounds(command.family, command.address, command.length);
 
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     cp_walker_valid = 1'b1;
     cp_walker_command = command;
     accept_cycle = cycle;
-    expect_pulse(PulseStart, cycle + 2);
+    start_cycle = accept_cycle + 2;
+    if (ready_cycle + 1 > start_cycle) start_cycle = ready_cycle + 1;
+    expect_pulse(PulseStart, start_cycle);
     @(negedge clk);
     cp_walker_valid = 1'b0;
     cp_walker_command = '0;
+
+    // Nothing of the pass before the allocator is ready
+    if (start_cycle > accept_cycle + 2) begin
+      held_commands++;
+      held_cycles += start_cycle - accept_cycle - 2;
+    end
+    while (cycle < start_cycle) begin
+      if (walker_walk_control.start || walker_fe_token_valid || walker_fe_write_valid
+          || walker_alloc_settle || walker_alloc_cancel) begin
+        fail($sformatf("pass activity %0d cycles before the allocator's ready",
+                       ready_cycle + 1 - cycle));
+      end
+      @(negedge clk);
+    end
 
     pass_count = 0;
     forever begin
@@ -469,7 +510,7 @@ module arl_tb_update_walker;
           @(negedge clk);
         end
         // Pass length as the scheduler would grant, one cycle after each request is seen
-        if (pass_count == 1) begin
+        if (pass_count == 1 && start_cycle == accept_cycle + 2) begin
           int unsigned pass_length;
           pass_length = write_grant_cycle + LookupLatency + 1 - accept_cycle - token_grant_delay
               - write_grant_delay + 2;
@@ -479,6 +520,10 @@ module arl_tb_update_walker;
         if (walker_cp_status != code_of(verdict)) begin
           fail($sformatf("status %0d, expected %0d", walker_cp_status, code_of(verdict)));
         end
+        // Allocator busy after the cancel, whatever its ready said in the cancel cycle
+        ready_cycle = cycle + ready_delay;
+        alloc_walker_retry_ready = (ready_delay == 0);
+        ready_wait_open = (ready_delay != 0);
       end
       break;
     end
@@ -543,37 +588,60 @@ module arl_tb_update_walker;
       command = random_command(0);
       command.family = FamilyIpv4;
       command.length = 0;
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.length = 32;
       command.address = {32'hFFFF_FFFF, 96'd0};
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.address = {32'h0A01_0203, 96'd0};
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.length = 8;
       command.address = {32'h0AFF_FFFF, 96'd0};
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.family = FamilyIpv6;
       command.length = 0;
       command.address = '1;
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.length = 128;
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.address = 128'h2001_0db8_0000_0000_0000_0000_0000_0001;
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
       command.length = 1;
       command.address = {1'b1, 127'd5};
-      run_command(command, 0, OutcomeDone);
+      run_command(command, 0, OutcomeDone, 1'b0, 0);
     end
 
-    // Random commands and outcomes, with retries
+    // Each failed verdict followed at once by the next command, with ready high in the cancel
+    // cycle and then low for 40 cycles
+    begin
+      outcome_e failed[3];
+      failed = '{OutcomeRebuild, OutcomeEcc, OutcomeBad};
+      force_cancel_ready = 1'b1;
+      foreach (failed[index]) begin
+        int unsigned held_before;
+        run_command(random_command(0), 0, failed[index], 1'b0, 40);
+        held_before = held_cycles;
+        run_command(random_command(0), 0, OutcomeDone, 1'b1, 0);
+        if (held_cycles - held_before != 39) begin
+          fail($sformatf("command after %s held %0d cycles, expected 39", failed[index].name(),
+                         held_cycles - held_before));
+        end
+      end
+      force_cancel_ready = 1'b0;
+    end
+
+    // Random commands and outcomes, with retries, the next command often at once after the last
     for (int n = 0; n < Commands; n++) begin
       outcome_e final_outcome;
       int unsigned retries;
+      int unsigned ready_delay;
+      logic at_once;
       final_outcome = outcome_e'($urandom % 4);
       if ($urandom % 2 == 0) final_outcome = OutcomeDone;
       retries = ($urandom % 4 == 0) ? 1 + $urandom % 3 : 0;
-      run_command(random_command(n + 1), retries, final_outcome);
-      if ($urandom % 3 == 0) repeat ($urandom % 5) @(negedge clk);
+      ready_delay = ($urandom % 4 == 0) ? 10 + $urandom % 30 : $urandom % 4;
+      at_once = ($urandom % 2 == 0);
+      if (!at_once && $urandom % 3 == 0) repeat ($urandom % 5) @(negedge clk);
+      run_command(random_command(n + 1), retries, final_outcome, at_once, ready_delay);
     end
 
     repeat (20) @(negedge clk);
@@ -585,6 +653,9 @@ module arl_tb_update_walker;
              outcomes[OutcomeBad], outcomes[OutcomeRetry]);
     $display("longest done pass with no retry: %0d cycles from command to completion",
              longest_pass);
+    $display("%0d commands after a failed pass held for the allocator's ready, %0d cycles in all",
+             held_commands, held_cycles);
+    if (held_commands < 20) fail("too few commands held for the allocator's ready");
     if (longest_pass == 0 || longest_pass >= CommandRate) begin
       fail($sformatf("pass of %0d cycles does not fit the command rate of %0d", longest_pass,
                      CommandRate));

@@ -424,7 +424,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
 | `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2 |
-| `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
+| `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts no pass after a cancel (a retry or the next command's) until `alloc_walker_retry_ready` has been high in a later cycle, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
 | `grace.sby` | with the walker head and the slot timing of the stage proofs, a spare block freed by a delete or released by a commit is granted again, or its page handed over, only after every lookup that could still hold a pointer to it has left spare level 3 | k-induction, depth 4 |
@@ -579,7 +579,7 @@ weakness found by a probe, a review or by reasoning.
 - Not every rule that the allocator harness assumes of its neighbours is proved. All of them are
   asserted in the top-level tests by `arl_alloc_neighbour_checker`. Proved on a unit are settle
   and cancel apart, the grace-end order and the two-group limit, the wait for
-  `alloc_walker_retry_ready` after a retrying cancel, a release apart from walker commands and
+  `alloc_walker_retry_ready` after every cancel, a release apart from walker commands and
   slots in flight, the points of spare levels 1 and 2's requests and frees, and the distances with
   which the walker keeps away from the allocator's settle copy and grace drain (64 cycles from a
   settle to the next start, 13 from a grace end to the next settle). Fixed level 5's walk stage,
@@ -589,10 +589,7 @@ weakness found by a probe, a review or by reasoning.
   (this depends on the trie contents), nothing before `init_done`, and the terms that name
   allocator registers (settle copy pending, grace bank busy, grace unsettled), because no proof
   shows that the allocator finishes its settle copy and drains a grace bank within the walker's
-  distances. After a pass that fails, the walker does not wait for `alloc_walker_retry_ready`,
-  although the harness assumes the wait after every cancel. The assertion holds in the tests
-  because the next pass's first request comes more than 30 cycles after its start, by the slot
-  latencies. Two assumptions of the harness have no matching assertion and are open holes: it
+  distances. Two assumptions of the harness have no matching assertion and are open holes: it
   holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
   after init (asserted once the allocator has seen a request, free or release), and it names only
   four parents in owner tags.
