@@ -433,6 +433,7 @@ Bits   Field       Meaning
 [0]    ring_fetch  An error response to a command ring read
 [1]    list_fetch  An error response to a table-write, target or release list read
 [2]    cpl_write   An error response to a completion write
+[3]    unknown_rid A read beat whose RID names none of the block's reads was dropped
 [9:8]  resp        The AXI response code (2 SLVERR, 3 DECERR)
 ====== =========== ======================================================
 
@@ -440,6 +441,13 @@ Every bit of ERR_STATUS is cleared by writing 1 to it. A new error sets its sour
 overwrites resp and ERR_ADDR. When a new error and a clearing write meet in one cycle, the error is
 logged and the write is ignored. ERR_ADDR holds the address of the read beat that carried the error
 response, or the start address of the write burst whose response was an error.
+
+The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
+takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no
+burst, and later beats of the block's own reads are used as usual. Such a beat sets unknown_rid,
+which leaves resp, ERR_ADDR, the halt and IRQ_STATUS alone. A clearing write loses to a new beat in
+the same cycle. If the beat was meant for one of the block's reads, that read never completes, so
+the command processor waits for it without halting and only a reset recovers.
 
 ECC counters
 ------------

@@ -757,6 +757,12 @@ idle, so no new request can appear while quiet is set. An AR or AW needs at leas
 after the enable rises, so quiet is always clear in the cycle before one is valid.
 A completion write that failed keeps quiet clear until a resume lets the writer retry it.
 
+Each read client of the manager has its own RID (0 ring, 1 list, 2 release list), so its beats
+come back in order and take their addresses from its own burst records. A beat with RID 3 or above
+names no client. The manager takes it, gives it to no client, ignores its RLAST and forces its
+client index to 0, so that no record is read past the end. One cycle later
+``axi_regs_unknown_rid`` pulses and sets ERR_STATUS.unknown_rid.
+
 A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
 after reset before it fetches. The ring's restart is held while the ring is not running, and the
 list and release limits stay at zero until the executor opens their window with a restart. The

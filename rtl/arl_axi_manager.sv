@@ -2,7 +2,8 @@
 // Each read client hands over requests of up to 256 beats, which we cut into INCR bursts of at most
 // MaxBurstBeats that never cross a 4 KB page, with up to MaxOutstanding bursts in flight per client.
 // A client uses its own read ID, so its beats come back in order and are returned to it with the
-// address of every beat and the response. The one write client streams its data after its request.
+// address of every beat and the response. An R beat whose ID names no client is taken and dropped,
+// and we report it to the registers. The one write client streams its data after its request.
 // We cut it the same way and report one outcome per request once every burst response is back.
 
 module arl_axi_manager
@@ -34,6 +35,9 @@ module arl_axi_manager
 
     // No request waiting and no burst outstanding or partly sent
     output logic axi_client_quiet,
+
+    // Registers: an R beat whose ID names no client was dropped
+    output logic axi_regs_unknown_rid,
 
     // AXI4 write address
     output logic [              3:0] m_axi_awid,
@@ -221,11 +225,27 @@ module arl_axi_manager
   // Every client reserves room before it asks, so read data is always taken.
   assign m_axi_rready = 1'b1;
 
+  // A beat whose ID names no client breaks AXI4. We take it so that the bus keeps moving, pass it
+  // to no client and let its RLAST close no burst. Its client index is forced to 0 so that no
+  // record is read past the end.
   logic [ClientWidth-1:0] r_client;
   logic                   r_known;
+  logic                   r_unknown;
+  logic                   unknown_rid_q;
 
-  assign r_client = m_axi_rid[ClientWidth-1:0];
-  assign r_known  = (int'(m_axi_rid) < ReadClients);
+  assign r_known   = (int'(m_axi_rid) < ReadClients);
+  assign r_unknown = m_axi_rvalid && !r_known;
+  assign r_client  = r_known ? m_axi_rid[ClientWidth-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unknown_rid_q <= 1'b0;
+    end else begin
+      unknown_rid_q <= r_unknown;
+    end
+  end
+
+  assign axi_regs_unknown_rid = unknown_rid_q;
 
   always_comb begin
     rd_pop = '0;
@@ -281,7 +301,7 @@ module arl_axi_manager
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid) begin
+    if (m_axi_rvalid && r_known) begin
       beat_q.data <= m_axi_rdata;
       beat_q.error <= m_axi_rresp[1];
       beat_q.resp <= m_axi_rresp;

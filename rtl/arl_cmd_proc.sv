@@ -170,6 +170,7 @@ module arl_cmd_proc
   ctrl_error_t                                                      complete_error;
   logic                                                             resume_idle;
   logic                                                             axi_quiet;
+  logic                                                             axi_unknown_rid;
 
   arl_axi_manager #(
       .ReadClients   (ReadClients),
@@ -192,6 +193,7 @@ module arl_cmd_proc
       .axi_client_wr_done_valid(axi_complete_wr_done_valid),
       .axi_client_wr_done      (axi_complete_wr_done),
       .axi_client_quiet        (axi_quiet),
+      .axi_regs_unknown_rid    (axi_unknown_rid),
       .m_axi_awid              (m_axi_awid),
       .m_axi_awaddr            (m_axi_awaddr),
       .m_axi_awlen             (m_axi_awlen),
@@ -425,6 +427,7 @@ module arl_cmd_proc
     cp_regs_status.completion_written = complete_written;
     cp_regs_status.error = exec_error.valid ? exec_error : complete_error;
     cp_regs_status.error.source = exec_error.source | complete_error.source;
+    cp_regs_status.unknown_rid = axi_unknown_rid;
   end
 
   // Resume strobe with STATUS.idle as the write takes effect

@@ -88,6 +88,7 @@ package arl_ctrl_pkg;
   localparam int unsigned ErrListFetch = 1;
   localparam int unsigned ErrCompletionWrite = 2;
   localparam int unsigned ErrSources = 3;
+  localparam int unsigned ErrUnknownReadId = 3;
 
   localparam int unsigned BudgetWidth = 3;
   localparam logic [BudgetWidth-1:0] BudgetMax = 3'd4;
@@ -143,6 +144,7 @@ package arl_ctrl_pkg;
     logic quiet;
     logic completion_written;
     ctrl_error_t error;
+    logic unknown_rid;
   } ctrl_status_t;
 
   // Completion waiting for its slots

@@ -126,6 +126,7 @@ module arl_regs
   logic [ RingIndexWidth-1:0] cpl_size_q;
   logic [ RingIndexWidth-1:0] cpl_cons_q;
   logic [     ErrSources-1:0] err_source_q;
+  logic                       err_unknown_rid_q;
   logic [                1:0] err_resp_q;
   logic [  HostAddrWidth-1:0] err_addr_q;
   logic [               31:0] ecc_corrected_q;
@@ -157,6 +158,13 @@ module arl_regs
     end
   end
 
+  // ERR_STATUS.unknown_rid clear
+  logic unknown_rid_clear;
+
+  assign unknown_rid_clear = write_hits(
+      RegErrStatus
+  ) && write_mask[ErrUnknownReadId] && s_axil_wdata[ErrUnknownReadId];
+
   // Saturating counter step
   function automatic logic [31:0] count_up(input logic [31:0] value,
                                            input logic [EventCountWidth-1:0] events);
@@ -181,6 +189,7 @@ module arl_regs
       cpl_size_q          <= '0;
       cpl_cons_q          <= '0;
       err_source_q        <= '0;
+      err_unknown_rid_q   <= 1'b0;
       err_resp_q          <= '0;
       err_addr_q          <= '0;
       ecc_corrected_q     <= '0;
@@ -241,6 +250,13 @@ module arl_regs
       end else if (write_hits(RegErrStatus)) begin
         err_source_q <= err_source_q & ~(write_mask[ErrSources-1:0] & s_axil_wdata[ErrSources-1:0]);
         err_resp_q <= err_resp_q & ~(write_mask[9:8] & s_axil_wdata[9:8]);
+      end
+
+      // A dropped R beat sets its own bit, whose clear loses to a new one
+      if (cp_regs_status.unknown_rid) begin
+        err_unknown_rid_q <= 1'b1;
+      end else if (unknown_rid_clear) begin
+        err_unknown_rid_q <= 1'b0;
       end
 
       // ECC counters, a write clears and keeps this cycle's events
@@ -479,7 +495,7 @@ module arl_regs
       RegCplSize: read_value = cpl_size_q;
       RegCplProd: read_value = cp_regs_status.cpl_prod;
       RegCplCons: read_value = cpl_cons_q;
-      RegErrStatus: read_value = {22'd0, err_resp_q, 5'd0, err_source_q};
+      RegErrStatus: read_value = {22'd0, err_resp_q, 4'd0, err_unknown_rid_q, err_source_q};
       RegErrAddrLo: read_value = err_addr_q[31:0];
       RegErrAddrHi: read_value = err_addr_q[63:32];
       RegEccCorrected: read_value = ecc_corrected_q;

@@ -73,11 +73,12 @@
 #define ARL_SCRUB_INTERVAL_IDLE (1u << 8)
 
 /* ERR_STATUS */
-#define ARL_ERR_RING_FETCH (1u << 0)
-#define ARL_ERR_LIST_FETCH (1u << 1)
-#define ARL_ERR_CPL_WRITE  (1u << 2)
-#define ARL_ERR_RESP_SHIFT 8u
-#define ARL_ERR_RESP_MASK  0x00000300u
+#define ARL_ERR_RING_FETCH  (1u << 0)
+#define ARL_ERR_LIST_FETCH  (1u << 1)
+#define ARL_ERR_CPL_WRITE   (1u << 2)
+#define ARL_ERR_UNKNOWN_RID (1u << 3)
+#define ARL_ERR_RESP_SHIFT  8u
+#define ARL_ERR_RESP_MASK   0x00000300u
 #define ARL_AXI_RESP_SLVERR 2u
 #define ARL_AXI_RESP_DECERR 3u
 

@@ -1,11 +1,14 @@
 // Protocol checks on the AXI4 manager's host port and client handshakes
+// With StrayReads set, the host may return R beats whose ID names no client, and the read checks
+// below skip them.
 
 module arl_axi_manager_checker
   import arl_ctrl_pkg::*;
 #(
-    parameter int unsigned ReadClients = 2,
-    parameter int unsigned MaxBurstBeats = 16,
-    parameter int unsigned MaxOutstanding = 8
+    parameter int unsigned ReadClients    = 2,
+    parameter int unsigned MaxBurstBeats  = 16,
+    parameter int unsigned MaxOutstanding = 8,
+    parameter bit          StrayReads     = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +23,8 @@ module arl_axi_manager_checker
     input logic                              axi_client_wr_data_ready,
     input logic          [HostDataWidth-1:0] client_axi_wr_data,
     input logic                              axi_client_quiet,
+    input logic          [  ReadClients-1:0] axi_client_rd_beat_valid,
+    input logic                              axi_regs_unknown_rid,
 
     input logic [              3:0] m_axi_awid,
     input logic [HostAddrWidth-1:0] m_axi_awaddr,
@@ -143,10 +148,28 @@ module arl_axi_manager_checker
   assert property (m_axi_wvalid |-> m_axi_wlast == w_expect_last);
   b_after_w :
   assert property (m_axi_bvalid |-> writes_open != 0);
+
+  // A beat whose ID names no client
+  logic r_stray;
+  logic r_checked;
+
+  assign r_stray   = m_axi_rvalid && (int'(m_axi_rid) >= ReadClients);
+  assign r_checked = m_axi_rvalid && !(StrayReads && r_stray);
+
   r_known :
-  assert property (m_axi_rvalid |-> r_known_id);
+  assert property (r_checked |-> r_known_id);
   r_last :
-  assert property (m_axi_rvalid |-> m_axi_rlast == r_expect_last);
+  assert property (r_checked |-> m_axi_rlast == r_expect_last);
+
+  // Such a beat is taken, given to no client and reported once
+  stray_taken :
+  assert property (r_stray |-> m_axi_rready);
+  stray_dropped :
+  assert property (r_stray |=> axi_client_rd_beat_valid == '0);
+  stray_reported :
+  assert property (r_stray |=> axi_regs_unknown_rid);
+  stray_report_only :
+  assert property (!r_stray |=> !axi_regs_unknown_rid);
 
   // Quiet: no client request offered, every burst answered and every W beat sent
   int unsigned reads_open;
@@ -156,7 +179,7 @@ module arl_axi_manager_checker
       reads_open <= 0;
     end else begin
       reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready)
-          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && r_known_id);
     end
   end
 

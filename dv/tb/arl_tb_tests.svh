@@ -438,7 +438,7 @@ task automatic test_axi_error();
   u_cpu.submit(command_bulk_load(list_addr, list.size()), 0, seq);
   wait_irq(5000, "ring fetch error");
   expect_register(RegIrqStatus, 32'h2, 32'h2, "ring fetch error cause");
-  expect_register(RegErrStatus, 32'h307, 32'h201, "ring fetch error log");
+  expect_register(RegErrStatus, 32'h30F, 32'h201, "ring fetch error log");
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, high);
   check({high, value} >= entry_addr && {high, value} < entry_addr + 64 && value[3:0] == 0,
@@ -449,7 +449,7 @@ task automatic test_axi_error();
   check(!u_cpu.completions.exists(seq), "failed command completed");
   u_mem.set_error(0, 0, AxiOkay, 1'b0, 1'b0);
   u_cpu.reg_write(RegErrStatus, 32'h301);
-  expect_register(RegErrStatus, 32'h307, 32'h0, "ERR_STATUS after clear");
+  expect_register(RegErrStatus, 32'h30F, 32'h0, "ERR_STATUS after clear");
   u_cpu.reg_write(RegIrqStatus, 32'h2);
   repeat (4) @(posedge clk);
   check(!irq, "irq still high after the error cause was cleared");
@@ -472,7 +472,7 @@ task automatic test_axi_error();
   u_cpu.submit(command_bulk_load(list_addr, list.size()), 0, seq);
   wait_irq(5000, "list fetch error");
   expect_register(RegIrqStatus, 32'h2, 32'h2, "list fetch error cause");
-  expect_register(RegErrStatus, 32'h307, 32'h302, "list fetch error log");
+  expect_register(RegErrStatus, 32'h30F, 32'h302, "list fetch error log");
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, high);
   check({high, value} >= list_addr + 160 && {high, value} < list_addr + 240 && value[3:0] == 0,
@@ -494,7 +494,7 @@ task automatic test_axi_error();
   u_cpu.submit(command_fence(), 0, seq);
   wait_irq(5000, "completion write error");
   expect_register(RegIrqStatus, 32'h2, 32'h2, "completion write error cause");
-  expect_register(RegErrStatus, 32'h307, 32'h204, "completion write error log");
+  expect_register(RegErrStatus, 32'h30F, 32'h204, "completion write error log");
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, high);
   check({high, value} == entry_addr, $sformatf(

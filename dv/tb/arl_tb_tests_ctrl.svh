@@ -263,7 +263,7 @@ task automatic test_add_fail_fetch_error();
   u_mem.set_error(entry_addr, entry_addr + 64, AxiSlvErr, 1'b1, 1'b0);
   send_update(OpDelete, slot, whole, 0, delete_seq);
   wait_halted("ring fetch of the queued delete");
-  expect_register(RegErrStatus, 32'h307, 32'h201, "ring fetch error log");
+  expect_register(RegErrStatus, 32'h30F, 32'h201, "ring fetch error log");
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, high);
   check({high, value} >= entry_addr && {high, value} < entry_addr + 64, $sformatf(
@@ -287,7 +287,7 @@ task automatic test_add_fail_fetch_error();
   send_update(OpDelete, slot, whole, 0, repeat_seq);
   send_update(OpDelete, slot, lower, 0, stored_seq);
   wait_halted("completion write");
-  expect_register(RegErrStatus, 32'h307, 32'h204, "completion write error log");
+  expect_register(RegErrStatus, 32'h30F, 32'h204, "completion write error log");
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, high);
   check({high, value} == entry_addr, $sformatf(

@@ -1124,7 +1124,7 @@ task automatic commit_list_error(failed_list_e failed_list, logic [ActionWidth-1
   end
   check(irq, {what, ": irq low with the error cause enabled"});
   expect_register(RegIrqStatus, 32'h2, 32'h2, {what, ": error cause"});
-  expect_register(RegErrStatus, 32'h307, 32'h202, {what, ": ERR_STATUS"});
+  expect_register(RegErrStatus, 32'h30F, 32'h202, {what, ": ERR_STATUS"});
   u_cpu.reg_read(RegErrAddrLo, value);
   u_cpu.reg_read(RegErrAddrHi, upper);
   check({upper, value} >= low && {upper, value} < high && value[3:0] == 0, $sformatf(

@@ -2,8 +2,7 @@
 # Miter of the original and the mutant manager with shared inputs, with the parameters of
 # arl_cmd_proc. Every output is compared except WLAST, which is compared while WVALID is high,
 # where AXI4 gives it a meaning. Storage without reset starts equal in both copies. Every register
-# is compared, the WLAST register only while WVALID is high. An R ID that names no client reads
-# past the end of the burst records. That read is tied to zero in both copies alike.
+# is compared, the WLAST register only while WVALID is high.
 [options]
 mode prove
 depth 1
@@ -64,6 +63,7 @@ module arl_miter
     logic                     axi_client_wr_done_valid;
     host_write_done_t         axi_client_wr_done;
     logic                     axi_client_quiet;
+    logic                     axi_regs_unknown_rid;
     logic [3:0]               m_axi_awid;
     logic [HostAddrWidth-1:0] m_axi_awaddr;
     logic [7:0]               m_axi_awlen;
@@ -105,6 +105,7 @@ module arl_miter
       .axi_client_wr_done_valid(gold.axi_client_wr_done_valid),
       .axi_client_wr_done      (gold.axi_client_wr_done),
       .axi_client_quiet        (gold.axi_client_quiet),
+      .axi_regs_unknown_rid    (gold.axi_regs_unknown_rid),
       .m_axi_awid              (gold.m_axi_awid),
       .m_axi_awaddr            (gold.m_axi_awaddr),
       .m_axi_awlen             (gold.m_axi_awlen),
@@ -143,6 +144,7 @@ module arl_miter
       .axi_client_wr_done_valid(gate.axi_client_wr_done_valid),
       .axi_client_wr_done      (gate.axi_client_wr_done),
       .axi_client_quiet        (gate.axi_client_quiet),
+      .axi_regs_unknown_rid    (gate.axi_regs_unknown_rid),
       .m_axi_awid              (gate.m_axi_awid),
       .m_axi_awaddr            (gate.m_axi_awaddr),
       .m_axi_awlen             (gate.m_axi_awlen),
@@ -207,6 +209,7 @@ module arl_miter
     assert (`SAME(ar_len_q));
     assert (`SAME(rr_next_q));
     assert (`SAME(beat_valid_q));
+    assert (`SAME(unknown_rid_q));
     assert (`SAME(beat_q));
     assert (`SAME(wr_active_q));
     assert (`SAME(wr_addr_q));

@@ -6,8 +6,8 @@
 # the client requests, which may differ wherever their valid is low, and every output must match.
 # The requests feed nothing but the manager, so the mutated command processor behaves exactly as
 # the original. Storage without reset starts equal in both copies, and every register is compared.
-# An index past the end of an array (an R ID that names no client, for one) gives an undefined
-# value, which is tied to zero in both copies alike.
+# An index past the end of an array gives an undefined value, which is tied to zero in both copies
+# alike.
 [options]
 mode prove
 depth 1
@@ -211,6 +211,7 @@ module arl_manager_pair
     logic                     axi_client_wr_done_valid;
     host_write_done_t         axi_client_wr_done;
     logic                     axi_client_quiet;
+    logic                     axi_regs_unknown_rid;
     logic [3:0]               m_axi_awid;
     logic [HostAddrWidth-1:0] m_axi_awaddr;
     logic [7:0]               m_axi_awlen;
@@ -252,6 +253,7 @@ module arl_manager_pair
       .axi_client_wr_done_valid(gold.axi_client_wr_done_valid),
       .axi_client_wr_done      (gold.axi_client_wr_done),
       .axi_client_quiet        (gold.axi_client_quiet),
+      .axi_regs_unknown_rid    (gold.axi_regs_unknown_rid),
       .m_axi_awid              (gold.m_axi_awid),
       .m_axi_awaddr            (gold.m_axi_awaddr),
       .m_axi_awlen             (gold.m_axi_awlen),
@@ -290,6 +292,7 @@ module arl_manager_pair
       .axi_client_wr_done_valid(gate.axi_client_wr_done_valid),
       .axi_client_wr_done      (gate.axi_client_wr_done),
       .axi_client_quiet        (gate.axi_client_quiet),
+      .axi_regs_unknown_rid    (gate.axi_regs_unknown_rid),
       .m_axi_awid              (gate.m_axi_awid),
       .m_axi_awaddr            (gate.m_axi_awaddr),
       .m_axi_awlen             (gate.m_axi_awlen),
@@ -346,6 +349,7 @@ module arl_manager_pair
     assert (`SAME(ar_len_q));
     assert (`SAME(rr_next_q));
     assert (`SAME(beat_valid_q));
+    assert (`SAME(unknown_rid_q));
     assert (`SAME(beat_q));
     assert (`SAME(wr_active_q));
     assert (`SAME(wr_addr_q));

@@ -1,4 +1,5 @@
-// AXI4 manager unit test: two read clients and the write client against the host memory model
+// AXI4 manager unit test: three read clients and the write client against the host memory model,
+// which now and then returns a stray R beat whose ID names no client
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -13,7 +14,7 @@
 module arl_tb_axi_manager;
   import arl_ctrl_pkg::*;
 
-  localparam int unsigned ReadClients = 2;
+  localparam int unsigned ReadClients = 3;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned ReadRequests = 120;
   localparam int unsigned WriteRequests = 60;
@@ -40,6 +41,7 @@ module arl_tb_axi_manager;
   logic                                 axi_client_wr_done_valid;
   host_write_done_t                     axi_client_wr_done;
   logic                                 axi_client_quiet;
+  logic                                 axi_regs_unknown_rid;
 
   logic             [              3:0] m_axi_awid;
   logic             [             63:0] m_axi_awaddr;
@@ -92,6 +94,7 @@ module arl_tb_axi_manager;
       .axi_client_wr_done_valid(axi_client_wr_done_valid),
       .axi_client_wr_done      (axi_client_wr_done),
       .axi_client_quiet        (axi_client_quiet),
+      .axi_regs_unknown_rid    (axi_regs_unknown_rid),
       .m_axi_awid              (m_axi_awid),
       .m_axi_awaddr            (m_axi_awaddr),
       .m_axi_awlen             (m_axi_awlen),
@@ -267,7 +270,7 @@ module arl_tb_axi_manager;
           read_beats_accepted += client_axi_rd_req[c].beats;
         end
       end
-      if (m_axi_rvalid && m_axi_rready) read_beats_returned++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid < ReadClients) read_beats_returned++;
       if (client_axi_wr_req_valid && axi_client_wr_req_ready) begin
         write_beats_accepted += client_axi_wr_req.beats;
       end
@@ -275,6 +278,21 @@ module arl_tb_axi_manager;
       if (m_axi_awvalid && m_axi_awready) write_bursts_accepted++;
       if (m_axi_bvalid && m_axi_bready) write_bursts_answered++;
       @(negedge clk);
+    end
+  end
+
+  // Stray beats: each is reported in the next cycle and in no other
+  logic stray_taken_before = 1'b0;
+  int unsigned unknown_rid_reports = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (axi_regs_unknown_rid !== stray_taken_before) begin
+        fail($sformatf("unknown RID report %b, expected %b", axi_regs_unknown_rid,
+                       stray_taken_before));
+      end
+      if (axi_regs_unknown_rid) unknown_rid_reports++;
+      stray_taken_before = m_axi_rvalid && m_axi_rready && (m_axi_rid >= ReadClients);
     end
   end
 
@@ -474,6 +492,8 @@ module arl_tb_axi_manager;
     u_host.stall_percent = 30;
     u_host.min_latency   = 1;
     u_host.max_latency   = 60;
+    u_host.stray_percent = 2;
+    u_host.stray_first_id = ReadClients;
     // Error regions: one small range in each read area and two in the write area
     for (int c = 0; c < ReadClients; c++) begin
       for (int page = 0; page < 64; page += 9) begin
@@ -499,11 +519,18 @@ module arl_tb_axi_manager;
     while (cycles < WatchdogCycles) begin
       @(posedge clk);
       cycles++;
-      if (read_requests_done[0] == ReadRequests && read_requests_done[1] == ReadRequests
-          && write_requests_sent == WriteRequests && expected_beats[0].size() == 0
-          && expected_beats[1].size() == 0 && expected_outcomes.size() == 0
-          && write_data_queue.size() == 0) begin
-        break;
+      begin
+        logic reads_done;
+        reads_done = 1'b1;
+        for (int c = 0; c < ReadClients; c++) begin
+          if (read_requests_done[c] != ReadRequests || expected_beats[c].size() != 0) begin
+            reads_done = 1'b0;
+          end
+        end
+        if (reads_done && write_requests_sent == WriteRequests && expected_outcomes.size() == 0
+            && write_data_queue.size() == 0) begin
+          break;
+        end
       end
     end
     repeat (10) @(posedge clk);
@@ -520,6 +547,15 @@ module arl_tb_axi_manager;
     if (u_host.read_bursts <= 2 * ReadRequests) fail("requests were not split into bursts");
     if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
     if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
+    if (unknown_rid_reports != u_host.stray_beats) begin
+      fail($sformatf("%0d unknown RID reports for %0d stray beats", unknown_rid_reports,
+                     u_host.stray_beats));
+    end
+    if (u_host.stray_beats < 50 || u_host.stray_last_beats < 20
+        || u_host.stray_inside_bursts < 20) begin
+      fail($sformatf("too few stray beats: %0d, %0d with RLAST, %0d inside a burst",
+                     u_host.stray_beats, u_host.stray_last_beats, u_host.stray_inside_bursts));
+    end
     if (!axi_client_quiet) fail("manager not quiet after the traffic");
     if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
       fail($sformatf(
@@ -530,6 +566,8 @@ module arl_tb_axi_manager;
              quiet_checks, quiet_rises, quiet_low_reads_only, quiet_low_responses_only);
     $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
              u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
+    $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d inside a burst",
+             u_host.stray_beats, u_host.stray_last_beats, u_host.stray_inside_bursts);
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;
@@ -544,5 +582,6 @@ endmodule
 bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),
-    .MaxOutstanding(MaxOutstanding)
+    .MaxOutstanding(MaxOutstanding),
+    .StrayReads    (1'b1)
 ) u_checker (.*);

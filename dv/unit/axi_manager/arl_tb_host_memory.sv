@@ -1,4 +1,5 @@
-// Host memory behind an AXI4 subordinate with random latency, ready stalls and error regions
+// Host memory behind an AXI4 subordinate with random latency, ready stalls and error regions, and
+// now and then a stray R beat whose ID names no read
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -49,6 +50,8 @@ module arl_tb_host_memory (
   int unsigned stall_percent = 30;
   int unsigned min_latency = 1;
   int unsigned max_latency = 40;
+  int unsigned stray_percent = 0;
+  int unsigned stray_first_id = 16;
 
   // Observations
   int unsigned protocol_errors = 0;
@@ -56,6 +59,9 @@ module arl_tb_host_memory (
   int unsigned write_bursts = 0;
   int unsigned reads_outstanding = 0;
   int unsigned max_reads_outstanding = 0;
+  int unsigned stray_beats = 0;
+  int unsigned stray_last_beats = 0;
+  int unsigned stray_inside_bursts = 0;
 
   typedef struct {
     longint unsigned addr;
@@ -166,24 +172,29 @@ module arl_tb_host_memory (
     end
   end
 
-  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back.
+  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back,
+  // except for stray beats, which may come between any two beats and change nothing of the bursts.
   logic active_q;
   int unsigned active_id_q;
   int unsigned beat_q;
+  logic stray_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid   <= 1'b0;
       active_q <= 1'b0;
       beat_q   <= 0;
+      stray_q  <= 1'b0;
       rid      <= '0;
       rdata    <= '0;
       rresp    <= '0;
       rlast    <= 1'b0;
     end else begin
       logic busy;
+      logic real_taken;
       busy = rvalid && !rready;
-      if (rvalid && rready) begin
+      real_taken = rvalid && rready && !stray_q;
+      if (real_taken) begin
         if (rlast) begin
           void'(read_queue[active_id_q].pop_front());
           active_q <= 1'b0;
@@ -194,15 +205,25 @@ module arl_tb_host_memory (
         end
       end
       if (!busy) begin
-        rvalid <= 1'b0;
-        if (!stall()) begin
+        rvalid  <= 1'b0;
+        stray_q <= 1'b0;
+        if (stray_first_id < 16 && ($urandom % 100) < stray_percent) begin
+          // Any ID that names no read, the first of them most often, with random payload and RLAST
+          rvalid  <= 1'b1;
+          stray_q <= 1'b1;
+          rid <= 4'(($urandom % 2) ? stray_first_id
+                                   : stray_first_id + $urandom % (16 - stray_first_id));
+          rdata <= {$urandom, $urandom, $urandom, $urandom};
+          rresp <= 2'($urandom);
+          rlast <= 1'($urandom);
+        end else if (!stall()) begin
           int unsigned id;
           logic found;
           int unsigned beat;
           found = 1'b0;
           id = active_id_q;
-          beat = (rvalid && rready) ? beat_q + 1 : beat_q;
-          if (active_q && !(rvalid && rready && rlast)) begin
+          beat = real_taken ? beat_q + 1 : beat_q;
+          if (active_q && !(real_taken && rlast)) begin
             found = 1'b1;
           end else begin
             int unsigned start;
@@ -232,6 +253,15 @@ module arl_tb_host_memory (
           end
         end
       end
+    end
+  end
+
+  // Stray beats as they are taken
+  always @(posedge clk) begin
+    if (rst_n && rvalid && rready && stray_q) begin
+      stray_beats++;
+      if (rlast) stray_last_beats++;
+      if (active_q) stray_inside_bursts++;
     end
   end
 

@@ -330,6 +330,14 @@ module arl_tb_regs;
     cp_regs_status.error = '0;
   endtask
 
+  task automatic pulse_unknown_rid();
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    cp_regs_status.unknown_rid = 1'b1;
+    @(negedge clk);
+    cp_regs_status.unknown_rid = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed;
     logic [31:0] value;
@@ -535,6 +543,25 @@ module arl_tb_regs;
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared");
     reg_write(RegIrqStatus, 32'h7);
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared");
+
+    // Dropped R beat: its own bit, leaving resp, ERR_ADDR and the interrupt causes alone, and a
+    // new one wins over a clear in the same cycle
+    pulse_unknown_rid();
+    expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID");
+    expect_read(RegErrAddrLo, 32'h40, "ERR_ADDR_LO after unknown RID");
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS after unknown RID");
+    if (irq) fail("irq for an unknown RID");
+    reg_write(RegErrStatus, 32'h307);
+    expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID kept by a clear of the others");
+    fork
+      reg_write(RegErrStatus, 32'h8);
+      pulse_unknown_rid();
+    join
+    expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID set and cleared in one cycle");
+    reg_write(RegErrStatus, 32'h8, 4'hE);
+    expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID kept by a clear without its strobe");
+    reg_write(RegErrStatus, 32'h8);
+    expect_read(RegErrStatus, 32'h0, "ERR_STATUS unknown RID cleared");
 
     // ECC counters against the event model
     reg_write(RegIrqEnable, 32'h4);

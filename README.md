@@ -660,7 +660,8 @@ weakness found by a probe, a review or by reasoning.
   63 s, against at most 56 s for the other three. The list queue, with its 6 entries of 5 beats and
   three peeked headers, takes most of the m12 and m24 time, and a list queue miter without its entry
   storage ran in about a third of the time.
-- The AXI manager loads the beat address of every R beat from the burst records of the client that
-  the low bits of the R ID name, so an R ID whose low bits name no client (3 with three clients)
-  reads past the end of the records. The beat is not valid for any client then, so nothing takes it,
-  but the address register gets an undefined value.
+- A host that returns an R beat with an ID that names no read of the block (3 and above) breaks
+  AXI4. The AXI manager drops the beat and sets ERR_STATUS.unknown_rid, but if the beat belonged
+  to one of the block's reads, that read never completes and the command processor stops there
+  without halting. Only a reset recovers. A beat whose ID names a client that has no burst
+  outstanding is not detected and corrupts that client's burst count.
