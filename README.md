@@ -102,7 +102,7 @@ Plain `make test` is the faster form for daily work.
 | `make test COVERAGE=1` | the same runs and tally on builds with Verilator's line and user coverage counters, in `build/coverage`, each run writing its own data file |
 | `make coverage` | the report of the `make test COVERAGE=1` runs, which it makes first unless a complete set of them was run with the same seed on the same files of `rtl/` and `dv/` and the same Makefile; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails or left no data (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see Formal below) |
-| `make mutants` | the 58 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
+| `make mutants` | the 61 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
 | `make unit U=<unit>` | one unit testbench |
 | `make model` | the Murphi models of the update protocol (needs the `rumur` package), outside CI |
 | `make sizing` | the SRAM sizing run, outside CI |
@@ -220,7 +220,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of 58 rows, none waived | `make mutants`, fresh-clone `.ci/run` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases; pinned to two cores only on an earlier tree, whose run stopped in the test phase (see the known issues) | `.ci/run`, 2026-12-21 |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
@@ -457,7 +457,7 @@ are not in the checker.
 ### Mutants
 
 `make mutants` runs `dv/mutants/run.sh`, which applies each row of `dv/mutants/mutants.tsv` to its
-own copy of the tree and runs the row's unit test there. Seven rows survive their unit test
+own copy of the tree and runs the row's unit test there. Eight rows survive their unit test
 because the fault does not change what the block does, and each of them is settled by an
 equivalence proof, `dv/mutants/proofs/<id>.sby`. A proof builds the original and the mutated
 module side by side on shared free inputs, starts both in reset with equal contents in the storage
@@ -473,6 +473,7 @@ cycle, except where the table says otherwise.
 | m34 | free-list done flags reset to ones | block lists with one free read port for both state RAMs, a done flag only while its entry holds a free | 6 |
 | m35 | default of the spare memory loads set to ones | spare walk stage at spare levels 1 to 3 | 1 |
 | m45 | stage 4 finish taken as an OR | spare walk stage at spare levels 1 to 3, with lane A's valid pipeline equal to `stage_q` | 1 |
+| m59 | read beat register also loads without a beat, while the R ID names a client | AXI manager as `arl_cmd_proc` sets it up, the client beat and the beat register only while a beat valid is high | 1 |
 
 The m12 proof covers `arl_cmd_proc` in two parts. The requests of the prefetch queues feed only
 the AXI manager, so queues that agree wherever a request is valid and a manager that ignores a
@@ -493,6 +494,10 @@ measured on the build machine while other runs shared it (load about 30 on 8 cor
 | m34 | 56 s | unchanged |
 | m35 | 112 s (depth 2) | 96 s |
 | m45 | 109 s (depth 2) | 102 s |
+
+The AXI manager's report of an unknown R ID added an output and a register, which the m05 and m12
+proofs now compare as well. Run again after that change, on the shared machine with the default
+`sby` options, they took 11 s and 96 s of process time, and the new m59 proof took 10 s.
 
 The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
 the harness assumes it by `arl_alloc_neighbour_checker`, bound to the allocator in every top-level
