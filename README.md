@@ -598,6 +598,12 @@ weakness found by a probe, a review or by reasoning.
   holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
   after init (asserted once the allocator has seen a request, free or release), and it names only
   four parents in owner tags.
+- No top-level test starts a pass while the allocator's ready is still low after a cancel. Built
+  with the walker from before the wait after failed passes, `update_random_skewed`, `bad_command`,
+  `add_fail_fetch_error`, `update_ecc_abort_action`, `commit_fail_release`, `update_pool_empty`,
+  `update_failed_skip` and `update_ecc_abort` all passed with `start_after_ready` of
+  `arl_alloc_neighbour_checker` bound, so the wait is shown only by `walker.sby` and the
+  `update_walker` unit test, whose failed-pass case fails on that walker.
 - `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
   time, a freed block can be granted again only in a later command's pass, whose first request
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
