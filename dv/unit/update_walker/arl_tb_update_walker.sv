@@ -24,6 +24,8 @@ module arl_tb_update_walker;
   localparam int unsigned PipeDelay = 51;
   localparam int unsigned CommandRate = 133;
   localparam int unsigned Commands = 400;
+  // One pass over a recycle FIFO of 8,192 entries, and some margin
+  localparam int unsigned LongWait = 8300;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -269,11 +271,18 @@ module arl_tb_update_walker;
   logic force_cancel_ready = 1'b0;
   int unsigned held_commands = 0;
   int unsigned held_cycles = 0;
+  int unsigned resets_in_wait = 0;
+
+  // With ready_pulse_only set, ready is high in ready_cycle alone and low again after it
+  logic ready_pulse_only = 1'b0;
+  int unsigned retry_hold = 0;
 
   always @(negedge clk) begin
     if (ready_wait_open) begin
       alloc_walker_retry_ready = (cycle >= ready_cycle);
       if (cycle >= ready_cycle) ready_wait_open = 1'b0;
+    end else if (ready_pulse_only && cycle == ready_cycle + 1) begin
+      alloc_walker_retry_ready = 1'b0;
     end
   end
 
@@ -474,7 +483,7 @@ module arl_tb_update_walker;
       if (verdict == OutcomeRetry) begin
         int unsigned wait_cycles;
         // Allocator not ready for a while, then ready; the rerun starts in the next cycle
-        wait_cycles = $urandom % 6;
+        wait_cycles = (retry_hold != 0) ? retry_hold : $urandom % 6;
         alloc_walker_retry_ready = 1'b0;
         while (cycle < high_cycle + VerdictDelay + 2 + wait_cycles) @(negedge clk);
         alloc_walker_retry_ready = 1'b1;
@@ -527,6 +536,59 @@ module arl_tb_update_walker;
       end
       break;
     end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset while the walker waits for the allocator
+
+  task automatic expect_no_activity(input int unsigned cycles, input string what);
+    /*verilator no_inline_task*/
+    repeat (cycles) begin
+      if (walker_walk_control.start || walker_fe_token_valid || walker_fe_write_valid
+          || walker_alloc_settle || walker_alloc_cancel || walker_cp_done) begin
+        fail($sformatf("pass activity %s", what));
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // The allocator shares the walker's reset, so after it no earlier cancel is waited for
+  task automatic apply_reset();
+    /*verilator no_inline_task*/
+    ready_wait_open = 1'b0;
+    ready_pulse_only = 1'b0;
+    ready_cycle = 0;
+    alloc_walker_retry_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    if (walker_walk_control.start || walker_fe_token_valid || walker_alloc_cancel
+        || walker_cp_done || walker_walk_token.valid) begin
+      fail("walker outputs active in reset");
+    end
+    rst_n = 1'b1;
+    expect_no_activity(3, "after reset");
+  endtask
+
+  // A retried pass whose rerun waits for ready, cut off by a reset
+  task automatic reset_in_retry_wait(input int unsigned wait_cycles);
+    /*verilator no_inline_task*/
+    walk_command_t command;
+    bounds_t bounds;
+    outcome_e verdict;
+    command = random_command(0);
+    bounds = model_bounds(command.family, command.address, command.length);
+    @(negedge clk);
+    cp_walker_valid = 1'b1;
+    cp_walker_command = command;
+    expect_pulse(PulseStart, cycle + 2);
+    @(negedge clk);
+    cp_walker_valid = 1'b0;
+    cp_walker_command = '0;
+    run_pass(command, bounds, status_of(OutcomeRetry, 1'b0), '0, '0, verdict);
+    if (verdict != OutcomeRetry) fail("reset case: first pass did not retry");
+    alloc_walker_retry_ready = 1'b0;
+    expect_no_activity(wait_cycles, "while a retry waits for ready");
+    apply_reset();
   endtask
 
   // Prefix lengths with the family's edge cases drawn often
@@ -629,6 +691,61 @@ module arl_tb_update_walker;
       force_cancel_ready = 1'b0;
     end
 
+    // Ready low for a long time after a cancel, as in a parked-page reclaim or a purge of a full
+    // recycle FIFO: a retry, then a stale answer whose rerun fails and a command at once after it
+    begin
+      int unsigned held_before;
+      force_cancel_ready = 1'b1;
+      retry_hold = LongWait;
+      run_command(random_command(0), 1, OutcomeDone, 1'b0, 0);
+      retry_hold = 0;
+      run_command(random_command(0), 1, OutcomeEcc, 1'b0, LongWait);
+      held_before = held_cycles;
+      run_command(random_command(0), 0, OutcomeDone, 1'b1, 0);
+      if (held_cycles - held_before != LongWait - 1) begin
+        fail($sformatf("command after a long wait held %0d cycles, expected %0d",
+                       held_cycles - held_before, LongWait - 1));
+      end
+      force_cancel_ready = 1'b0;
+    end
+
+    // One cycle of ready closes the wait. A command already waiting starts after that cycle, and
+    // one that comes later starts at once although ready is low again.
+    begin
+      int unsigned held_before;
+      ready_pulse_only = 1'b1;
+      run_command(random_command(0), 0, OutcomeRebuild, 1'b0, 20);
+      held_before = held_cycles;
+      run_command(random_command(0), 0, OutcomeDone, 1'b1, 0);
+      if (held_cycles - held_before != 19) begin
+        fail($sformatf("command waiting for a ready pulse held %0d cycles, expected 19",
+                       held_cycles - held_before));
+      end
+      run_command(random_command(0), 0, OutcomeBad, 1'b0, 20);
+      expect_no_activity(30, "between a failed pass and the next command");
+      if (alloc_walker_retry_ready) fail("ready not low again after its pulse");
+      held_before = held_cycles;
+      run_command(random_command(0), 0, OutcomeDone, 1'b0, 0);
+      if (held_cycles != held_before) fail("command after the ready pulse was held");
+      ready_pulse_only = 1'b0;
+    end
+
+    // Reset in the wait after a failed pass and in a retry's wait. After the reset a command
+    // starts two cycles after its handover with ready low all the time.
+    begin
+      int unsigned held_before;
+      run_command(random_command(0), 0, OutcomeRebuild, 1'b0, LongWait);
+      expect_no_activity(100, "while the next command waits for ready");
+      apply_reset();
+      held_before = held_cycles;
+      run_command(random_command(0), 0, OutcomeDone, 1'b0, 0);
+      reset_in_retry_wait(100);
+      run_command(random_command(0), 0, OutcomeDone, 1'b0, 0);
+      if (held_cycles != held_before) fail("command after a reset waited for ready");
+      resets_in_wait += 2;
+      alloc_walker_retry_ready = 1'b1;
+    end
+
     // Random commands and outcomes, with retries, the next command often at once after the last
     for (int n = 0; n < Commands; n++) begin
       outcome_e final_outcome;
@@ -656,6 +773,7 @@ module arl_tb_update_walker;
     $display("%0d commands after a failed pass held for the allocator's ready, %0d cycles in all",
              held_commands, held_cycles);
     if (held_commands < 20) fail("too few commands held for the allocator's ready");
+    $display("%0d resets while the walker waited for the allocator's ready", resets_in_wait);
     if (longest_pass == 0 || longest_pass >= CommandRate) begin
       fail($sformatf("pass of %0d cycles does not fit the command rate of %0d", longest_pass,
                      CommandRate));
