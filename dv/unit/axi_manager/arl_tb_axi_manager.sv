@@ -18,6 +18,8 @@ module arl_tb_axi_manager;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned ReadRequests = 120;
   localparam int unsigned WriteRequests = 60;
+  localparam int unsigned LostBurstBeats = 4;
+  localparam int unsigned LostBurstWait = 300;
   localparam longint unsigned WriteArea = 64'h0000_0008_0000_0000;
   localparam int unsigned WatchdogCycles = 400000;
 
@@ -568,6 +570,46 @@ module arl_tb_axi_manager;
              u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
     $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d inside a burst",
              u_host.stray_beats, u_host.stray_last_beats, u_host.stray_inside_bursts);
+
+    // A last beat that comes back with RID 4, whose client bits name client 0. It is dropped and
+    // reported once, client 0 gets the beats before it, and the burst stays open, so the manager
+    // never goes quiet again.
+    begin
+      longint unsigned addr;
+      int unsigned reports_before;
+      u_host.stray_percent = 0;
+      repeat (20) @(negedge clk);
+      reports_before = unknown_rid_reports;
+      addr = 64'h0000_0001_0000_0000;
+      for (int b = 0; b < LostBurstBeats - 1; b++) begin
+        beat_t beat;
+        beat.addr = addr + 16 * b;
+        beat.data = u_host.peek(beat.addr);
+        beat.resp = u_host.resp_at(beat.addr);
+        expected_beats[0].push_back(beat);
+      end
+      u_host.last_id_flip = 4;
+      client_axi_rd_req_valid[0] = 1'b1;
+      client_axi_rd_req[0].addr = addr;
+      client_axi_rd_req[0].beats = RequestBeatsWidth'(LostBurstBeats);
+      while (!axi_client_rd_req_ready[0]) @(negedge clk);
+      @(negedge clk);
+      client_axi_rd_req_valid[0] = 1'b0;
+      client_axi_rd_req[0] = '0;
+      repeat (LostBurstWait) @(negedge clk);
+      if (u_host.last_id_flip != 0) fail("lost beat case: no last beat was sent");
+      if (unknown_rid_reports != reports_before + 1) begin
+        fail($sformatf("lost beat case: %0d unknown RID reports, expected 1",
+                       unknown_rid_reports - reports_before));
+      end
+      if (expected_beats[0].size() != 0) begin
+        fail($sformatf("lost beat case: client 0 still expects %0d beats",
+                       expected_beats[0].size()));
+      end
+      if (axi_client_quiet) fail("lost beat case: quiet with the burst of the lost beat open");
+      $display("beat %0d of a %0d-beat read returned with RID 4: dropped, reported once, quiet low for %0d cycles",
+               LostBurstBeats, LostBurstBeats, LostBurstWait);
+    end
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;

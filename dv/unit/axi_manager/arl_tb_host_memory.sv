@@ -52,6 +52,8 @@ module arl_tb_host_memory (
   int unsigned max_latency = 40;
   int unsigned stray_percent = 0;
   int unsigned stray_first_id = 16;
+  // When nonzero, the next last beat of a burst goes out with its RID XORed with this value
+  int unsigned last_id_flip = 0;
 
   // Observations
   int unsigned protocol_errors = 0;
@@ -250,6 +252,10 @@ module arl_tb_host_memory (
             rdata <= peek(addr);
             rresp <= resp_at(addr);
             rlast <= (beat == read_queue[id][0].beats - 1);
+            if (last_id_flip != 0 && beat == read_queue[id][0].beats - 1) begin
+              rid <= 4'(id ^ last_id_flip);
+              last_id_flip = 0;
+            end
           end
         end
       end
