@@ -563,6 +563,26 @@ module arl_tb_regs;
     reg_write(RegErrStatus, 32'h8);
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS unknown RID cleared");
 
+    // A clear that meets a new error is ignored for the source bits and resp but still clears
+    // unknown_rid, and one that meets an unknown RID report still clears the others
+    pulse_unknown_rid();
+    fork
+      reg_write(RegErrStatus, 32'h30F);
+      pulse_status(1'b0, 1'b1, 3'b001, 2'b10, 64'h80);
+    join
+    expect_read(RegErrStatus, 32'h201, "ERR_STATUS after a clear that met a ring fetch error");
+    pulse_unknown_rid();
+    expect_read(RegErrStatus, 32'h209, "ERR_STATUS ring fetch and unknown RID");
+    fork
+      reg_write(RegErrStatus, 32'h30F);
+      pulse_unknown_rid();
+    join
+    expect_read(RegErrStatus, 32'h8, "ERR_STATUS after a clear that met an unknown RID report");
+    reg_write(RegErrStatus, 32'h8);
+    reg_write(RegIrqStatus, 32'h7);
+    expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared after the meeting cases");
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared after the meeting cases");
+
     // ECC counters against the event model
     reg_write(RegIrqEnable, 32'h4);
     drive_ecc = 1'b1;
