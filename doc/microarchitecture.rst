@@ -415,12 +415,15 @@ Every cancel opens a wait (``cancel_wait_q``) that closes after a cycle with
 ``alloc_walker_retry_ready`` high. Ready is ignored in the cycle of the cancel, which the
 allocator has not seen yet. No pass starts while the wait is open. On retry the head waits in
 ``WalkerWait`` and starts again with the same token. After a failed pass the head completes the
-command at the cancel and goes idle. The executor can hand over the next command in the next
-cycle, and the head registers its bounds as usual, but then waits in ``WalkerWait`` as well. For
-example, when an add that took two tentative grants fails with rebuild needed, ready stays low
-until the allocator has pushed both grants back into their FIFOs, and the next command's pass
-starts in the cycle after ready rises rather than two cycles after the handover. The allocator's
-proof assumes this rule, and ``walker.sby`` proves it for the head.
+command at the cancel and goes idle. The failure starts skipping, so the next add or delete
+reaches the head only after software has written CTRL.resume at STATUS.idle and the ring has been
+fetched again. The returned grants are back in their FIFOs within a few cycles, long before that,
+but a reclaim of a parked page can take one cycle per entry of a FIFO of up to 8,192 entries. For
+example, an add is answered stale for a parked page, which starts a reclaim, and the same pass
+reads an uncorrectable word, so it completes with ECC abort. Software resumes and writes the next
+add while the reclaim still runs. The head registers its bounds as usual, waits in
+``WalkerWait``, and starts the pass in the cycle after ready rises. The allocator's proof assumes
+this rule, and ``walker.sby`` proves it for the head.
 
 The front end reports ECC abort in its own ``walk_status`` when a token slot's root read is
 uncorrectable. It keeps the root entry that the token low slot read, and for a /0 route write

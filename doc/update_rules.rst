@@ -172,12 +172,13 @@ and write slot B. A free is therefore registered before its write slot can
 leave the pipeline. On any other verdict every pending write of the token is
 dropped and every tentative grant is returned, so a failed update writes
 nothing and loses no block. The returned grants are still on their way into
-their FIFOs when the command completes, so the next command's token waits,
-like a retry, until the allocator reports that it is ready again. The next
-token also starts only after write slot B of the previous one has been
-launched, so a token never reads a word on which another token's write is
-pending. An add or delete for a VRF and family with no root completes with
-rebuild needed.
+their FIFOs when the command completes, and a reclaim that the pass started
+can run for thousands of cycles. The failure starts skipping (see below), so
+the next token comes only after a resume, and it then waits, like a retry,
+until the allocator reports that it is ready again. The next token also
+starts only after write slot B of the previous one has been launched, so a
+token never reads a word on which another token's write is pending. An add
+or delete for a VRF and family with no root completes with rebuild needed.
 
 Default route
 -------------
