@@ -439,15 +439,23 @@ Bits   Field       Meaning
 
 Every bit of ERR_STATUS is cleared by writing 1 to it. A new error sets its source bit and
 overwrites resp and ERR_ADDR. When a new error and a clearing write meet in one cycle, the error is
-logged and the write is ignored. ERR_ADDR holds the address of the read beat that carried the error
+logged and the write leaves the source bits and resp as they were, but it still clears
+unknown_rid. ERR_ADDR holds the address of the read beat that carried the error
 response, or the start address of the write burst whose response was an error.
 
 The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
 takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no
 burst, and later beats of the block's own reads are used as usual. Such a beat sets unknown_rid,
-which leaves resp, ERR_ADDR, the halt and IRQ_STATUS alone. A clearing write loses to a new beat in
-the same cycle. If the beat was meant for one of the block's reads, that read never completes, so
-the command processor waits for it without halting and only a reset recovers.
+which leaves resp, ERR_ADDR, the halt and IRQ_STATUS alone. ERR_STATUS shows the bit from the
+second cycle after the beat, and a clearing write that takes effect in the beat's cycle or in the
+next one leaves it set. A clearing write of the other
+bits that meets the report still clears them.
+
+If the beat was meant for one of the block's reads, that read never completes. The command
+processor waits for it without halting and raises no interrupt, so software finds the case only
+when its commands stop completing and it reads ERR_STATUS. The open read also keeps STATUS.quiet
+clear, so the block cannot be reset alone (see `AXI ports at reset`_). Software resets it together
+with the interconnect.
 
 ECC counters
 ------------
