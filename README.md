@@ -603,7 +603,11 @@ weakness found by a probe, a review or by reasoning.
   `add_fail_fetch_error`, `update_ecc_abort_action`, `commit_fail_release`, `update_pool_empty`,
   `update_failed_skip` and `update_ecc_abort` all passed with `start_after_ready` of
   `arl_alloc_neighbour_checker` bound, so the wait is shown only by `walker.sby` and the
-  `update_walker` unit test, whose failed-pass case fails on that walker.
+  `update_walker` unit test, whose failed-pass case fails on that walker. After a failed pass the
+  next add or delete reaches the walker only after a resume at STATUS.idle and a new ring fetch,
+  by which time the returned grants are long back in their FIFOs. The wait matters only when a
+  reclaim of a parked page that the failed pass started still runs then, and no top-level test
+  builds that case.
 - `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
   time, a freed block can be granted again only in a later command's pass, whose first request
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
