@@ -8,7 +8,9 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
-from a review of the fixes of rows 18 to 25. Each row gives the
+from a review of the fixes of rows 18 to 25, and rows 27 to 29 from a review
+of the update walker's wait after every cancel and of the AXI manager's drop
+of read beats with an unknown ID. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -192,3 +194,18 @@ yet.
      - low
      - The interface and the microarchitecture now give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
      - Top-level test scrub_rate: scrub slots per word of the held tables with every slot a scrub slot.
+   * - 27
+     - An add is answered stale for a parked page, which starts a reclaim through a level FIFO of up to 8,192 entries, and the same pass reads an uncorrectable word, so it completes with ECC abort. Software resumes at STATUS.idle and writes the next add while the reclaim runs, and that pass must wait for it. The documents gave instead a case that cannot happen (two grants returned after rebuild needed, the next command handed over at once), because the failure starts skipping and the grants are back in their FIFOs within a few cycles.
+     - low
+     - The walker's wait is right and unchanged. The microarchitecture and the update rules now give this case, and the README's known issues say why no top-level test reaches it.
+     - The update_walker unit test: ready low for 8,300 cycles after a retry and after a failed retry, the next command at once. No top-level test.
+   * - 28
+     - The host returns the last beat of a four-beat ring fetch with RID 4, whose low bits name the ring. The manager drops it and sets ERR_STATUS.unknown_rid, the fetch never completes and the command processor waits without a halt or an interrupt. The interface said that only a reset recovers, but a reset of the block alone needs STATUS.quiet, which the open read keeps clear.
+     - medium
+     - The interface and the README now say that software finds the case by reading ERR_STATUS when its commands stop completing and resets the block together with the interconnect. An interrupt for unknown_rid would need an RTL change and is not made.
+     - The axi_manager unit test: the last beat of a four-beat read returned with RID 4 is reported once, client 0 gets the first three beats, and quiet stays clear for 300 cycles.
+   * - 29
+     - A ring fetch error and a write of 0x30F to ERR_STATUS meet in one cycle while unknown_rid is set. The interface said that the write is ignored, but it still clears unknown_rid, and a clear that meets an unknown RID report still clears the other bits. No event is lost, since each bit keeps its own new event.
+     - low
+     - The interface now gives the rule per field and the cycles in which a clear loses to a dropped beat.
+     - The regs unit test: both meetings, each on one cycle.

@@ -393,3 +393,20 @@ Row 26
    table of a walk looks up to 64 slots short. A whole run has 0.01, which
    covers the 130 cycles of the pass count. ``req_valid`` must stay low
    throughout.
+
+Row 27
+   The update_walker unit test holds the allocator's ready low for 8,300
+   cycles, one pass over a full FIFO with some margin, after a retry and after
+   a retry that then fails, and hands over the next command in the cycle after
+   the failed one completes. Ready is high in every cancel cycle, where it must
+   be ignored. Nothing of a pass may appear before the cycle after ready rises,
+   and the pass must start exactly then. The same test also resets the walker
+   while it waits after a failed pass and while a retry waits, and the next
+   command must then start two cycles after its handover with ready low.
+
+Row 28
+   After its random traffic, the axi_manager unit test reads four beats for
+   client 0 and the host returns the last one with RID 4. Exactly one unknown
+   RID report must follow, client 0 must get the first three beats, and quiet
+   must stay clear for the 300 cycles that follow, as the quiet model of row 21
+   checks in every cycle.
