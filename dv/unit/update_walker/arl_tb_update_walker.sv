@@ -625,6 +625,14 @@ module arl_tb_update_walker;
     return command;
   endfunction
 
+  // A missing root does not fail a /0 route, so a planned rebuild needs a longer prefix
+  function automatic walk_command_t failing_command(int unsigned seq);
+    walk_command_t command;
+    command = random_command(seq);
+    if (command.length == 0) command.length = 1;
+    return command;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Test sequence
 
@@ -680,7 +688,7 @@ module arl_tb_update_walker;
       force_cancel_ready = 1'b1;
       foreach (failed[index]) begin
         int unsigned held_before;
-        run_command(random_command(0), 0, failed[index], 1'b0, 40);
+        run_command(failing_command(0), 0, failed[index], 1'b0, 40);
         held_before = held_cycles;
         run_command(random_command(0), 0, OutcomeDone, 1'b1, 0);
         if (held_cycles - held_before != 39) begin
@@ -689,6 +697,21 @@ module arl_tb_update_walker;
         end
       end
       force_cancel_ready = 1'b0;
+    end
+
+    // Random commands and outcomes, with retries, the next command often at once after the last
+    for (int n = 0; n < Commands; n++) begin
+      outcome_e final_outcome;
+      int unsigned retries;
+      int unsigned ready_delay;
+      logic at_once;
+      final_outcome = outcome_e'($urandom % 4);
+      if ($urandom % 2 == 0) final_outcome = OutcomeDone;
+      retries = ($urandom % 4 == 0) ? 1 + $urandom % 3 : 0;
+      ready_delay = ($urandom % 4 == 0) ? 10 + $urandom % 30 : $urandom % 4;
+      at_once = ($urandom % 2 == 0);
+      if (!at_once && $urandom % 3 == 0) repeat ($urandom % 5) @(negedge clk);
+      run_command(random_command(n + 1), retries, final_outcome, at_once, ready_delay);
     end
 
     // Ready low for a long time after a cancel, as in a parked-page reclaim or a purge of a full
@@ -714,7 +737,7 @@ module arl_tb_update_walker;
     begin
       int unsigned held_before;
       ready_pulse_only = 1'b1;
-      run_command(random_command(0), 0, OutcomeRebuild, 1'b0, 20);
+      run_command(failing_command(0), 0, OutcomeRebuild, 1'b0, 20);
       held_before = held_cycles;
       run_command(random_command(0), 0, OutcomeDone, 1'b1, 0);
       if (held_cycles - held_before != 19) begin
@@ -734,7 +757,7 @@ module arl_tb_update_walker;
     // starts two cycles after its handover with ready low all the time.
     begin
       int unsigned held_before;
-      run_command(random_command(0), 0, OutcomeRebuild, 1'b0, LongWait);
+      run_command(failing_command(0), 0, OutcomeRebuild, 1'b0, LongWait);
       expect_no_activity(100, "while the next command waits for ready");
       apply_reset();
       held_before = held_cycles;
@@ -744,21 +767,6 @@ module arl_tb_update_walker;
       if (held_cycles != held_before) fail("command after a reset waited for ready");
       resets_in_wait += 2;
       alloc_walker_retry_ready = 1'b1;
-    end
-
-    // Random commands and outcomes, with retries, the next command often at once after the last
-    for (int n = 0; n < Commands; n++) begin
-      outcome_e final_outcome;
-      int unsigned retries;
-      int unsigned ready_delay;
-      logic at_once;
-      final_outcome = outcome_e'($urandom % 4);
-      if ($urandom % 2 == 0) final_outcome = OutcomeDone;
-      retries = ($urandom % 4 == 0) ? 1 + $urandom % 3 : 0;
-      ready_delay = ($urandom % 4 == 0) ? 10 + $urandom % 30 : $urandom % 4;
-      at_once = ($urandom % 2 == 0);
-      if (!at_once && $urandom % 3 == 0) repeat ($urandom % 5) @(negedge clk);
-      run_command(random_command(n + 1), retries, final_outcome, at_once, ready_delay);
     end
 
     repeat (20) @(negedge clk);
