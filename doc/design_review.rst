@@ -8,7 +8,7 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
-from a review of the fixes of rows 18 to 25, and rows 27 to 29 from a review
+from a review of the fixes of rows 18 to 25, and rows 27 to 30 from a review
 of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
@@ -209,3 +209,8 @@ yet.
      - low
      - The interface now gives the rule per field and the cycles in which a clear loses to a dropped beat.
      - The regs unit test: both meetings, each on one cycle.
+   * - 30
+     - The update_walker unit test's case of a failed pass followed at once by the next command plans a rebuild on a random command. With a /0 route the missing-root status fails nothing, the pass completes done, the next command is not held, and the case fails with seeds 46, 66, 71, 96, 102 and 120.
+     - low
+     - A planned rebuild now gets a prefix of length 1 or more. The walker is unchanged.
+     - The update_walker unit test passes seeds 1 to 140 except 78, which has fewer than five token-only ECC aborts of one kind (main fails the same check with seeds 38 and 43).
