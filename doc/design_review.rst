@@ -200,10 +200,10 @@ yet.
      - The walker's wait is right and unchanged. The microarchitecture and the update rules now give this case, and the README's known issues say why no top-level test reaches it.
      - The update_walker unit test: ready low for 8,300 cycles after a retry and after a failed retry, the next command at once. No top-level test.
    * - 28
-     - The host returns the last beat of a four-beat ring fetch with RID 4, whose low bits name the ring. The manager drops it and sets ERR_STATUS.unknown_rid, the fetch never completes and the command processor waits without a halt or an interrupt. The interface said that only a reset recovers, but a reset of the block alone needs STATUS.quiet, which the open read keeps clear.
+     - The host returns the last beat of a four-beat ring fetch with RID 4, whose low bits name the ring. The manager drops it and sets ERR_STATUS.unknown_rid, the fetch never completes and the command processor waits without a halt, and without an interrupt before this fix. The interface said that only a reset recovers, but a reset of the block alone needs STATUS.quiet, which the open read keeps clear.
      - medium
-     - The interface and the README now say that software finds the case by reading ERR_STATUS when its commands stop completing and resets the block together with the interconnect. An interrupt for unknown_rid would need an RTL change and is not made.
-     - The axi_manager unit test: the last beat of a four-beat read returned with RID 4 is reported once, client 0 gets the first three beats, and quiet stays clear for 300 cycles.
+     - A dropped beat now also sets IRQ_STATUS.error. The interface and the README say that software then reads ERR_STATUS and resets the block together with the interconnect.
+     - The axi_manager unit test: the last beat of a four-beat read returned with RID 4 is reported once, client 0 gets the first three beats, and quiet stays clear for 300 cycles. The regs unit test: the report sets the error cause and raises irq.
    * - 29
      - A ring fetch error and a write of 0x30F to ERR_STATUS meet in one cycle while unknown_rid is set. The interface said that the write is ignored, but it still clears unknown_rid, and a clear that meets an unknown RID report still clears the other bits. No event is lost, since each bit keeps its own new event.
      - low

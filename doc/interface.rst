@@ -394,7 +394,8 @@ IRQ_STATUS and IRQ_ENABLE
 Bits  Field      Set when
 ===== ========== ========================================================================
 [0]   completion A completion entry has been written and CPL_PROD advanced
-[1]   error      The command processor halted on an AXI error response
+[1]   error      The command processor halted on an AXI error response, or a read beat with an
+                 unknown RID was dropped (ERR_STATUS.unknown_rid)
 [2]   ecc        An uncorrectable ECC event occurred on any read
 ===== ========== ========================================================================
 
@@ -446,14 +447,14 @@ response, or the start address of the write burst whose response was an error.
 The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
 takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no
 burst, and later beats of the block's own reads are used as usual. Such a beat sets unknown_rid,
-which leaves resp, ERR_ADDR, the halt and IRQ_STATUS alone. ERR_STATUS shows the bit from the
+and IRQ_STATUS.error, and leaves resp, ERR_ADDR and the halt alone. ERR_STATUS shows the bit from the
 second cycle after the beat, and a clearing write that takes effect in the beat's cycle or in the
 next one leaves it set. A clearing write of the other
 bits that meets the report still clears them.
 
 If the beat was meant for one of the block's reads, that read never completes. The command
-processor waits for it without halting and raises no interrupt, so software finds the case only
-when its commands stop completing and it reads ERR_STATUS. The open read also keeps STATUS.quiet
+processor waits for it without halting, and software learns of the case from the error interrupt
+and ERR_STATUS. The open read also keeps STATUS.quiet
 clear, so the block cannot be reset alone (see `AXI ports at reset`_). Software resets it together
 with the interconnect.
 

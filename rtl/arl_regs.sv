@@ -238,7 +238,8 @@ module arl_regs
       irq_status_q <= (irq_status_q & ~(write_hits(
           RegIrqStatus
       ) ? write_mask[IrqCauses-1:0] & s_axil_wdata[IrqCauses-1:0] : '0)) |
-          {(uncorrectable_events_q != '0), cp_regs_status.error.valid,
+          {(uncorrectable_events_q != '0),
+           cp_regs_status.error.valid | cp_regs_status.unknown_rid,
            cp_regs_status.completion_written};
       irq_q <= |(irq_status_q & irq_enable_q);
 

@@ -544,13 +544,17 @@ module arl_tb_regs;
     reg_write(RegIrqStatus, 32'h7);
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared");
 
-    // Dropped R beat: its own bit, leaving resp, ERR_ADDR and the interrupt causes alone, and a
+    // Dropped R beat: its own bit and the error cause, leaving resp and ERR_ADDR alone, and a
     // new one wins over a clear in the same cycle
     pulse_unknown_rid();
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID");
     expect_read(RegErrAddrLo, 32'h40, "ERR_ADDR_LO after unknown RID");
-    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS after unknown RID");
-    if (irq) fail("irq for an unknown RID");
+    expect_read(RegIrqStatus, 32'h2, "IRQ_STATUS after unknown RID");
+    if (!irq) fail("irq not raised for an unknown RID");
+    reg_write(RegIrqStatus, 32'h2);
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared after unknown RID");
+    repeat (3) @(negedge clk);
+    if (irq) fail("irq still high after the unknown RID cause was cleared");
     reg_write(RegErrStatus, 32'h307);
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID kept by a clear of the others");
     fork

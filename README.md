@@ -678,7 +678,7 @@ weakness found by a probe, a review or by reasoning.
 - A host that returns an R beat with an ID that names no read of the block (3 and above) breaks
   AXI4. The AXI manager drops the beat and sets ERR_STATUS.unknown_rid, but if the beat belonged
   to one of the block's reads, that read never completes and the command processor stops there
-  without halting or raising an interrupt. The open read keeps STATUS.quiet clear, so only a reset
+  without halting. The drop raises IRQ_STATUS.error, and the open read keeps STATUS.quiet clear, so only a reset
   of the block together with the interconnect recovers (`axi_manager` unit test, lost last beat).
   A beat whose ID names a client that has no burst outstanding is not detected and corrupts that
   client's burst count.
