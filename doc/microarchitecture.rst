@@ -764,7 +764,7 @@ Each read client of the manager has its own RID (0 ring, 1 list, 2 release list)
 come back in order and take their addresses from its own burst records. A beat with RID 3 or above
 names no client. The manager takes it, gives it to no client, ignores its RLAST and forces its
 client index to 0, so that no record is read past the end. One cycle later
-``axi_regs_unknown_rid`` pulses and sets ERR_STATUS.unknown_rid.
+``axi_regs_unknown_rid`` pulses and sets ERR_STATUS.unknown_rid and IRQ_STATUS.error.
 
 A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
 after reset before it fetches. The ring's restart is held while the ring is not running, and the
