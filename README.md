@@ -221,7 +221,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager` |
-| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases (tree of the previous release notes, before this round's changes). Pinned to two cores (`taskset -c 0,1`) on the same tree, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases and 68.9 minutes of wall time with the package installs | `.ci/run`, 2026-12-21, 8-core machine |
+| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases (tree before the stale purge, the walker wait and the unknown RID check). Pinned to two cores (`taskset -c 0,1`) on commit 71c796e of that tree, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases and 68.9 minutes of wall time with the package installs | `.ci/run`, 2026-12-21, 8-core machine |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
