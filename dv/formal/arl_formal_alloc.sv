@@ -2,7 +2,8 @@
 // Every input is free within the walker, command processor and init rules. The harness follows
 // each of the eight blocks through its phases, from the grants, the pass controls, the releases
 // and the FIFO pushes, and checks the allocator against them. The invariants at the end say where
-// each block is held in every phase, which makes the properties provable by induction.
+// each block is held in every phase, which makes the properties provable by induction. Every
+// assertion names the task of alloc.sby that proves it in its proof_part attribute.
 module arl_formal_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -104,6 +105,7 @@ module arl_formal_alloc
 
   // Interface history
   logic [SparePageWidth:0] pool_size_q;
+  logic started_q;
   logic [1:0] request_flight_q;
   logic pass_open_q;
   logic [ListIndexWidth:0] pass_requests_q;
@@ -135,8 +137,9 @@ module arl_formal_alloc
   end
 
   always_ff @(posedge clk) begin
+    pool_size_q <= regs_pool_size;
     if (!rst_n) begin
-      pool_size_q <= regs_pool_size;
+      started_q <= 1'b0;
       request_flight_q <= '0;
       pass_open_q <= 1'b0;
       pass_requests_q <= '0;
@@ -145,6 +148,7 @@ module arl_formal_alloc
       release_d1_q <= '0;
       release_d2_q <= '0;
     end else begin
+      started_q <= started_q || walker_active || cp_alloc_release.valid;
       request_flight_q <= {request_flight_q[0], request_any};
       if (pass_end) begin
         pass_open_q <= 1'b0;
@@ -166,23 +170,9 @@ module arl_formal_alloc
   logic [SpareLevels-1:0] free_once;
   logic [SpareLevels-1:0] free_owned;
 
-  // Owner tags name one of four parents, which is enough to tell owners apart
-  localparam int unsigned ParentWidth = 2;
-
-  logic tags_small;
-
-  always_comb begin
-    tags_small = cp_alloc_release.tag.parent[NodeAddrWidth-1:ParentWidth] == '0;
-    for (int port = 0; port < SpareLevels; port++) begin
-      tags_small = tags_small
-          && walk_alloc_request[port].tag.parent[NodeAddrWidth-1:ParentWidth] == '0
-          && walk_alloc_free[port].tag.parent[NodeAddrWidth-1:ParentWidth] == '0;
-    end
-  end
-
-  always_comb assume (tags_small);
-  always_comb assume (!rst_n || regs_pool_size == pool_size_q);
-  always_comb assume (!rst_n || pool_size_q <= (SparePageWidth + 1)'(SparePages));
+  // The pool size may change until the first request, free, pass end or release
+  always_comb assume (!rst_n || !started_q || regs_pool_size == pool_size_q);
+  always_comb assume (!rst_n || regs_pool_size <= (SparePageWidth + 1)'(SparePages));
 
   // Nothing before init is done, scrub slots included
   always_comb begin
@@ -279,7 +269,7 @@ module arl_formal_alloc
       end
       free_owned[port] = !walk_alloc_free[port].valid
           || phase_q[walk_alloc_free[port].block] == PhaseOwned
-          || (SparePageWidth + 1)'(block_page(walk_alloc_free[port].block)) >= pool_size_q;
+          || (SparePageWidth + 1)'(block_page(walk_alloc_free[port].block)) >= regs_pool_size;
     end
   end
 
@@ -364,9 +354,15 @@ module arl_formal_alloc
   assign freed_while_owned = release_accepted && !(phase_q[release_d2_q.block] == PhaseOwned
       && tag_q[release_d2_q.block] == release_d2_q.tag);
 
-  always_comb handed_twice_a : assert (!rst_n || !handed_twice);
-  always_comb entered_early_a : assert (!rst_n || !entered_early);
-  always_comb freed_while_owned_a : assert (!rst_n || !freed_while_owned);
+  always_comb begin
+    handed_twice_a : (* proof_part = "blocks" *) assert (!rst_n || !handed_twice);
+  end
+  always_comb begin
+    entered_early_a : (* proof_part = "blocks" *) assert (!rst_n || !entered_early);
+  end
+  always_comb begin
+    freed_while_owned_a : (* proof_part = "blocks" *) assert (!rst_n || !freed_while_owned);
+  end
 
   // Reach
   logic grace_push;
@@ -442,14 +438,25 @@ module arl_formal_alloc
           + (PageQueuedWidth + 2)'(unused);
     end
 
-    always_comb live_count_a : assert (!rst_n || (PageLiveWidth + 1)'(page_live_q[page]) == live);
-    always_comb current_once_a : assert (!rst_n || (current & (current - SpareLevels'(1))) == '0);
+    always_comb begin
+      live_count_a :
+      (* proof_part = "blocks" *)
+      assert (!rst_n || (PageLiveWidth + 1)'(page_live_q[page]) == live);
+    end
+    always_comb begin
+      current_once_a :
+      (* proof_part = "blocks" *) assert (!rst_n || (current & (current - SpareLevels'(1))) == '0);
+    end
     always_comb begin
       block_lost_a :
+      (* proof_part = "blocks" *)
       assert (!rst_n || !page_owned_q[page] || accounted == (PageQueuedWidth + 2)'(PageBlocks));
     end
-    always_comb
-      pool_page_a : assert (!rst_n || page_owned_q[page] || (live == '0 && current == '0));
+    always_comb begin
+      pool_page_a :
+      (* proof_part = "blocks" *)
+      assert (!rst_n || page_owned_q[page] || (live == '0 && current == '0));
+    end
   end
 
   // Invariants for the induction. They tie the RAM words, the FIFO contents and the pass lists to
@@ -489,6 +496,7 @@ module arl_formal_alloc
 
   always_comb begin
     clear_together_a :
+    (* proof_part = "fifos" *)
     assert (!rst_n
         || (u_alloc.u_blocks.clear_started_q == u_alloc.gen_fifo[0].u_fifo.clear_started_q
         && u_alloc.u_blocks.clear_started_q == u_alloc.gen_fifo[1].u_fifo.clear_started_q
@@ -544,12 +552,14 @@ module arl_formal_alloc
   // The owner's read returns the word as it is now
   always_comb begin
     read_current_a :
+    (* proof_part = "words" *)
     assert (!rst_n || !(u_alloc.u_blocks.release_q.valid || u_alloc.u_blocks.lookup_pending_q)
         || (!u_alloc.u_blocks.read_uncorrectable
         && u_alloc.u_blocks.read_word == state_now[u_alloc.u_blocks.read_block_q]));
   end
   always_comb begin
     forward_only_a :
+    (* proof_part = "words" *)
     assert (!rst_n || !u_alloc.u_blocks.forward_valid_q
         || u_alloc.u_blocks.release_q.valid || u_alloc.u_blocks.lookup_pending_q);
   end
@@ -617,6 +627,7 @@ module arl_formal_alloc
 
     always_comb begin
       fifo_shape_a :
+      (* proof_part = "fifos" *)
       assert (!rst_n || (32'(count) == 32'(head_count) + 32'(read_pending) + 32'(ram_count)
           && count <= FifoCountWidth'(FifoDepth)
           && 32'(head_count) + 32'(read_pending) <= 3
@@ -633,8 +644,12 @@ module arl_formal_alloc
       end
     end
 
-    always_comb fifo_no_error_a : assert (!rst_n || !head_error);
-    always_comb fifo_idle_a : assert (!rst_n || clear_done || count == '0);
+    always_comb begin
+      fifo_no_error_a : (* proof_part = "fifos" *) assert (!rst_n || !head_error);
+    end
+    always_comb begin
+      fifo_idle_a : (* proof_part = "fifos" *) assert (!rst_n || started_q || count == '0);
+    end
 
     // Each block once per FIFO, and the entry numbers of every page
     logic distinct;
@@ -651,7 +666,9 @@ module arl_formal_alloc
       end
     end
 
-    always_comb fifo_distinct_a : assert (!rst_n || distinct);
+    always_comb begin
+      fifo_distinct_a : (* proof_part = "fifos" *) assert (!rst_n || distinct);
+    end
 
     for (genvar page = 0; page < SparePages; page++) begin : gen_waiting
       logic [FifoCountWidth-1:0] newest;
@@ -679,6 +696,7 @@ module arl_formal_alloc
 
       always_comb begin
         waiting_a :
+        (* proof_part = "fifos" *)
         assert (!rst_n || (u_alloc.page_waiting_q[page][index] == present
             && (!present || (offset < count && !later
             && block_page(
@@ -701,6 +719,7 @@ module arl_formal_alloc
 
       always_comb begin
         entry_age_a :
+        (* proof_part = "fifos" *)
         assert (!rst_n || !queue_live[index][position]
             || (age <= u_alloc.page_returns_q[page] && ((age == '0) == mine)
             && (age != '0 || phase_q[entry.block] == PhaseFree)));
@@ -711,6 +730,7 @@ module arl_formal_alloc
   // Pages
   always_comb begin
     for (int page = 0; page < SparePages; page++) begin
+      (* proof_part = "fifos" *)
       assert (!rst_n || ((!page_owned_q[page] || (u_alloc.page_pool_q[page]
           && u_alloc.page_returns_q[page] != ReturnsLimit
           && page_level_q[page] != '0))
@@ -722,6 +742,7 @@ module arl_formal_alloc
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_current
     always_comb begin
       current_page_a :
+      (* proof_part = "fifos" *)
       assert (!rst_n || !current_valid_q[level]
           || (page_owned_q[current_page_q[level]]
           && page_level_q[current_page_q[level]] == SpareLevelWidth'(level + 1)
@@ -783,6 +804,7 @@ module arl_formal_alloc
   // Grace groups and banks
   always_comb begin
     groups_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || (settle_group_q == u_alloc.u_blocks.settle_bank_q
         && end_group_q == u_alloc.u_blocks.end_bank_q
         && grace_groups_q == u_alloc.u_blocks.grace_groups_q && grace_groups_q <= 2'd2
@@ -790,11 +812,13 @@ module arl_formal_alloc
   end
   always_comb begin
     for (int bank = 0; bank < GraceBanks; bank++) begin
+      (* proof_part = "lists" *)
       assert (!rst_n || !bank_waiting[bank] || !u_alloc.u_blocks.grace_ended_q[bank]);
     end
   end
   always_comb begin
     free_bank_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || !free_pending
         || (bank_waiting[free_bank] || u_alloc.u_blocks.grace_ended_q[free_bank]));
   end
@@ -813,6 +837,7 @@ module arl_formal_alloc
 
   always_comb begin
     free_list_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || (free_pending ? (pass_freed_q == '0 && pass_frees_q == '0)
         : (pass_freed_q == pass_free_listed
         && $countones(
@@ -820,10 +845,12 @@ module arl_formal_alloc
     ) == int'(pass_frees_q))));
   end
   always_comb begin
-    free_list_open_a : assert (!rst_n || free_listed == '0 || free_pending || pass_open_q);
+    free_list_open_a :
+    (* proof_part = "lists" *) assert (!rst_n || free_listed == '0 || free_pending || pass_open_q);
   end
   always_comb begin
     lookup_stage_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || !u_alloc.u_blocks.lookup_pending_q
         || (32'(u_alloc.u_blocks.lookup_index_q) < ListEntries
         && free_listed[u_alloc.u_blocks.lookup_index_q]
@@ -857,9 +884,11 @@ module arl_formal_alloc
           && state_now[block].tag == tag_q[block])
           || (phase_q[block] == PhaseFree && !u_alloc.page_pool_q[block_page(block)]) ||
           (free_pending && free_ok[entry]);
+      (* proof_part = "lists" *)
       assert (!rst_n || !free_listed[entry]
           || (lookup_ok && kind_ok && (free_pending ? settled_ok : open_ok)));
       for (int other = entry + 1; other < ListEntries; other++) begin
+        (* proof_part = "lists" *)
         assert (!rst_n || !(free_listed[entry] && free_listed[other]
             && free_list_block[entry] == free_list_block[other]));
       end
@@ -869,7 +898,7 @@ module arl_formal_alloc
   // Grant list
   always_comb begin
     grant_count_a :
-    assert (!rst_n || (($countones(
+    (* proof_part = "lists" *) assert (!rst_n || (($countones(
         grant_settling
     ) + int'(pass_requests_q) <= ListEntries) && ($countones(
         grant_listed & ~grant_settling & ~grant_returning
@@ -878,6 +907,7 @@ module arl_formal_alloc
   end
   always_comb begin
     request_stage_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || (request_flight_q[0] == u_alloc.request_valid_q
         && (!u_alloc.request_valid_q
         || request_tag_q.level == SpareLevelWidth'(u_alloc.request_index_q) + SpareLevelWidth'(1))
@@ -887,6 +917,7 @@ module arl_formal_alloc
     for (int entry = 0; entry < ListEntries; entry++) begin
       logic [SpareBlockWidth-1:0] block;
       block = grant_list_block[entry];
+      (* proof_part = "lists" *)
       assert (!rst_n || (((!grant_settling[entry] && !grant_returning[entry])
           || grant_listed[entry]) && !(grant_settling[entry] && grant_returning[entry])
           && (!grant_listed[entry]
@@ -896,6 +927,7 @@ module arl_formal_alloc
           : grant_returning[entry] ? phase_q[block] == PhaseLeaving
           : phase_q[block] == PhaseTentative)))));
       for (int other = entry + 1; other < ListEntries; other++) begin
+        (* proof_part = "lists" *)
         assert (!rst_n || !(grant_listed[entry] && grant_listed[other]
             && grant_list_block[entry] == grant_list_block[other]));
       end
@@ -907,6 +939,7 @@ module arl_formal_alloc
     for (int entry = 0; entry < GraceEntries; entry++) begin
       logic [SpareBlockWidth-1:0] block;
       block = grace_list_block[entry];
+      (* proof_part = "lists" *)
       assert (!rst_n || ((!u_alloc.u_blocks.grace_unsettled_q[entry] || grace_listed[entry])
           && (!grace_listed[entry]
           || (u_alloc.u_blocks.grace_tag_q[entry] == tag_q[block]
@@ -922,6 +955,7 @@ module arl_formal_alloc
   // Release pipeline and the push register
   always_comb begin
     release_stage_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || (u_alloc.u_blocks.release_q == release_d1_q
         && u_alloc.u_blocks.release_result_q.valid == release_d2_q.valid
         && (u_alloc.u_blocks.release_write_q.valid == (release_d2_q.valid
@@ -932,6 +966,7 @@ module arl_formal_alloc
   end
   always_comb begin
     release_quiet_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || !(release_d1_q.valid || release_d2_q.valid)
         || (grant_settling == '0 && !free_pending && u_alloc.u_blocks.grace_unsettled_q == '0
         && free_listed == '0 && !u_alloc.u_blocks.lookup_pending_q));
@@ -943,6 +978,7 @@ module arl_formal_alloc
 
   always_comb begin
     push_a :
+    (* proof_part = "lists" *)
     assert (!rst_n || !blocks_fifo_push.valid
         || (blocks_fifo_push.level == tag_q[push_block].level
         && (u_alloc.u_blocks.release_write_q.valid
@@ -1022,6 +1058,7 @@ module arl_formal_alloc
 
     always_comb begin
       held_once_a :
+      (* proof_part = "blocks" *)
       assert (!rst_n || (tentative == int'(phase_q[block] == PhaseTentative)
           && (settling + int'(state_word[block].owned && phase_q[block] == PhaseOwned))
           == int'(phase_q[block] == PhaseOwned)
@@ -1031,17 +1068,20 @@ module arl_formal_alloc
     end
     always_comb begin
       block_word_a :
+      (* proof_part = "blocks" *)
       assert (!rst_n || !clear_done || (!state_word[block].owned
           || ((phase_q[block] == PhaseOwned || phase_q[block] == PhaseGrace
           || phase_q[block] == PhaseLeaving) && state_word[block].tag == tag_q[block])));
     end
     always_comb begin
       block_tag_a :
+      (* proof_part = "blocks" *)
       assert (!rst_n || phase_q[block] == PhaseFree
           || (tag_q[block].level == page_level_q[Page] && page_owned_q[Page]));
     end
     always_comb begin
       pass_block_a :
+      (* proof_part = "blocks" *)
       assert (!rst_n || ((pass_granted_q[block] == (phase_q[block] == PhaseTentative))
           && (!group_left_q[block] || phase_q[block] == PhaseLeaving)));
     end
@@ -1062,14 +1102,16 @@ module arl_formal_alloc
           end
         end
       end
+      (* proof_part = "blocks" *)
       assert (!rst_n || int'(entry_count_q[page]) == entries);
     end
   end
 
-  // Before init nothing has started
+  // Nothing starts before init is done, and until it starts the pool size may still move
   always_comb begin
     init_idle_a :
-    assert (!rst_n || clear_done || (phase_q == '0 && page_owned_q == '0
+    (* proof_part = "blocks" *)
+    assert (!rst_n || (started_q ? clear_done : (phase_q == '0 && page_owned_q == '0
         && current_valid_q == '0 && !pass_open_q && pass_requests_q == '0
         && pass_frees_q == '0 && grace_groups_q == '0 && request_flight_q == '0
         && !release_d1_q.valid && !release_d2_q.valid && !retry_wait_q
@@ -1077,7 +1119,7 @@ module arl_formal_alloc
         && u_alloc.page_waiting_q == '0 && u_alloc.page_returns_q == '0
         && grant_listed == '0 && free_listed == '0 && grace_listed == '0 && !free_pending
         && !blocks_fifo_push.valid && !u_alloc.u_blocks.lookup_pending_q
-        && !u_alloc.u_blocks.release_write_q.valid && !u_alloc.request_valid_q));
+        && !u_alloc.u_blocks.release_write_q.valid && !u_alloc.request_valid_q)));
   end
 
 endmodule

@@ -37,6 +37,7 @@ module arl_formal_ram_words #(
 
     always_comb begin
       word_a :
+      (* proof_part = "words" *)
       assert (!rst_n || ((!clear_done || word_ok[word])
           && (!(clear_busy && RowWidth'(word) < clear_row) || words[word] == '0)));
     end
@@ -58,12 +59,22 @@ module arl_formal_ram_words #(
 
   always_comb begin
     clear_a :
+    (* proof_part = "words" *)
     assert (!rst_n || (!(clear_busy && clear_done)
         && (clear_start ? !(clear_busy || clear_done) : (clear_busy || clear_done))));
   end
-  always_comb rdata_a : assert (!rst_n || !(rdata_used || scrub_read) || (clear_done && rdata_ok));
-  always_comb scrub_a : assert (!rst_n || !scrub_coded || (clear_done && scrub_ok));
-  always_comb scrub_idle_a : assert (!rst_n || !(scrub_fix || scrub_held));
+  always_comb begin
+    rdata_a :
+    (* proof_part = "words" *)
+    assert (!rst_n || !(rdata_used || scrub_read) || (clear_done && rdata_ok));
+  end
+  always_comb begin
+    scrub_a :
+    (* proof_part = "words" *) assert (!rst_n || !scrub_coded || (clear_done && scrub_ok));
+  end
+  always_comb begin
+    scrub_idle_a : (* proof_part = "words" *) assert (!rst_n || !(scrub_fix || scrub_held));
+  end
 
   // Only the checks above read the clock
   /* verilator lint_off UNUSEDSIGNAL */

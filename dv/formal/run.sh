@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys script under dv/formal, each task on its own, and prints one line per proof
+# Runs every SymbiYosys script under dv/formal, each task on its own, and prints one line per proof.
+# FORMAL=<pattern> keeps the proofs whose name (script_task) matches the shell pattern.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -26,16 +27,30 @@ for script in dv/formal/*.sby; do
   fi
 done
 
+if [ -n "${FORMAL:-}" ]; then
+  kept=()
+  for run in "${runs[@]}"; do
+    script=${run%%:*} task=${run#*:}
+    name=$(basename "$script" .sby)${task:+_$task}
+    [[ $name == $FORMAL ]] && kept+=("$run")
+  done
+  [ ${#kept[@]} -gt 0 ] || { echo "no proof matches FORMAL=$FORMAL"; exit 1; }
+  runs=("${kept[@]}")
+fi
+
 run_one() {
-  local script=${1%%:*} task=${1#*:} name dir start status
+  local script=${1%%:*} task=${1#*:} name dir start status cpu TIMEFORMAT='%U %S'
   name=$(basename "$script" .sby)${task:+_$task}
   dir="$out/$name"
   start=$SECONDS
-  timeout --kill-after=30 "${FORMAL_LIMIT:-1800}" sby -f -d "$dir" "$script" $task \
-    >"$out/$name.log" 2>&1
+  # Process time of sby and everything it waited for, solvers included
+  { time timeout --kill-after=30 "${FORMAL_LIMIT:-1800}" sby -f -d "$dir" "$script" $task \
+    >"$out/$name.log" 2>&1; } 2>"$out/$name.time"
+  cpu=$(awk 'NF == 2 { printf "%d", $1 + $2 }' "$out/$name.time")
   status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$out/$name.log" | tail -1)
-  printf 'formal %-22s mode %-5s depth %-3s %-7s %4d s\n' "$name" "$(option "$script" "$task" mode)" \
-    "$(option "$script" "$task" depth)" "${status:-ERROR}" $((SECONDS - start)) >"$out/$name.result"
+  printf 'formal %-22s mode %-5s depth %-3s %-7s %4d s  cpu %4s s\n' "$name" \
+    "$(option "$script" "$task" mode)" "$(option "$script" "$task" depth)" "${status:-ERROR}" \
+    $((SECONDS - start)) "${cpu:--}" >"$out/$name.result"
 }
 export -f run_one option
 export out

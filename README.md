@@ -408,10 +408,12 @@ a cycle later, with a forward for a read of the same block.
 ### Formal
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
-mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In a fresh-clone run of `.ci/run` on an idle 8-core machine it took 604 s, all of it the
-allocator's induction (`alloc_prove`, 604 s), while the other 16 tasks ran beside it in at most
-157 s each. The proofs read the RTL with
+mode, depth, result, wall time and CPU time (sby and its solvers). `make formal FORMAL=alloc*`
+runs only the proofs whose name matches the pattern. It fails on any proof that fails, stays
+undecided or does not run. In a fresh-clone run of `.ci/run` on an idle 8-core machine, before
+the allocator's induction was split into parts, it took 604 s, all of it the allocator's
+induction (`alloc_prove`, 604 s), while the other 16 tasks ran beside it in at most 157 s each.
+The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
 generation to 2 bits and the command sequence number to 4 bits, and builds the behavioral array
 of `arl_sram_1r1w` from flops so that a harness can name each word. It changes nothing else.
@@ -423,7 +425,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2 |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2, in four parts |
 | `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
@@ -447,6 +449,40 @@ one to a page that level does not hold, and that each page's waiting flag and ne
 match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
 Its cover task shows a release accepted at step 17 and a block leaving grace for its FIFO at
 step 21.
+
+The harness leaves `regs_pool_size` free until the allocator sees its first request, free, pass
+end or release, and holds it from then on. That is the form in which `arl_alloc_neighbour_checker`
+asserts it in the top-level tests (`pool_size_fixed`). `arl_regs` holds the size from the first
+cycle with init done and the block enabled, before any command can reach the allocator. Owner tags are free over
+every field, because the allocator only compares them.
+
+The induction runs as four tasks, `prove_blocks`, `prove_fifos`, `prove_lists` and
+`prove_words`, which `make formal` runs side by side like any other tasks. Every assertion of
+the harness carries a `proof_part` attribute. Each task proves the assertions of its own part and
+assumes those of the other parts one cycle late (`chformal -delay 1` and `-assert2assume` in
+`alloc.sby`). This is sound because in the first cycle in which any assertion fails, all of them
+held in every earlier cycle, so the delayed assumptions hold up to that cycle and the task that
+owns the failing assertion must find it. Each induction step still sees every assertion in all
+steps but the last, as the single proof did. The script stops when an assertion has no known part,
+so none can be left out.
+
+The allocator's proof times were measured with `/usr/bin/time -v` around `sby` on one core
+(`taskset -c 7`), on the shared build machine (load average about 20 on 8 cores, so the wall times
+are about twice the CPU times):
+
+| task | wall time | CPU time |
+|---|---|---|
+| `alloc_prove`, one task, before | 585 s | 386 s |
+| `alloc_prove_blocks` | 450 s | 192 s |
+| `alloc_prove_fifos` | 382 s | 155 s |
+| `alloc_prove_lists` | 207 s | 84 s |
+| `alloc_prove_words` | 132 s | 60 s |
+| `alloc_cover`, before | 98 s | 81 s |
+| `alloc_cover` | 143 s | 59 s |
+
+The pool size and the free owner tags made the single task slower. It had used 14 minutes of
+CPU without finishing when it was stopped. The four parts took 491 s of CPU together, at most
+192 s each.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
@@ -568,9 +604,9 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) took 2,026 s of wall
-  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores), above the
-  aim of about five minutes per proof on one core, and its cover task 800 s of wall time. Depth 1
+- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 491 s of CPU
+  over its four parts, at most 192 s each (see Formal). As one task it had taken 2,026 s of wall
+  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). Depth 1
   does not close the induction. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
@@ -586,16 +622,14 @@ weakness found by a probe, a review or by reasoning.
   the third requester, has no such proof, so one request per cycle over the three ports, at most
   six requests and six frees per pass and no request in flight at a pass end are asserted only
   for its port. Also asserted only are a free once per pass and only of an owned or software block
-  (this depends on the trie contents), nothing before `init_done`, and the terms that name
+  (this depends on the trie contents), nothing before `init_done`, the pool size held from the
+  allocator's first request, free, pass end or release, and the terms that name
   allocator registers (settle copy pending, grace bank busy, grace unsettled), because no proof
   shows that the allocator finishes its settle copy and drains a grace bank within the walker's
   distances. After a pass that fails, the walker does not wait for `alloc_walker_retry_ready`,
   although the harness assumes the wait after every cancel. The assertion holds in the tests
   because the next pass's first request comes more than 30 cycles after its start, by the slot
-  latencies. Two assumptions of the harness have no matching assertion and are open holes: it
-  holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
-  after init (asserted once the allocator has seen a request, free or release), and it names only
-  four parents in owner tags.
+  latencies.
 - `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
   time, a freed block can be granted again only in a later command's pass, whose first request
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
