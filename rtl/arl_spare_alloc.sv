@@ -5,7 +5,7 @@
 // page counts its live blocks, and a page other than its level's current page goes back to the
 // pool with a new generation once that count is zero, which makes its FIFO entries stale. The pool
 // holds pages 0 to regs_pool_size - 1 only, and we never grant in or write the owner of the others.
-// The state RAM and the three FIFO rings take the scrub reads that the shared hold presents.
+// A return also starts a background purge of the page's entries from every FIFO that holds some.
 module arl_spare_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -82,12 +82,10 @@ module arl_spare_alloc
   logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
   logic [SpareLevels-1:0][PageLiveWidth-1:0] current_next_q;
 
-  // Reclaim of a parked page
-  logic reclaim_q;
-  logic [SparePageWidth-1:0] reclaim_page_q;
-  logic [LevelIndexWidth-1:0] reclaim_fifo_q;
-  logic reclaim_active;
-  logic reclaim_move;
+  // Purge of the entries of returned pages
+  logic [SpareLevels-1:0] purge_q;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] purge_last_q;
+  logic [LevelIndexWidth-1:0] move_fifo;
 
   // Scrub reads, one of the four RAMs takes each
   access_slot_t scrub_access;
@@ -119,8 +117,7 @@ module arl_spare_alloc
   logic blocks_init_done;
 
   // A recirculated head is current, so the generation of its page is still its own
-  assign push_block = (|fifo_recirculate) ? fifo_head[reclaim_fifo_q].block
-      : blocks_fifo_push.block;
+  assign push_block = (|fifo_recirculate) ? fifo_head[move_fifo].block : blocks_fifo_push.block;
 
   assign push_entry = '{
           block: push_block,
@@ -194,11 +191,9 @@ module arl_spare_alloc
     end
   end
 
-  // Parked pool pages, and the first FIFO that holds an entry of the lowest of them
+  // Parked pool pages. Every entry of a pool page is stale, so a purge is removing them already.
   logic [SparePages-1:0] page_parked;
   logic parked_found;
-  logic [SparePageWidth-1:0] parked_page;
-  logic [LevelIndexWidth-1:0] parked_fifo;
 
   always_comb begin
     for (int page = 0; page < SparePages; page++) begin
@@ -206,18 +201,6 @@ module arl_spare_alloc
           && (page_returns_q[page] == ReturnsLimit);
     end
     parked_found = |page_parked;
-    parked_page  = '0;
-    for (int page = SparePages - 1; page >= 0; page--) begin
-      if (page_parked[page]) begin
-        parked_page = SparePageWidth'(page);
-      end
-    end
-    parked_fifo = '0;
-    for (int index = SpareLevels - 1; index >= 0; index--) begin
-      if (page_waiting_q[parked_page][index]) begin
-        parked_fifo = LevelIndexWidth'(index);
-      end
-    end
   end
 
   // Decision
@@ -229,7 +212,6 @@ module arl_spare_alloc
   logic grant_from_head;
   logic grant_from_current;
   logic take_page;
-  logic reclaim_request;
 
   assign level = request_index_q;
   assign current_open = current_valid_q[level] && (current_next_q[level] != PageFull);
@@ -241,7 +223,6 @@ module arl_spare_alloc
     grant_from_head = 1'b0;
     grant_from_current = 1'b0;
     take_page = 1'b0;
-    reclaim_request = 1'b0;
     if (request_valid_q) begin
       if (!fifo_empty[level]) begin
         // A head that is still being refilled counts as a drain in progress
@@ -265,7 +246,6 @@ module arl_spare_alloc
         take_page = 1'b1;
       end else if (parked_found) begin
         answer = AllocStale;
-        reclaim_request = 1'b1;
       end else if (blocks_waiting) begin
         answer = AllocWait;
       end
@@ -292,41 +272,9 @@ module arl_spare_alloc
       end
     end
 
-    assign fifo_pop[index] = (draining_q[index] && fifo_head_stale[index])
-        || (reclaim_active && (reclaim_fifo_q == LevelIndexWidth'(index))
-            && fifo_head_stale[index])
+    assign fifo_pop[index] = ((draining_q[index] || purge_q[index]) && fifo_head_stale[index])
         || fifo_recirculate[index]
         || (grant_from_head && (level == LevelIndexWidth'(index)));
-  end
-
-  // Reclaim of a parked page. A stale drain stops at the first current head, and the stale
-  // entries of a parked page can sit behind current ones. The reclaim therefore moves current
-  // heads to the tail of their FIFO and drops stale ones until the page has no entry left in
-  // that FIFO. A move waits for a cycle without a block push or a decision, which keeps the push
-  // port and the head to itself.
-  assign reclaim_active = reclaim_q && page_waiting_q[reclaim_page_q][reclaim_fifo_q];
-  assign reclaim_move = reclaim_active && fifo_head_valid[reclaim_fifo_q]
-      && !fifo_head_stale[reclaim_fifo_q] && !blocks_fifo_push.valid && !request_valid_q;
-
-  for (genvar index = 0; index < SpareLevels; index++) begin : gen_recirculate
-    assign fifo_recirculate[index] = reclaim_move && (reclaim_fifo_q == LevelIndexWidth'(index));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reclaim_q <= 1'b0;
-    end else if (reclaim_request && !reclaim_q) begin
-      reclaim_q <= 1'b1;
-    end else if (!reclaim_active) begin
-      reclaim_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reclaim_request && !reclaim_q) begin
-      reclaim_page_q <= parked_page;
-      reclaim_fifo_q <= parked_fifo;
-    end
   end
 
   // Page return, in cycles without a decision so that a take and a return never meet
@@ -413,6 +361,65 @@ module arl_spare_alloc
         end
       end
     end
+  end
+
+  // Purge. A page that goes back to the pool makes each of its waiting entries stale. For every
+  // FIFO that still holds one, the purge pops heads up to the page's newest entry there, drops
+  // the stale ones and moves the current ones to the tail, as a stale drain cannot pass a current
+  // head. The newest number is taken at the return, because a current entry of the page pushed
+  // later, or moved to the tail, would otherwise keep the purge going. A later return moves the
+  // end of a running purge out to its own newest entry when that one lies further back.
+  logic [SpareLevels-1:0] purge_start;
+  logic [SpareLevels-1:0] purge_end;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] purge_newest;
+  logic [SpareLevels-1:0] purge_extend;
+  logic [SpareLevels-1:0] purge_movable;
+  logic move_allowed;
+
+  always_comb begin
+    for (int index = 0; index < SpareLevels; index++) begin
+      purge_newest[index] = page_newest_load[return_page][index] ? push_number_q[index]
+          : page_newest_q[return_page][index];
+      purge_start[index] = page_return && page_waiting_d[return_page][index];
+      purge_end[index] = purge_q[index] && fifo_pop_accept[index]
+          && (pop_number[index] == purge_last_q[index]);
+      purge_extend[index] = !purge_q[index] || purge_end[index]
+          || ((purge_newest[index] - pop_number[index])
+              > (purge_last_q[index] - pop_number[index]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q <= '0;
+      purge_last_q <= '0;
+    end else begin
+      for (int index = 0; index < SpareLevels; index++) begin
+        if (purge_start[index]) begin
+          purge_q[index] <= 1'b1;
+        end else if (purge_end[index]) begin
+          purge_q[index] <= 1'b0;
+        end
+        if (purge_start[index] && purge_extend[index]) begin
+          purge_last_q[index] <= purge_newest[index];
+        end
+      end
+    end
+  end
+
+  // One move per cycle, lowest FIFO first, in a cycle that leaves the push port and the heads free
+  assign move_allowed = !blocks_fifo_push.valid && !request_valid_q;
+
+  always_comb begin
+    move_fifo = '0;
+    for (int index = SpareLevels - 1; index >= 0; index--) begin
+      purge_movable[index] = purge_q[index] && fifo_head_valid[index] && !fifo_head_stale[index];
+      if (purge_movable[index]) begin
+        move_fifo = LevelIndexWidth'(index);
+      end
+    end
+    fifo_recirculate = '0;
+    fifo_recirculate[move_fifo] = move_allowed && purge_movable[move_fifo];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -534,8 +541,14 @@ module arl_spare_alloc
 
   assign init_done = blocks_init_done && (&fifo_init_done);
 
-  // Retry once nothing is in grace or on its way to a FIFO and no drain or reclaim runs
-  assign alloc_walker_retry_ready = !blocks_waiting && !(|draining_q) && !reclaim_q;
+  // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool, no
+  // drain or purge runs and every FIFO shows its head. A retry then meets no stale entry that
+  // reads back correctly.
+  logic [SpareLevels-1:0] fifo_refilling;
+
+  assign fifo_refilling = ~fifo_empty & ~fifo_head_valid;
+  assign alloc_walker_retry_ready = !blocks_waiting && !return_found && !(|draining_q)
+      && !(|purge_q) && !(|fifo_refilling);
 
   // Occupancy
   logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_q;

@@ -6,46 +6,48 @@ module arl_spare_alloc_checker
 #(
     parameter int unsigned WatchBlock = 5
 ) (
-    input logic                                                            clk,
-    input logic                                                            rst_n,
-    input alloc_request_t        [    SpareLevels-1:0]                     walk_alloc_request,
-    input alloc_response_t       [    SpareLevels-1:0]                     alloc_walk_response,
-    input alloc_free_t           [    SpareLevels-1:0]                     walk_alloc_free,
-    input logic                                                            walker_alloc_settle,
-    input logic                                                            walker_alloc_cancel,
-    input logic                                                            walker_alloc_grace_end,
-    input alloc_release_t                                                  cp_alloc_release,
-    input alloc_release_result_t                                           alloc_cp_release_result,
-    input logic                                                            grant_valid,
-    input logic                  [SpareBlockWidth-1:0]                     grant_block,
-    input owner_tag_t                                                      request_tag_q,
-    input block_push_t                                                     blocks_fifo_push,
-    input logic                  [    SpareLevels-1:0]                     fifo_push,
-    input logic                  [    SpareLevels-1:0]                     fifo_pop,
-    input logic                  [    SpareLevels-1:0]                     fifo_head_valid,
-    input logic                  [    SpareLevels-1:0]                     fifo_empty,
-    input logic                  [    SpareLevels-1:0]                     draining_q,
-    input logic                  [    SpareLevels-1:0]                     fifo_head_stale,
-    input recycle_entry_t        [    SpareLevels-1:0]                     fifo_head,
-    input logic                  [    SpareLevels-1:0]                     fifo_head_error,
-    input recycle_entry_t                                                  push_entry,
-    input logic                  [    SpareLevels-1:0][FifoCountWidth-1:0] fifo_count,
-    input logic                  [     SparePages-1:0]                     page_owned_q,
-    input logic                  [     SparePages-1:0][ PageLiveWidth-1:0] page_live_q,
-    input logic                  [    SpareLevels-1:0]                     current_valid_q,
-    input logic                  [    SpareLevels-1:0][SparePageWidth-1:0] current_page_q,
-    input logic                  [    SpareLevels-1:0][ PageLiveWidth-1:0] current_next_q,
-    input logic                                                            page_return,
-    input logic                  [ SparePageWidth-1:0]                     return_page,
-    input logic                  [   SparePageWidth:0]                     regs_pool_size,
-    input logic                  [     SparePages-1:0]                     page_pool_q,
-    input owner_write_t                                                    alloc_mem_owner_write,
-    input logic                                                            request_valid_q,
-    input alloc_answer_e                                                   answer,
-    input logic                  [     SparePages-1:0]                     page_parked,
-    input logic                  [     SparePages-1:0][   SpareLevels-1:0] page_waiting_q,
-    input logic                  [    SpareLevels-1:0]                     fifo_recirculate,
-    input logic                                                            reclaim_q
+    input logic                                                             clk,
+    input logic                                                             rst_n,
+    input alloc_request_t        [    SpareLevels-1:0]                      walk_alloc_request,
+    input alloc_response_t       [    SpareLevels-1:0]                      alloc_walk_response,
+    input alloc_free_t           [    SpareLevels-1:0]                      walk_alloc_free,
+    input logic                                                             walker_alloc_settle,
+    input logic                                                             walker_alloc_cancel,
+    input logic                                                             walker_alloc_grace_end,
+    input alloc_release_t                                                   cp_alloc_release,
+    input alloc_release_result_t                                            alloc_cp_release_result,
+    input logic                                                             grant_valid,
+    input logic                  [SpareBlockWidth-1:0]                      grant_block,
+    input owner_tag_t                                                       request_tag_q,
+    input block_push_t                                                      blocks_fifo_push,
+    input logic                  [    SpareLevels-1:0]                      fifo_push,
+    input logic                  [    SpareLevels-1:0]                      fifo_pop,
+    input logic                  [    SpareLevels-1:0]                      fifo_head_valid,
+    input logic                  [    SpareLevels-1:0]                      fifo_empty,
+    input logic                  [    SpareLevels-1:0]                      draining_q,
+    input logic                  [    SpareLevels-1:0]                      fifo_head_stale,
+    input recycle_entry_t        [    SpareLevels-1:0]                      fifo_head,
+    input logic                  [    SpareLevels-1:0]                      fifo_head_error,
+    input recycle_entry_t                                                   push_entry,
+    input logic                  [    SpareLevels-1:0][ FifoCountWidth-1:0] fifo_count,
+    input logic                  [     SparePages-1:0]                      page_owned_q,
+    input logic                  [     SparePages-1:0][  PageLiveWidth-1:0] page_live_q,
+    input logic                  [    SpareLevels-1:0]                      current_valid_q,
+    input logic                  [    SpareLevels-1:0][ SparePageWidth-1:0] current_page_q,
+    input logic                  [    SpareLevels-1:0][  PageLiveWidth-1:0] current_next_q,
+    input logic                                                             page_return,
+    input logic                  [ SparePageWidth-1:0]                      return_page,
+    input logic                  [   SparePageWidth:0]                      regs_pool_size,
+    input logic                  [     SparePages-1:0]                      page_pool_q,
+    input owner_write_t                                                     alloc_mem_owner_write,
+    input logic                                                             request_valid_q,
+    input alloc_answer_e                                                    answer,
+    input logic                  [     SparePages-1:0]                      page_parked,
+    input logic                  [     SparePages-1:0][    SpareLevels-1:0] page_waiting_q,
+    input logic                  [    SpareLevels-1:0]                      fifo_recirculate,
+    input logic                  [    SpareLevels-1:0]                      purge_q,
+    input logic                  [     SparePages-1:0][GenerationWidth-1:0] page_generation_q,
+    input logic                                                             alloc_walker_retry_ready
 );
 
   typedef enum logic [2:0] {
@@ -199,11 +201,30 @@ module arl_spare_alloc_checker
         draining_q[level] |-> ##[0:SpareBlocks] !draining_q[level])
     else $error("level %0d stale drain did not end", level + 1);
 
-    // A reclaim moves only a current head, and only when no block is pushed
+    // A purge moves only a current head, and only when no block is pushed and no request is
+    // decided
     recirculate_current_a :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_recirculate[level] |->
-        fifo_head_valid[level] && !fifo_head_stale[level] && !blocks_fifo_push.valid)
+        purge_q[level] && fifo_head_valid[level] && !fifo_head_stale[level]
+        && !blocks_fifo_push.valid && !request_valid_q)
     else $error("level %0d FIFO moved a head that is stale, missing or beside a push", level + 1);
+
+    // A purge drops every stale head it meets and moves a current one in every free cycle that
+    // no lower FIFO takes
+    localparam logic [SpareLevels-1:0] Lower = SpareLevels'((1 << level) - 1);
+
+    purge_pops_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        purge_q[level] && fifo_head_valid[level] && (fifo_head_stale[level]
+        || (!blocks_fifo_push.valid && !request_valid_q
+            && (purge_q & fifo_head_valid & ~fifo_head_stale & Lower) == '0))
+        |-> fifo_pop[level])
+    else $error("level %0d purge passed a cycle without popping its head", level + 1);
+
+    purge_ends_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        purge_q[level] |-> ##[0:8*SpareBlocks] !purge_q[level])
+    else $error("level %0d purge did not end", level + 1);
   end
 
   // FIFO shape: the head buffer, the read in flight and the ring add up to the count
@@ -296,6 +317,7 @@ module arl_spare_alloc_checker
   int unsigned fifo_block_entries[SpareLevels][SpareBlocks];
   logic fifo_twice_q;
   logic fifo_model_wrong;
+  logic [SpareLevels-1:0] fifo_stale_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,6 +348,14 @@ module arl_spare_alloc_checker
   always_comb begin
     fifo_model_wrong = 1'b0;
     for (int level = 0; level < SpareLevels; level++) begin
+      fifo_stale_held[level] = 1'b0;
+      foreach (fifo_model[level][index]) begin
+        if (fifo_model[level][index].generation != page_generation_q[block_page(
+                fifo_model[level][index].block
+            )]) begin
+          fifo_stale_held[level] = 1'b1;
+        end
+      end
       if (32'(fifo_count[level]) != fifo_model[level].size()) fifo_model_wrong = 1'b1;
       if (fifo_head_valid[level] && !fifo_head_error[level]
           && (fifo_model[level].size() == 0 || fifo_head[level] != fifo_model[level][0])) begin
@@ -346,25 +376,98 @@ module arl_spare_alloc_checker
   fifo_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) !fifo_twice_q)
   else $error("a recycle FIFO took a block that it already held");
+
+  // A FIFO holds a stale entry exactly while its purge runs. A retry after the purges therefore
+  // finds no stale entry, apart from entries that read back uncorrectable.
+  purge_while_stale_a :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_q == fifo_stale_held)
+  else $error("purges %b with stale entries held in FIFOs %b", purge_q, fifo_stale_held);
 `endif
 
-  // Parked pages: a parked page has an entry waiting, no request is answered empty while one is
-  // in the pool, and a reclaim ends once each entry ahead of the page's last one has moved
+  // Parked pages: a parked page has an entry waiting and a purge running in that FIFO, and no
+  // request is answered empty while one is in the pool
   parked_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       request_valid_q && answer == AllocEmpty |-> page_parked == '0)
   else $error("request answered empty while pages %h are parked", page_parked);
 
-  reclaim_ends_a :
-  assert property (@(posedge clk) disable iff (!rst_n) reclaim_q |-> ##[0:2*SpareBlocks] !reclaim_q)
-  else $error("reclaim of a parked page did not end");
-
   for (genvar page = 0; page < SparePages; page++) begin : gen_parked
     parked_waiting_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        page_parked[page] |-> page_waiting_q[page] != '0)
-    else $error("page %0d parked with no entry waiting", page);
+        page_parked[page] |-> page_waiting_q[page] != '0
+        && (page_waiting_q[page] & ~purge_q) == '0)
+    else $error("page %0d parked with no entry waiting or no purge", page);
   end
+
+  // Stale retry bound. A pass with a stale answer is cancelled, and the walker runs the same
+  // command (same sequence number) again after alloc_walker_retry_ready. No request of that
+  // command may then be answered stale again, unless an entry that read back uncorrectable left
+  // a FIFO in between. The bound ends with a settle or with a request of another command.
+  logic [CommandSeqWidth-1:0] request_seq_d1_q;
+  logic [CommandSeqWidth-1:0] request_seq_d2_q;
+  logic pass_stale_q;
+  logic [CommandSeqWidth-1:0] pass_stale_seq_q;
+  logic retry_armed_q;
+  logic [CommandSeqWidth-1:0] retry_seq_q;
+  logic [CommandSeqWidth-1:0] request_seq;
+  logic request_any;
+  logic stale_now;
+  logic error_dropped;
+
+  always_comb begin
+    request_any = 1'b0;
+    request_seq = '0;
+    for (int port = 0; port < SpareLevels; port++) begin
+      if (walk_alloc_request[port].valid) begin
+        request_any = 1'b1;
+        request_seq = walk_alloc_request[port].tag.seq;
+      end
+    end
+    stale_now = 1'b0;
+    for (int port = 0; port < SpareLevels; port++) begin
+      if (alloc_walk_response[port].valid && alloc_walk_response[port].answer == AllocStale) begin
+        stale_now = 1'b1;
+      end
+    end
+    error_dropped = |(fifo_pop & fifo_head_valid & fifo_head_error);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_seq_d1_q <= '0;
+      request_seq_d2_q <= '0;
+      pass_stale_q <= 1'b0;
+      pass_stale_seq_q <= '0;
+      retry_armed_q <= 1'b0;
+      retry_seq_q <= '0;
+    end else begin
+      request_seq_d1_q <= request_seq;
+      request_seq_d2_q <= request_seq_d1_q;
+      if (walker_alloc_settle || walker_alloc_cancel) begin
+        pass_stale_q <= 1'b0;
+      end else if (stale_now) begin
+        pass_stale_q <= 1'b1;
+        pass_stale_seq_q <= request_seq_d2_q;
+      end
+      if (walker_alloc_settle || error_dropped || (request_any && request_seq != retry_seq_q)) begin
+        retry_armed_q <= 1'b0;
+      end else if (walker_alloc_cancel && pass_stale_q) begin
+        retry_armed_q <= 1'b1;
+        retry_seq_q   <= pass_stale_seq_q;
+      end
+    end
+  end
+
+  stale_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(stale_now && retry_armed_q && request_seq_d2_q == retry_seq_q))
+  else $error("command %0d answered stale again after its retry", retry_seq_q);
+
+  // While a retry waits, the allocator holds ready low until the purges have ended
+  retry_after_purge_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_walker_retry_ready |-> purge_q == '0 && draining_q == '0 && !page_return)
+  else $error("retry ready with a purge, drain or page return running");
 
   // Software pages: nothing at or above the pool size is granted, taken, returned or given an
   // owner, and the size moves only while the allocator owns no page
@@ -718,5 +821,9 @@ module arl_spare_alloc_checker
   // A stale recycle FIFO head answers retry
   plan_stale_fifo_retry :
   cover property (@(posedge clk) disable iff (!rst_n) |answer_stale);
+
+  // A purge moves a current head to the tail
+  purge_move_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |fifo_recirculate);
 
 endmodule

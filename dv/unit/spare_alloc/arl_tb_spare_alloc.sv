@@ -107,9 +107,11 @@ module arl_tb_spare_alloc;
   int page_last_owner[Pages];
   int page_entries[Pages];
   int page_parked_returns[Pages];
+  bit page_return_due[Pages];
   int current_page[Levels];
   int current_next[Levels];
   entry_t fifo[Levels][$];
+  entry_t landings[$];
   listed_t pass_grants[$];
   listed_t pass_frees[$];
   int grace_blocks[$];
@@ -147,7 +149,10 @@ module arl_tb_spare_alloc;
   int cancels;
   int overlaps;
   int reports_seen;
-  int reclaims;
+  int parked_stale;
+  int purge_moves;
+  int purge_drops;
+  int worst_stale;
 
   function automatic void fail(string why);
     if (errors == 0) first_error = why;
@@ -189,6 +194,7 @@ module arl_tb_spare_alloc;
       page_last_owner[page] = 0;
       page_entries[page] = 0;
       page_parked_returns[page] = 0;
+      page_return_due[page] = 1'b0;
     end
     for (int level = 0; level < Levels; level++) begin
       current_page[level] = -1;
@@ -197,6 +203,7 @@ module arl_tb_spare_alloc;
       level_live[level] = 0;
       level_high_water[level] = 0;
     end
+    landings.delete();
     pass_grants.delete();
     pass_frees.delete();
     grace_blocks.delete();
@@ -214,12 +221,15 @@ module arl_tb_spare_alloc;
     end
     page_owner[page] = 0;
     page_generation[page]++;
+    page_return_due[page] = 1'b1;
     if (page_entries[page] != 0) page_parked_returns[page]++;
     expected_owner_writes.push_back(owner_code(page, 0));
     page_returns++;
   endfunction
 
-  // A block enters the recycle FIFO of its level and stops being live
+  // A block stops being live and is on its way into the recycle FIFO of its level. The FIFO takes
+  // it when the allocator pushes it (see the FIFO monitor), because a purge may move entries to
+  // the tail in between.
   function automatic void land(int block);
     int level = block_level[block];
     int page = page_of(block);
@@ -236,7 +246,7 @@ module arl_tb_spare_alloc;
     page_live[page]--;
     level_live[level]--;
     total_live--;
-    fifo[level].push_back('{block: block, generation: page_generation[page]});
+    landings.push_back('{block: block, generation: page_generation[page]});
     page_entries[page]++;
     if (page_live[page] == 0 && current_page[level] != page) return_page(page);
   endfunction
@@ -258,20 +268,16 @@ module arl_tb_spare_alloc;
     return page_owner[page] == 0 && page_parked_returns[page] >= ReturnsLimit;
   endfunction
 
-  // Reclaim of a parked page from one FIFO: every entry up to the page's last one leaves the
-  // head, a stale one for good and a current one to the tail
-  function automatic void reclaim(int page, int level);
-    int left = 0;
-    foreach (fifo[level][index]) if (page_of(fifo[level][index].block) == page) left++;
-    while (left != 0) begin
-      entry_t head = pop_entry(level);
-      if (page_of(head.block) == page) left--;
-      if (entry_current(head)) begin
-        fifo[level].push_back(head);
-        page_entries[page_of(head.block)]++;
-      end
+  function automatic bit return_due();
+    foreach (page_return_due[page]) if (page_return_due[page]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit stale_held();
+    for (int level = 0; level < Levels; level++) begin
+      foreach (fifo[level][index]) if (!entry_current(fifo[level][index])) return 1'b1;
     end
-    reclaims++;
+    return 1'b0;
   endfunction
 
   function automatic void count_grant(int block, int level, owner_tag_t tag);
@@ -285,7 +291,8 @@ module arl_tb_spare_alloc;
     pass_grants.push_back('{block: block, level: level, tag: tag});
   endfunction
 
-  // Order: current FIFO head, next unused block of the current page, lowest free pool page
+  // Order: current FIFO head, next unused block of the current page, lowest free pool page. A
+  // stale head is answered stale, and the FIFO monitor sees the drain or purge drop it.
   function automatic void model_request(int level, owner_tag_t tag, output alloc_answer_e answer,
                                         output int block);
     int pool = -1;
@@ -299,9 +306,6 @@ module arl_tb_spare_alloc;
         count_grant(block, level, tag);
       end else begin
         answer = AllocStale;
-        while (fifo[level].size() != 0 && !entry_current(fifo[level][0])) begin
-          void'(pop_entry(level));
-        end
       end
       return;
     end
@@ -330,23 +334,15 @@ module arl_tb_spare_alloc;
       if (old_page >= 0 && page_live[old_page] == 0) return_page(old_page);
       return;
     end
-    // Only parked pages left: the first FIFO holding an entry of the lowest one gives them up
+    // Only parked pages left. Their entries are stale and a purge removes them, so the retry
+    // takes the page.
     for (int page = pool_size - 1; page >= 0; page--) begin
       if (page_parked(page)) pool = page;
     end
     if (pool >= 0) begin
-      int holder = -1;
-      for (int other = Levels - 1; other >= 0; other--) begin
-        foreach (fifo[other][index]) begin
-          if (page_of(fifo[other][index].block) == pool) begin
-            holder = other;
-            break;
-          end
-        end
-      end
       answer = AllocStale;
-      if (holder < 0) fail($sformatf("model: page %0d parked with no entry waiting", pool));
-      else reclaim(pool, holder);
+      parked_stale++;
+      if (page_entries[pool] == 0) fail($sformatf("model: page %0d parked with no entry waiting", pool));
       return;
     end
     answer = (grace_count() != 0) ? AllocWait : AllocEmpty;
@@ -404,6 +400,68 @@ module arl_tb_spare_alloc;
                                block: SpareBlockWidth'(block), tag: tag});
     return 1'b0;
   endfunction
+
+  // FIFO monitor. The allocator's pushes, moves and stale drops are applied to the model FIFOs at
+  // the clock edge, in the allocator's order. A pushed block must be the next one that the model
+  // freed, a moved entry must be current and a dropped one stale. The model returns a page a few
+  // cycles before the allocator does, so an entry of a page whose return is still due counts as
+  // current until the allocator's owner write of that return.
+  always @(posedge clk) begin
+    entry_t head;
+    entry_t item;
+    int page;
+    if (rst_n === 1'b1) begin
+      for (int level = 0; level < Levels; level++) begin
+        if (u_alloc.fifo_recirculate[level] === 1'b1) begin
+          if (fifo[level].size() == 0) begin
+            fail($sformatf("monitor: level %0d FIFO moved an entry that the model lacks", level + 1));
+          end else begin
+            head = fifo[level].pop_front();
+            page = page_of(head.block);
+            if (int'(u_alloc.fifo_head[level].block) != head.block) begin
+              fail($sformatf("monitor: level %0d FIFO moved block %0d, model head %0d", level + 1,
+                             u_alloc.fifo_head[level].block, head.block));
+            end
+            if (!entry_current(head) && !(page_return_due[page]
+                                          && head.generation == page_generation[page] - 1)) begin
+              fail($sformatf("monitor: level %0d FIFO moved stale block %0d", level + 1,
+                             head.block));
+            end
+            fifo[level].push_back(head);
+            purge_moves++;
+          end
+        end else if (u_alloc.fifo_pop[level] === 1'b1 && u_alloc.fifo_head_valid[level] === 1'b1
+                     && u_alloc.fifo_head_stale[level] === 1'b1) begin
+          if (fifo[level].size() == 0) begin
+            fail($sformatf("monitor: level %0d FIFO dropped an entry that the model lacks",
+                           level + 1));
+          end else begin
+            head = pop_entry(level);
+            if (entry_current(head)) begin
+              fail($sformatf("monitor: level %0d FIFO dropped current block %0d", level + 1,
+                             head.block));
+            end
+            purge_drops++;
+          end
+        end
+      end
+      if (u_alloc.blocks_fifo_push.valid === 1'b1) begin
+        if (landings.size() == 0) begin
+          fail($sformatf("monitor: block %0d pushed, none due", u_alloc.blocks_fifo_push.block));
+        end else begin
+          item = landings.pop_front();
+          if (int'(u_alloc.blocks_fifo_push.block) != item.block) begin
+            fail($sformatf("monitor: block %0d pushed, block %0d due",
+                           u_alloc.blocks_fifo_push.block, item.block));
+          end
+          fifo[block_level[item.block]].push_back(item);
+        end
+      end
+      if (alloc_mem_owner_write.valid === 1'b1 && alloc_mem_owner_write.owner.valid === 1'b0) begin
+        page_return_due[alloc_mem_owner_write.page] = 1'b0;
+      end
+    end
+  end
 
   // Output checks, once per cycle
   task automatic check_outputs();
@@ -511,7 +569,19 @@ module arl_tb_spare_alloc;
   // Quiet-point checks: occupancy, pending outputs and the retry handshake
   task automatic check_quiet(string where);
     /*verilator no_inline_task*/
+    for (int waited = 0; u_alloc.purge_q != '0 || u_alloc.draining_q != '0 || landings.size() != 0
+         || return_due(); waited++) begin
+      if (waited == 100_000) begin
+        fail($sformatf("%s: purges %b still running", where, u_alloc.purge_q));
+        break;
+      end
+      tick();
+    end
     $display("cycle %0d: %s, %0d blocks live, %0d errors", cycle, where, total_live, errors);
+    if (landings.size() != 0) begin
+      fail($sformatf("%s: %0d freed blocks not pushed", where, landings.size()));
+    end
+    if (stale_held()) fail($sformatf("%s: stale entries left after the purges", where));
     for (int level = 0; level < Levels; level++) begin
       if (int'(alloc_regs_stats.level_blocks[level]) != level_live[level]) begin
         fail($sformatf(
@@ -639,6 +709,9 @@ module arl_tb_spare_alloc;
     int block;
     tick();
     walk_alloc_request[level] = '{valid: 1'b1, tag: tag};
+    // The decision sees this cycle's pushes, moves and drops, which the monitor applies at the edge
+    @(posedge clk);
+    #1;
     model_request(level, tag, answer, block);
     expected_responses.push_back('{cycle: cycle + 2, port: level, answer: answer, block: block
                                  });
@@ -693,7 +766,7 @@ module arl_tb_spare_alloc;
     quiet();
     while (alloc_walker_retry_ready !== 1'b1) begin
       tick();
-      if (++waited > 20_000) begin
+      if (++waited > 100_000) begin
         fail("retry ready never rose");
         break;
       end
@@ -1589,15 +1662,19 @@ module arl_tb_spare_alloc;
     end
   endtask
 
-  // Directed: page 0 goes back to the pool 255 times through level 2 while level 1 FIFO entries
-  // of it wait behind a current entry, so it is parked. With every other page owned, a level 3
-  // request finds only the parked page. It is answered stale, the reclaim empties the FIFOs of
-  // page 0, and the retry takes page 0.
+  // Directed: page 0 goes back to the pool while level 1 FIFO entries of it wait behind a current
+  // entry. The purge moves the current entry to the tail and drops the others, so page 0 does not
+  // wait in the pool. Then the parking guard: level 2 holds page 0 with entries of it waiting, and
+  // the next return parks the page. With the purge, no stimulus of ours returns a page 254 times
+  // while entries of it wait, so we load page 0's return count with 254 in the allocator and in
+  // the model. A level 3 request that finds only the parked page is answered stale, and the retry
+  // of the same command takes page 0 once the purge has ended.
   task automatic directed_parked();
     /*verilator no_inline_task*/
     alloc_answer_e answer;
+    owner_tag_t tag;
     int ahead = -1;
-    int passes = 0;
+    int waited = 0;
     own_blocks(0, PageBlocks + 1);
     quiet();
     for (int block = PageBlocks; block < 2 * PageBlocks && ahead < 0; block++) begin
@@ -1606,66 +1683,54 @@ module arl_tb_spare_alloc;
     release_block(ahead, owner_tag[ahead]);
     for (int block = 0; block < PageBlocks; block++) release_block(block, owner_tag[block]);
     quiet();
-    if (page_owner[0] != 0 || page_parked_returns[0] != 1) begin
-      fail($sformatf("parked: page 0 owner %0d after its first return with %0d returns counted",
-                     page_owner[0], page_parked_returns[0]));
+    check_quiet("parked, page 0 purged from the level 1 FIFO");
+    if (fifo[0].size() != 1 || fifo[0][0].block != ahead || page_owner[0] != 0) begin
+      fail($sformatf("parked: level 1 FIFO holds %0d entries after the purge of page 0",
+                     fifo[0].size()));
+    end
+    if (u_alloc.page_waiting_q[0] !== '0 || u_alloc.page_returns_q[0] !== '0) begin
+      fail("parked: page 0 still waits, or its return count did not restart");
     end
 
-    // Level 2 fills a page, moves to the next and gives back every block of the old one
-    while (page_parked_returns[0] < ReturnsLimit && passes < 20_000) begin
-      bit failed = 1'b0;
-      passes++;
-      command_seq++;
-      quiet();
-      for (int index = 0; index < ListEntries && !failed; index++) begin
-        request(1, answer);
-        if (answer != AllocGranted) failed = 1'b1;
-      end
-      idle(6);
-      if (failed) begin
-        cancel();
-        wait_retry_ready();
-        if (answer != AllocStale) begin
-          fail($sformatf("parked: level 2 answered %s while cycling pages", answer.name()));
-          return;
-        end
-        continue;
-      end
-      settle();
-      quiet();
-      grace_end();
-      for (int block = 0; block < pool_size * PageBlocks; block++) begin
-        if (state[block] == Owned && block_level[block] == 1 && page_of(block) != current_page[1])
-        begin
-          release_block(block, owner_tag[block]);
-        end
-      end
-    end
+    // Level 2 takes page 0 and moves on to page 2, level 1 keeps page 1, so no page is left in
+    // the pool. Level 2 gives back its page 2 blocks and all but one of page 0.
+    own_blocks(1, PageBlocks + 100);
     quiet();
-    check_quiet("parked, after 255 returns of page 0");
-    if (!page_parked(0) || u_alloc.page_parked[0] !== 1'b1) begin
-      fail($sformatf("parked: page 0 not parked after %0d passes (model %0d returns, RTL %b)",
-                     passes, page_parked_returns[0], u_alloc.page_parked[0]));
+    if (page_owner[0] != 2 || page_owner[2] != 2 || current_page[1] != 2) begin
+      fail($sformatf("parked: level 2 holds pages %0d and %0d, current %0d", page_owner[0],
+                     page_owner[2], current_page[1]));
       return;
     end
-    if (page_owner[1] != 1 || page_owner[2] != 2) fail("parked: pages 1 and 2 not owned");
-
-    // Level 3 meets only the parked page. Page 0 waits in FIFO 1 and FIFO 2, so the request is
-    // answered stale once for each before it is granted.
-    for (int attempt = 0; attempt < 4; attempt++) begin
-      command_seq++;
-      quiet();
-      request(2, answer);
-      idle(4);
-      if (answer == AllocGranted) break;
-      cancel();
-      if (answer != AllocStale) begin
-        fail($sformatf("parked: level 3 answered %s with page 0 parked", answer.name()));
-        return;
-      end
-      wait_retry_ready();
-      check_quiet("parked, after a reclaim");
+    for (int block = 2 * PageBlocks; block < 3 * PageBlocks; block++) begin
+      if (state[block] == Owned) release_block(block, owner_tag[block]);
     end
+    for (int block = 1; block < PageBlocks; block++) release_block(block, owner_tag[block]);
+    quiet();
+    u_alloc.page_returns_q[0] <= arl_alloc_pkg::GenerationWidth'(ReturnsLimit - 1);
+    page_parked_returns[0] = ReturnsLimit - 1;
+    release_block(0, owner_tag[0]);
+    while (return_due() && waited++ < 100) tick();
+    if (!page_parked(0) || u_alloc.page_parked[0] !== 1'b1) begin
+      fail($sformatf("parked: page 0 not parked (model %0d returns, RTL %b)",
+                     page_parked_returns[0], u_alloc.page_parked[0]));
+      return;
+    end
+
+    // Level 3 meets only the parked page, and its retry takes the page
+    command_seq++;
+    tag = random_tag(2);
+    request_tagged(2, tag, answer);
+    idle(4);
+    if (answer != AllocStale) begin
+      fail($sformatf("parked: level 3 answered %s with page 0 parked", answer.name()));
+      cancel();
+      wait_retry_ready();
+      return;
+    end
+    cancel();
+    wait_retry_ready();
+    request_tagged(2, tag, answer);
+    idle(4);
     if (answer != AllocGranted || current_page[2] != 0) begin
       fail($sformatf("parked: level 3 answered %s, current page %0d", answer.name(),
                      current_page[2]));
@@ -1677,6 +1742,92 @@ module arl_tb_spare_alloc;
     quiet();
     grace_end();
     quiet();
+  endtask
+
+  // Directed, in each level: the worst order for a stale answer, where stale and current entries
+  // alternate in the FIFO. Pages A, B and C belong to the level. C gives back one block through a
+  // pass whose grace ends only after the next pass is answered stale, and every other block into
+  // the FIFO, interleaved with all of A and with B but one. A goes back to the pool last, and a
+  // pass of six requests follows at once. It must be answered stale exactly once: the retry of
+  // the same command waits for the grace end, for the return of C that it causes and for the
+  // purges of A and C.
+  task automatic directed_worst_order(int level);
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    owner_tag_t tag;
+    int full[$];
+    int page_a;
+    int page_b;
+    int page_c;
+    int stale_answers = 0;
+    int waited = 0;
+    own_blocks(level, 200);
+    own_blocks(level, 400);
+    quiet();
+    for (int page = 0; page < pool_size && full.size() < 3; page++) begin
+      int owned = 0;
+      for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+        if (state[block] == Owned && block_level[block] == level) owned++;
+      end
+      if (owned == PageBlocks && current_page[level] != page) full.push_back(page);
+    end
+    if (full.size() < 3) begin
+      fail($sformatf("worst order: level %0d owns %0d whole pages", level + 1, full.size()));
+      return;
+    end
+    page_a = full[0];
+    page_c = full[1];
+    page_b = full[2];
+
+    // C's first block is freed in a settled pass whose grace end waits
+    command_seq++;
+    quiet();
+    tick();
+    free_now(page_c * PageBlocks);
+    idle(8);
+    settle();
+    quiet();
+
+    for (int index = 0; index < PageBlocks; index++) begin
+      int block_a = page_a * PageBlocks + index;
+      int block_b = page_b * PageBlocks + index;
+      int block_c = page_c * PageBlocks + index;
+      release_block(block_a, owner_tag[block_a]);
+      if (index != 0) release_block(block_c, owner_tag[block_c]);
+      if (index != PageBlocks - 1) release_block(block_b, owner_tag[block_b]);
+    end
+    while (return_due() && waited++ < 100) tick();
+
+    // Same command until it settles
+    command_seq++;
+    tag = random_tag(level);
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      bit failed = 1'b0;
+      for (int index = 0; index < ListEntries && !failed; index++) begin
+        request_tagged(level, tag, answer);
+        if (answer == AllocStale) stale_answers++;
+        if (answer != AllocGranted) failed = 1'b1;
+      end
+      idle(6);
+      if (!failed) begin
+        settle();
+        break;
+      end
+      cancel();
+      wait_retry_ready();
+    end
+    quiet();
+    grace_end();
+    quiet();
+    if (stale_answers != 1) begin
+      fail($sformatf("worst order: level %0d command answered stale %0d times", level + 1,
+                     stale_answers));
+    end
+    if (page_owner[page_a] == level + 1 || page_owner[page_c] == level + 1) begin
+      fail($sformatf("worst order: pages %0d and %0d did not go back to the pool", page_a, page_c));
+    end
+    worst_stale += stale_answers;
+    check_quiet($sformatf("worst order, level %0d", level + 1));
   endtask
 
   // Directed: a pool block granted at spare level 2 under software node 63,500 (page 62) is
@@ -1792,6 +1943,15 @@ module arl_tb_spare_alloc;
     check_quiet("three pages, refilled");
   endtask
 
+  task automatic run_worst_order();
+    /*verilator no_inline_task*/
+    for (int level = 0; level < Levels; level++) directed_worst_order(level);
+    release_all(100);
+    if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
+    fill_all();
+    check_quiet("worst order, refilled");
+  endtask
+
   task automatic run_empty_pool();
     /*verilator no_inline_task*/
     alloc_answer_e answer;
@@ -1812,6 +1972,10 @@ module arl_tb_spare_alloc;
 
   initial begin
     errors = 0;
+    parked_stale = 0;
+    purge_moves = 0;
+    purge_drops = 0;
+    worst_stale = 0;
     cycle = 0;
     last_busy_cycle = 0;
     command_seq = 100;
@@ -1822,6 +1986,8 @@ module arl_tb_spare_alloc;
     run_small_pool();
     start_pool(3);
     run_parked_pool();
+    start_pool(Pages);
+    run_worst_order();
     start_pool(0);
     run_empty_pool();
 
@@ -1830,7 +1996,11 @@ module arl_tb_spare_alloc;
     if (answers[AllocWait] == 0) fail("no wait answer seen");
     if (answers[AllocEmpty] == 0) fail("no empty answer seen");
     if (page_returns < 4) fail($sformatf("only %0d page returns", page_returns));
-    if (reclaims < 2) fail($sformatf("only %0d reclaims of a parked page", reclaims));
+    if (parked_stale == 0) fail("no request met a parked page");
+    if (purge_moves == 0 || purge_drops == 0) begin
+      fail($sformatf("purges moved %0d entries and dropped %0d", purge_moves, purge_drops));
+    end
+    if (worst_stale != Levels) fail($sformatf("worst order: %0d stale answers", worst_stale));
     if (cross_level_takes == 0) fail("no page was taken by another level after its return");
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
@@ -1840,8 +2010,9 @@ module arl_tb_spare_alloc;
     if (overlaps < 20) fail($sformatf("only %0d passes overlapped a grace period", overlaps));
     $display("granted %0d, stale %0d, wait %0d, empty %0d", answers[AllocGranted],
              answers[AllocStale], answers[AllocWait], answers[AllocEmpty]);
-    $display("page takes %0d, %0d of them after another level, returns %0d, reclaims %0d",
-             page_takes, cross_level_takes, page_returns, reclaims);
+    $display("page takes %0d, %0d of them after another level, returns %0d, parked stale %0d",
+             page_takes, cross_level_takes, page_returns, parked_stale);
+    $display("purges moved %0d entries, drains and purges dropped %0d", purge_moves, purge_drops);
     $display("releases %0d accepted, %0d refused, settles %0d, cancels %0d, reports %0d",
              accepted_releases, refused_releases, settles, cancels, reports_seen);
     if (errors == 0) begin

@@ -178,23 +178,35 @@
   endtask
 
   // Held reads under bursts: the walk covers the state RAM and level 1's ring once, while a
-  // release comes in every cycle and level 1 drains a few thousand stale FIFO entries. Every word
-  // must be read exactly once.
+  // release comes in every cycle and a purge passes over a few thousand level 1 FIFO entries.
+  // Every word must be read exactly once.
   task automatic directed_scrub_bursts();
     /*verilator no_inline_task*/
-    alloc_answer_e answer;
     int released;
     int queued[$];
+    int kept[$];
+    bit keep[Blocks];
     int waited;
     int misses;
     int drained;
 
-    // Level 1 gives back every block, its current page last, so its old pages go back to the
-    // pool and their FIFO entries go stale ahead of the current ones
+    // Level 1 gives back every block, its current page last, but keeps the last block of each
+    // other page, so no page goes back to the pool yet
     quiet();
+    for (int page = 0; page < Pages; page++) begin
+      int last = -1;
+      for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+        keep[block] = 1'b0;
+        if (state[block] == Owned && block_level[block] == 0) last = block;
+      end
+      if (last >= 0 && page != current_page[0]) begin
+        keep[last] = 1'b1;
+        kept.push_back(last);
+      end
+    end
     for (int pass_index = 0; pass_index < 2; pass_index++) begin
       for (int block = 0; block < Blocks; block++) begin
-        if (state[block] == Owned && block_level[block] == 0
+        if (state[block] == Owned && block_level[block] == 0 && !keep[block]
             && ((page_of(block) == current_page[0]) == (pass_index == 1))) begin
           release_block(block, owner_tag[block]);
           queued.push_back(block);
@@ -236,20 +248,16 @@
     end
     quiet();
 
-    // Level 1 drains its stale entries once the walk is in its ring, with refused releases of its
-    // queued blocks in every cycle
+    // Once the walk is in level 1's ring, the kept blocks go back, so the old pages return and
+    // the purge passes over the ring, with refused releases of the queued blocks in every cycle
     waited = 0;
     while (!(walk_table == 1 && walk_addr > 200) && !walk_done && waited < 200_000) begin
       tick();
       waited++;
     end
     drained = u_alloc.gen_fifo[0].u_fifo.count_q;
-    command_seq++;
     quiet();
-    request(0, answer);
-    if (answer != AllocStale) fail($sformatf("bursts: level 1 answered %s, not stale", answer.name()));
-    idle(4);
-    cancel();
+    foreach (kept[index]) release_block(kept[index], owner_tag[kept[index]]);
     foreach (queued[index]) begin
       if (index >= 2000) break;
       release_block(queued[index], owner_tag[queued[index]]);
