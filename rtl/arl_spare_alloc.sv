@@ -392,7 +392,6 @@ module arl_spare_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
-      purge_last_q <= '0;
     end else begin
       for (int index = 0; index < SpareLevels; index++) begin
         if (purge_start[index]) begin
@@ -400,9 +399,15 @@ module arl_spare_alloc
         end else if (purge_end[index]) begin
           purge_q[index] <= 1'b0;
         end
-        if (purge_start[index] && purge_extend[index]) begin
-          purge_last_q[index] <= purge_newest[index];
-        end
+      end
+    end
+  end
+
+  // The end number is read only while its purge runs
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < SpareLevels; index++) begin
+      if (purge_start[index] && purge_extend[index]) begin
+        purge_last_q[index] <= purge_newest[index];
       end
     end
   end
@@ -541,14 +546,10 @@ module arl_spare_alloc
 
   assign init_done = blocks_init_done && (&fifo_init_done);
 
-  // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool, no
-  // drain or purge runs and every FIFO shows its head. A retry then meets no stale entry that
-  // reads back correctly.
-  logic [SpareLevels-1:0] fifo_refilling;
-
-  assign fifo_refilling = ~fifo_empty & ~fifo_head_valid;
+  // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool and
+  // no drain or purge runs. A retry then meets no stale entry that reads back correctly.
   assign alloc_walker_retry_ready = !blocks_waiting && !return_found && !(|draining_q)
-      && !(|purge_q) && !(|fifo_refilling);
+      && !(|purge_q);
 
   // Occupancy
   logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_q;

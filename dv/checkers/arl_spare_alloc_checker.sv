@@ -823,7 +823,7 @@ module arl_spare_alloc_checker
   cover property (@(posedge clk) disable iff (!rst_n) |answer_stale);
 
   // A purge moves a current head to the tail
-  purge_move_c :
+  plan_purge_move :
   cover property (@(posedge clk) disable iff (!rst_n) |fifo_recirculate);
 
 endmodule
