@@ -379,6 +379,82 @@ module arl_formal_alloc
   always_comb release_c : cover (rst_n && release_accepted);
   always_comb grace_push_c : cover (rst_n && grace_push);
 
+  // A purge moves a current head to the tail
+  always_comb purge_move_c : cover (rst_n && |u_alloc.fifo_recirculate);
+
+  // Stale retry bound. A pass with a stale answer is cancelled, and the walker runs the same
+  // command (same sequence number) again once the allocator is ready. No request of that command
+  // is answered stale again. The bound ends with a settle, with a request of another command, or
+  // with a release, because a commit is another command.
+  logic [CommandSeqWidth-1:0] request_seq;
+  logic stale_decided;
+  logic pass_stale_q;
+  logic [CommandSeqWidth-1:0] pass_stale_seq_q;
+  logic retry_armed_q;
+  logic [CommandSeqWidth-1:0] retry_seq_q;
+
+  always_comb begin
+    request_seq = '0;
+    for (int port = 0; port < SpareLevels; port++) begin
+      if (walk_alloc_request[port].valid) begin
+        request_seq = walk_alloc_request[port].tag.seq;
+      end
+    end
+  end
+
+  assign stale_decided = u_alloc.request_valid_q && u_alloc.answer == AllocStale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_stale_q <= 1'b0;
+      pass_stale_seq_q <= '0;
+      retry_armed_q <= 1'b0;
+      retry_seq_q <= '0;
+    end else begin
+      if (pass_end) begin
+        pass_stale_q <= 1'b0;
+      end else if (stale_decided) begin
+        pass_stale_q <= 1'b1;
+        pass_stale_seq_q <= request_tag_q.seq;
+      end
+      if (walker_alloc_settle || cp_alloc_release.valid
+          || (request_any && request_seq != retry_seq_q)) begin
+        retry_armed_q <= 1'b0;
+      end else if (walker_alloc_cancel && pass_stale_q) begin
+        retry_armed_q <= 1'b1;
+        retry_seq_q   <= pass_stale_seq_q;
+      end
+    end
+  end
+
+  always_comb begin
+    stale_once_a :
+    (* proof_part = "retry" *)
+    assert (!rst_n || !(stale_decided && retry_armed_q && request_tag_q.seq == retry_seq_q));
+  end
+
+  // From the retry until the pass ends, the allocator stays ready: nothing is waiting, due back
+  // or purged, and no drain runs
+  always_comb begin
+    retry_ready_a :
+    (* proof_part = "retry" *)
+    assert (!rst_n || !retry_armed_q || retry_wait_q || (!u_alloc.u_blocks.blocks_waiting
+        && !u_alloc.return_found && u_alloc.draining_q == '0 && u_alloc.purge_q == '0));
+  end
+
+  // A cancel closed the pass that the walker waits to retry
+  always_comb begin
+    retry_wait_a :
+    (* proof_part = "retry" *)
+    assert (!rst_n || !retry_wait_q || (!pass_open_q && request_flight_q == '0));
+  end
+
+  // A retried command granted after its stale answer
+  always_comb begin
+    retry_grant_c :
+    cover (rst_n && grant_valid && retry_armed_q && request_tag_q.seq == retry_seq_q);
+  end
+
   // None lost. A page that a level owns holds each of its blocks exactly once: live (tentative,
   // owned, in grace or on its way to a FIFO), as a current FIFO entry, or unused in its level's
   // current page. A pool page holds no live block and is no level's current page.
@@ -670,6 +746,42 @@ module arl_formal_alloc
       fifo_distinct_a : (* proof_part = "fifos" *) assert (!rst_n || distinct);
     end
 
+    // A FIFO holds a stale entry exactly while its purge runs. The purge's last entry is still
+    // waiting and stale, and no stale entry lies beyond it.
+    logic [FifoCountWidth-1:0] purge_offset;
+    recycle_entry_t purge_entry;
+    logic stale_held;
+    logic stale_beyond;
+
+    assign purge_offset = u_alloc.purge_last_q[index] - u_alloc.pop_number[index];
+    assign purge_entry  = queue[index][purge_offset[FifoPtrWidth-1:0]];
+
+    always_comb begin
+      stale_held   = 1'b0;
+      stale_beyond = 1'b0;
+      for (int position = 0; position < FifoDepth; position++) begin
+        if (queue_live[index][position] && queue[index][position].generation
+            != u_alloc.page_generation_q[block_page(
+                queue[index][position].block
+            )]) begin
+          stale_held = 1'b1;
+          if (FifoCountWidth'(position) > purge_offset) begin
+            stale_beyond = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      purge_a :
+      (* proof_part = "fifos" *)
+      assert (!rst_n || (u_alloc.purge_q[index] == stale_held && (!u_alloc.purge_q[index]
+          || (purge_offset < count && !stale_beyond
+          && purge_entry.generation != u_alloc.page_generation_q[block_page(
+          purge_entry.block
+      )]))));
+    end
+
     for (genvar page = 0; page < SparePages; page++) begin : gen_waiting
       logic [FifoCountWidth-1:0] newest;
       logic [FifoCountWidth-1:0] offset;
@@ -735,7 +847,8 @@ module arl_formal_alloc
           && u_alloc.page_returns_q[page] != ReturnsLimit
           && page_level_q[page] != '0))
           && (!u_alloc.u_blocks.clear_started_q
-          || u_alloc.page_pool_q[page] == ((SparePageWidth + 1)'(page) < pool_size_q))));
+          || u_alloc.page_pool_q[page] == ((SparePageWidth + 1)'(page) < pool_size_q))
+          && (u_alloc.page_returns_q[page] == '0 || u_alloc.page_waiting_q[page] != '0)));
     end
   end
 
@@ -1115,7 +1228,7 @@ module arl_formal_alloc
         && current_valid_q == '0 && !pass_open_q && pass_requests_q == '0
         && pass_frees_q == '0 && grace_groups_q == '0 && request_flight_q == '0
         && !release_d1_q.valid && !release_d2_q.valid && !retry_wait_q
-        && !u_alloc.reclaim_q && u_alloc.draining_q == '0
+        && u_alloc.purge_q == '0 && u_alloc.draining_q == '0
         && u_alloc.page_waiting_q == '0 && u_alloc.page_returns_q == '0
         && grant_listed == '0 && free_listed == '0 && grace_listed == '0 && !free_pending
         && !blocks_fifo_push.valid && !u_alloc.u_blocks.lookup_pending_q

@@ -425,7 +425,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2, in four parts |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 2, in five parts |
 | `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
@@ -447,18 +447,28 @@ invariants read the ring words, the refill read and the head buffer as one queue
 no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
 one to a page that level does not hold, and that each page's waiting flag and newest entry number
 match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
-Its cover task shows a release accepted at step 17 and a block leaving grace for its FIFO at
-step 21.
+For the purges, a FIFO holds a stale entry exactly while its purge runs, and the purge's last
+entry is still in the FIFO, is stale and has no stale entry behind it. A page's return count is
+zero whenever none of its waiting flags is set.
+
+The retry bound follows `stale_once_a` of the allocator checker. Once a pass with a stale answer
+is cancelled, no request with the same command sequence number is answered stale again, until a
+settle, a request of another command or a release. The harness's command processor may start a
+commit between two passes, so a release ends the bound as well. In the design the executor holds
+a command until the walker's status comes back. The retry needs no new assumption, because the
+harness already holds the walker back after every cancel until `alloc_walker_retry_ready`. An
+invariant says that from then until the pass ends no block is in grace or on its way to a FIFO,
+no page is due back in the pool and no drain or purge runs.
 
 The harness leaves `regs_pool_size` free until the allocator sees its first request, free, pass
 end or release, and holds it from then on. That is the form in which `arl_alloc_neighbour_checker`
 asserts it in the top-level tests (`pool_size_fixed`). `arl_regs` holds the size from the first
-cycle with init done and the block enabled, before any command can reach the allocator. Owner tags are free over
-every field, because the allocator only compares them.
+cycle with init done and the block enabled, before any command can reach the allocator. Owner tags
+are free over every field, because the allocator only compares them.
 
-The induction runs as four tasks, `prove_blocks`, `prove_fifos`, `prove_lists` and
-`prove_words`, which `make formal` runs side by side like any other tasks. Every assertion of
-the harness carries a `proof_part` attribute. Each task proves the assertions of its own part and
+The induction runs as five tasks, `prove_blocks`, `prove_fifos`, `prove_lists`, `prove_words` and
+`prove_retry`, which `make formal` runs side by side like any other tasks. Every assertion of the
+harness carries a `proof_part` attribute. Each task proves the assertions of its own part and
 assumes those of the other parts one cycle late (`chformal -delay 1` and `-assert2assume` in
 `alloc.sby`). This is sound because in the first cycle in which any assertion fails, all of them
 held in every earlier cycle, so the delayed assumptions hold up to that cycle and the task that
@@ -466,29 +476,39 @@ owns the failing assertion must find it. Each induction step still sees every as
 steps but the last, as the single proof did. The script stops when an assertion has no known part,
 so none can be left out.
 
-The allocator's proof times were measured with `/usr/bin/time -v` around `sby` on one core
-(`taskset -c 7`), on the shared build machine (load average about 20 on 8 cores, so the wall times
-are about twice the CPU times):
+The cover task, at depth 32, shows a release accepted at step 17, a block leaving grace for its
+FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 24 and a retried
+command granted a block after its stale answer at step 29.
 
-| task | wall time | CPU time |
-|---|---|---|
-| `alloc_prove`, one task, before | 585 s | 386 s |
-| `alloc_prove_blocks` | 450 s | 192 s |
-| `alloc_prove_fifos` | 382 s | 155 s |
-| `alloc_prove_lists` | 207 s | 84 s |
-| `alloc_prove_words` | 132 s | 60 s |
-| `alloc_cover`, before | 98 s | 81 s |
-| `alloc_cover` | 143 s | 59 s |
+The allocator's proof times were measured on one core with `/usr/bin/time -v` (before the split,
+around `sby`, and after it, around `make formal FORMAL=<task> FORMAL_JOBS=1`, which also prints
+the CPU time), pinned with `taskset`, on the shared build machine (load average about 20 on 8
+cores, so the wall times depend on the load):
 
-The pool size and the free owner tags made the single task slower. It had used 14 minutes of
-CPU without finishing when it was stopped. The four parts took 491 s of CPU together, at most
-192 s each.
+| task | before: wall time | before: CPU time | after: wall time | after: CPU time |
+|---|---|---|---|---|
+| `alloc_prove` (one task before the split) | 585 s | 386 s | | |
+| `alloc_prove_blocks` | | | 228 s | 184 s |
+| `alloc_prove_fifos` | | | 296 s | 200 s |
+| `alloc_prove_lists` | | | 171 s | 85 s |
+| `alloc_prove_words` | | | 46 s | 45 s |
+| `alloc_prove_retry` | | | 55 s | 37 s |
+| `alloc_cover` | 98 s | 81 s | 240 s | 167 s |
+
+The before column is the tree without the purge, with the pool size held from reset and four
+parents in owner tags. With the pool size and the owner tags freed, still without the purge, the
+single task had used 14 minutes of CPU without finishing when it was stopped, while the four parts
+took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge, the
+five parts take 551 s of CPU together and at most 200 s each. With two cores, `make formal`
+runs two of them side by side with the other proofs. At depth 1 the lists, words and FIFO parts
+close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
-allocator checker also models every recycle FIFO and checks its count, head and waiting pages and
-that no FIFO takes a block twice. The proof's other invariants about the lists and state words
-are not in the checker.
+allocator checker also models every recycle FIFO and checks its count, head and waiting pages,
+that no FIFO takes a block twice and that a FIFO holds a stale entry exactly while its purge runs.
+The proof's other invariants about the lists, the state words, the purge's last entry and the
+state during a retry are not in the checker.
 
 ### Mutants
 
@@ -604,10 +624,10 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 491 s of CPU
-  over its four parts, at most 192 s each (see Formal). As one task it had taken 2,026 s of wall
-  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). Depth 1
-  does not close the induction. The harness assumes four timing rules of the walker that the
+- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 551 s of CPU
+  over its five parts, at most 200 s each (see Formal). As one task it had taken 2,026 s of wall
+  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). At depth 1
+  `prove_blocks` does not close. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
   cover of a parked page was not reached within 26 steps.
