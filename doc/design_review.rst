@@ -8,7 +8,8 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
-from a review of the fixes of rows 18 to 25. Each row gives the
+from a review of the fixes of rows 18 to 25, and row 27 from a seed of the
+spare_alloc unit test that failed. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -192,3 +193,8 @@ yet.
      - low
      - The interface and the microarchitecture now give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
      - Top-level test scrub_rate: scrub slots per word of the held tables with every slot a scrub slot.
+   * - 27
+     - Stale and current entries alternate in a recycle FIFO after a page goes back to the pool. A stale answer drains only the stale heads in front of the next current entry, so an add is answered stale once per run, up to 128 times for one page. With seed 4 the spare_alloc unit test needed 45 passes for 18 level 1 blocks. Each retried pass costs lookup slots, and one update per 533 cycles leaves no margin for retries at 528 M lookups/s.
+     - medium
+     - A return purges the page's entries from every FIFO that holds some, in the background. Stale heads are dropped and current ones move to the tail until the page's newest entry at the return has left. The retry waits until every purge and drain has ended and no block in grace or on its way to a FIFO and no page return is left, so a command is answered stale at most once, plus once per entry that reads back uncorrectable. The parked-page reclaim is now part of the purge.
+     - The spare_alloc unit test: stale and current entries alternating over a whole page in every level, with pages that return after the stale answer, one stale answer per command. Its checker asserts the bound and that a FIFO holds a stale entry only while its purge runs.

@@ -550,7 +550,8 @@ Port                         Dir  Type                       Use
 ``walker_alloc_cancel``      in   pulse                      Pass failed
 ``walker_alloc_grace_end``   in   pulse                      Frees of the oldest settled pass leave grace
 ``alloc_walker_retry_ready`` out  level                      No block in grace or on its way to a FIFO,
-                                                             and no stale drain or reclaim running
+                                                             no page due back in the pool, and no
+                                                             drain or purge running
 ``cp_alloc_release``         in   ``alloc_release_t``        Release list entry, one per cycle at most
 ``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
 ``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
@@ -590,7 +591,8 @@ Each recycle FIFO is a ring buffer of 8,192 entries (block and page generation) 
 SECDED, fronted by a three-entry flop buffer that always holds the head. A push into an empty
 FIFO goes straight into the buffer. Reads from the RAM run one entry ahead of the pops, so a
 drain can pop an entry every cycle. A stale answer starts the drain of that level, which pops
-stale heads until the head is current or the FIFO is empty. An entry that reads back
+stale heads until the head is current or the FIFO is empty. The purge below does the same for
+every FIFO with entries of a returned page and passes over current heads. An entry that reads back
 uncorrectable is dropped like a stale one, so its block is lost until its page next goes back to
 the pool.
 
@@ -604,19 +606,31 @@ not for a push that goes straight into the head buffer. A FIFO holds at most 8,1
 number is never in the FIFO twice, and the pop side never looks at the entry's data. The returns
 counter of a page restarts when none of its three flags is set.
 
-A parked page is in ``page_parked`` (not owned, in the pool, returns counter at 255). When a
-request finds only parked pages, the decision answers stale and loads the reclaim registers
-(``reclaim_q``, ``reclaim_page_q``, ``reclaim_fifo_q``) with the lowest parked page and the
-lowest FIFO whose waiting flag for it is set. The target is found from registers only, and the
-answer itself needs just the OR of ``page_parked``, so the decision cycle grows by one term. While
-the page's waiting flag for that FIFO is set, a stale head is popped as in a drain, and a current
-head is popped and pushed again at the tail (``fifo_recirculate``). The move uses the FIFO's push
-port, so it waits for a cycle without a block push and without a decision, which also keeps a
-grant from popping the same head. A moved entry keeps its generation and does not change the live
-counts or the level's occupancy. The reclaim ends when the flag clears, which happens at the pop
-of the page's newest entry, so it takes at most one pass over the FIFO. ``alloc_walker_retry_ready``
-stays low until then. A second request that finds only parked pages while a reclaim runs is
-answered stale and starts nothing.
+Each FIFO has a purge, held in ``purge_q`` and ``purge_last_q`` (the push number at which it
+ends). A page return starts the purge of every FIFO whose waiting flag for the page is still set
+after that cycle, with the page's newest number there, or with the number of the push in the
+same cycle when that push is a move of one of the page's entries. When the purge already runs, its
+end moves out only if the new number lies further from the pop number. Both numbers belong to
+entries in the FIFO, which holds at most 8,192, so the two distances are compared modulo 2^14.
+While ``purge_q`` is set, a stale head is popped in every cycle as in a drain, and the purge ends
+at the pop whose number is ``purge_last_q``, be it a drop, a grant or a move. A current head is
+popped and pushed again at the tail (``fifo_recirculate``) in a cycle without a block push and
+without a decision, which keeps the push port free and keeps a grant from popping the same head.
+One FIFO moves an entry per cycle, the lowest one whose head is current and under purge. A moved
+entry keeps its generation and changes neither the live counts nor the level's occupancy.
+
+A purge thus takes one pass over its FIFO, plus the cycles in which the push port or the decision
+is busy, and a later return can extend it. A FIFO holds a stale entry exactly while its purge
+runs, which the checker asserts against its model of the FIFOs. ``alloc_walker_retry_ready``
+waits for every purge and drain to end and for every pending page return (``return_found``), so
+a retry meets no stale entry that reads back correctly. A FIFO that holds entries always shows
+its head (the checker asserts it), so a retry meets no head in refill either.
+
+A parked page is in ``page_parked`` (not owned, in the pool, returns counter at 255). Its entries
+are stale, so a purge is already removing them, and a request that finds only parked pages is
+answered stale and starts nothing. The answer needs just the OR of ``page_parked``, so the
+decision cycle grows by one term. Once the purges have ended, the page has no waiting flag left,
+its returns counter is zero and the retry can take it.
 
 The state RAM holds one word per block: an owned flag and the owner tag, 57 bits and 65 with
 SECDED. Tentative grants and blocks in grace are stored as not owned, because the lists hold

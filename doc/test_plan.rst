@@ -135,6 +135,10 @@ new one is required as soon as it is written.
    * - ``plan_stale_fifo_retry``
      - spare allocator
      - a recycle FIFO head turns out stale and the request is answered retry
+   * - ``plan_purge_move``
+     - spare allocator
+     - the purge of a returned page moves a current recycle FIFO head to the
+       tail
    * - ``plan_scrub_write_back``
      - scrubber port
      - a corrected word is written back
@@ -292,20 +296,20 @@ Row 16
    nothing stays parked.
 
 Row 18
-   The spare_alloc unit test parks page 0 of a three-page pool by 255 returns
-   through level 2, while level 1 FIFO entries of the page wait behind a
-   current entry and the other two pages are owned. A level 3 request must be
-   answered stale once for each of the two FIFOs that hold page 0, the FIFO
-   contents and waiting flags must match the model after each reclaim, and the
-   retry must take page 0. The checker asserts that no request is answered
-   empty while a page is parked and that a reclaim ends. The allocator's
-   bounded proof does not reach a parked page. ``update_parked_page`` returns a
-   level 2 page to the pool with a current entry of the next level 2 page ahead
-   of its 128 FIFO entries, then once per round through level 1, with lookups
-   running. With ``+PARK_LOOPS=254 +PARK_TRAFFIC=10`` the page is parked, and a
-   level 3 add with every other page owned must complete done with a block of
-   it after one stale answer per FIFO. That run is 8.7 million cycles, so the
-   default of four rounds checks the same add with the page still in the pool.
+   The spare_alloc unit test returns page 0 of a three-page pool with its 128
+   level 1 FIFO entries behind a current entry, and the purge must leave only
+   the current entry and restart the page's return count. Level 2 then holds
+   page 0 with entries of it waiting, the test loads page 0's return count
+   with 254 in the allocator and the model, and the next return parks the
+   page. A level 3 request with every other page owned must be answered stale,
+   and its retry (same command) must take page 0 once the purge has ended. The
+   checker asserts that no request is answered empty while a page is parked
+   and that a parked page's entries are under purge. The allocator's bounded
+   proof does not reach a parked page. ``update_parked_page`` returns a level
+   2 page to the pool with a current entry of the next level 2 page ahead of
+   its 128 FIFO entries, then once per round through level 1, with lookups
+   running, and a level 3 add with every other page owned must complete done
+   with a block of that page.
 
 Row 19
    The regs unit test writes SPARE_POOL_SIZE during init and after init_done
@@ -360,10 +364,10 @@ Row 22
    unit test checks the cleared write-back against its model.
 
 Row 23
-   The spare_alloc unit test sends 3,000 releases back to back and then drains
-   about 7,800 stale entries with a release in every cycle, while the scrub
-   walk covers the state RAM and level 1's ring, and checks that every word is
-   read exactly once. The scrubber unit test runs the scrubber and the hold
+   The spare_alloc unit test sends 3,000 releases back to back and then has a
+   purge drop about 7,700 stale level 1 entries, with a release in every cycle,
+   while the scrub walk covers the state RAM and level 1's ring, and checks
+   that every word is read exactly once. The scrubber unit test runs the scrubber and the hold
    behind a 48-cycle slot chain through three passes of the held tables, with
    units that are always ready, ready in 30 % and in 5 % of the cycles with
    busy bursts, and seeks among the held tables. It checks every target, every
@@ -393,3 +397,16 @@ Row 26
    table of a walk looks up to 64 slots short. A whole run has 0.01, which
    covers the 130 cycles of the pass count. ``req_valid`` must stay low
    throughout.
+
+Row 27
+   The spare_alloc unit test builds the worst order in each level: all of page
+   A and all but one block of pages B and C are released alternately, so that
+   stale and current entries alternate once A goes back to the pool. C's last
+   block is freed by a settled pass whose grace end comes only after the next
+   pass, so C goes back to the pool between the stale answer and the retry,
+   with any blocks of C that the cancel gave back. A pass of six requests follows A's return
+   at once, and the command must be answered stale exactly once and then be
+   granted all six blocks. The checker asserts that no command is answered
+   stale again after its retry, that a FIFO holds a stale entry exactly while
+   its purge runs and that a purge pops its head whenever it may, and block
+   conservation as everywhere else.

@@ -268,15 +268,45 @@ pool when that count reaches zero, and its generation is incremented. Each
 FIFO entry carries the generation of its page when it was pushed, and an entry
 whose generation no longer matches is stale.
 
+When a page goes back to the pool, the allocator purges its entries in the
+background. In every FIFO that holds an entry of the page, it takes entries
+off the head until the newest entry that the page had there at its return has
+left. A stale entry is dropped, and a current one is put back at the tail with
+its generation, so the FIFO loses no current entry and no live count changes.
+Grants, frees, releases and scrub reads go on meanwhile. A stale head is
+dropped in any cycle, and a current one is moved only in a cycle in which no
+block is pushed and no request is decided. A request therefore meets a stale
+head only while a purge runs, or when the head reads back uncorrectable.
+
 When the request finds no block in any of the three places but some block is
 in grace, the answer is wait. When the FIFO head is stale, the answer is
-stale, and the allocator then pops stale entries from that FIFO, one per cycle,
+stale, and the allocator also pops stale heads from that FIFO, one per cycle,
 until the head is current or the FIFO is empty. In both cases the walker drops
 the pass, returns any tentative grant, and runs the same command again from
-its first read slot once no block is in grace (wait) or the drain has ended
-(stale). Rebuild needed is given only when no current FIFO entry, no unused
+its first read slot once the allocator is ready for the retry. It is ready
+when no block is in grace or on its way to a FIFO, no page is due to go back
+to the pool, and no drain or purge runs. Rebuild needed is given only when no current FIFO entry, no unused
 block of the current page, no pool page (parked or not) and no block in grace
 exists.
+
+A command is answered stale at most once for stale entries. Its retry starts
+with no stale entry in any FIFO, and nothing in the retried pass can return a
+page before the pass's verdict, because a grant pushes nothing and a release
+never falls inside a command. The pushes that the retry waits for can still
+return a page, and then the purge of that page must end first. There are two
+such pushes: the block of a grace end that comes after the stale answer, and
+a tentative grant of the dropped pass that its cancel gives back. Only an
+entry that reads back uncorrectable can cost the same command another stale
+answer, one per such entry.
+
+For example, a level 1 FIFO holds the 128 entries of page 3 and 127 entries of
+page 7 in turn, and page 3 goes back to the pool. A drain alone would stop at
+every page 7 entry, and an add that needs level 1 blocks would run once for
+every page 3 entry. With the purge, an add that comes while the purge runs
+can be granted a page 7 entry at the head and then be answered stale for the
+page 3 entry behind it. It runs again once the purge has passed over the 255
+entries, one per cycle in which nothing else holds the FIFO, and takes six
+page 7 entries.
 
 Grants are tentative until the verdict. A block freed by a token enters its
 level's recycle FIFO only after that token's write slot B has left the last
@@ -299,27 +329,33 @@ included. A page that has been returned 255 times in that span stays in the
 pool and is not handed to any level until the last such entry has left its
 FIFO. A parked page counts as a pool page in SPARE_FREE_PAGES.
 
-Entries normally leave a FIFO only when their level asks for a block, so a
-parked page is taken back by the request that needs it. A request that finds
-its level's FIFO empty, no unused block in its current page and no pool page
-other than parked ones is answered stale, and the allocator
-reclaims the lowest-numbered parked page from the lowest-numbered FIFO that
-holds an entry of it. The reclaim takes entries off that FIFO's head until
-the page's last entry there has left. A stale entry is dropped, and a current
-one is put back at the tail, so the FIFO keeps its current entries in their
-order and loses none. As after any stale answer, the walker drops the pass
-and runs the command again once the reclaim has ended. A page with entries
-in two or three FIFOs costs one such retry per FIFO. When none is left, the
-page's return count starts again from zero and the retry takes the page. A
-parked page is reclaimed before the answer wait is considered, because the
-retry waits for the blocks in grace as well.
+The purge removes a page's entries within one pass over each FIFO that holds
+them, so a page is parked only if it goes back to the pool 255 times while
+entries of it wait without a break. Every such return needs the page to be
+taken again by a level whose FIFO is empty and all of its blocks to be handed
+out, and we know of no command sequence that parks a page. We have not shown
+that none exists, so the guard stays. A parked page is in the pool, so all of
+its entries are stale and a purge is already removing them. A request that
+finds its level's FIFO empty, no unused block in its current page and no pool
+page other than parked ones is answered stale, and the allocator starts
+nothing more. The retry waits for the purges like any other, and by then the
+page's return count has started again from zero, so the retry takes the page.
+A parked page is considered before the answer wait, because the retry waits
+for the blocks in grace as well.
 
-For example, a level 1 FIFO holds one current entry of page 1 and, behind
-it, an entry of page 4 that waits while no add needs a level 1 block. Page 4
-goes back to the pool 255 times through level 2 and is parked, and every
-other page is owned. An add that needs a new level 3 page is answered stale.
-The reclaim moves the page 1 entry to the tail, drops the page 4 entry, and
-the add runs again and takes page 4.
+For example, a level 2 FIFO holds one current entry of page 1 and, behind
+it, the entries of page 4, which level 2 holds. Page 4 has gone back to the
+pool 254 times with entries of it waiting, and every other page is owned.
+Page 4 goes back once more and is parked. An add that needs a new level 3
+page is answered stale. The purge moves the page 1 entry to the tail and drops
+the page 4 entries, and the add runs again and takes page 4.
+
+A purge ends at the pop of the newest entry that its page had in the FIFO at
+the return. It cannot wait for the page's waiting flag to clear, because a
+current entry of the page would keep the flag set once the page has been
+taken again, and so would an entry that the purge itself has put back at the
+tail. Each FIFO has one purge, and a later return whose entry lies further
+back moves the end of a running purge out to that entry.
 
 Whether a page has waiting entries must not depend on the data of an entry
 that is dropped, because that data read back wrong. Each FIFO therefore
@@ -546,8 +582,8 @@ contains, so only the unit and top-level tests check them:
 * the default route in the root entry;
 * software pages, with the pool size, the refusal of bulk loads into pool
   pages and the release of a pool block below a rewritten software node;
-* parked pages and their reclaim, the push and pop numbers of the recycle
-  FIFOs, and the handling of uncorrectable allocator words;
+* parked pages, the purge of returned pages, the push and pop numbers of the
+  recycle FIFOs, and the handling of uncorrectable allocator words;
 * the scrubbing of the allocator RAMs and the statistics copies, with the
   limit of 32 reads held for their units and the clearing of dead words (the
   pipeline model scrubs the leaf node word only);
