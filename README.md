@@ -219,7 +219,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five tasks) and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of 58 rows, none waived | `make mutants`, fresh-clone `.ci/run` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases; pinned to two cores only on an earlier tree, whose run stopped in the test phase (see the known issues) | `.ci/run`, 2026-12-21 |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
@@ -500,7 +500,11 @@ parents in owner tags. With the pool size and the owner tags freed, still withou
 single task had used 14 minutes of CPU without finishing when it was stopped, while the four parts
 took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge, the
 five parts take 551 s of CPU together and at most 200 s each. With two cores, `make formal`
-runs two of them side by side with the other proofs. At depth 1 the lists, words and FIFO parts
+runs two of them side by side with the other proofs. The whole `make formal`, pinned to six cores
+of the shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 760 s of
+wall time and 771 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 697 s of that CPU time
+(189 s for the blocks, 178 s for the FIFOs, 80 s for the lists, 50 s for the words, 38 s for the
+retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each. At depth 1 the lists, words and FIFO parts
 close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
@@ -610,7 +614,10 @@ weakness found by a probe, a review or by reasoning.
   394 s. From these figures and the 8-core run, the whole run on two cores is estimated at about
   an hour (test phase about 23 minutes, formal about 12, mutants about 30), within the 80-minute
   aim but not measured, and lint, elab and test at about 25 minutes, above the ten-minute aim.
-  The allocator's induction alone takes 604 s of one core in `make formal`.
+  That formal figure was taken while the allocator's induction was one task of 604 s. Split into
+  parts, the allocator's tasks take 697 s of CPU in all and at most 189 s each, and the whole
+  `make formal` took 771 s of CPU (see Formal), so on two cores it should need about seven
+  minutes, which was not measured on an idle machine either.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
