@@ -9,7 +9,8 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
 from a review of the fixes of rows 18 to 25, and row 27 from a seed of the
-spare_alloc unit test that failed. Each row gives the
+spare_alloc unit test that failed. Row 28 comes from a review of the fix of
+row 27. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -198,3 +199,8 @@ yet.
      - medium
      - A return purges the page's entries from every FIFO that holds some, in the background. Stale heads are dropped and current ones move to the tail until the page's newest entry at the return has left. The retry waits until every purge and drain has ended and no block in grace or on its way to a FIFO and no page return is left, so a command is answered stale at most once, plus once per entry that reads back uncorrectable. The parked-page reclaim is now part of the purge.
      - The spare_alloc unit test: stale and current entries alternating over a whole page in every level, with pages that return after the stale answer, one stale answer per command. Its checker asserts the bound and that a FIFO holds a stale entry only while its purge runs.
+   * - 28
+     - Level 1 gives back all 8,192 of its blocks, its current page first, so its FIFO holds 8,192 entries when the purge starts. A level 1 add that meets a stale head while the purge drops the entries of the old pages is answered stale, and its retry waits 6,679 cycles (12.5 µs) for the purge to end, which is about 12 update periods at one update per 533 cycles. A later return, for example one caused by the blocks that the cancel gives back, can extend the purge further. No document gives the longest wait, and the checker's limit of 65,536 cycles per purge is not derived from the design.
+     - low
+     - Open. The wait costs no lookup slot, and the drain that the purge replaces cost a whole pass for each run of stale entries. The longest wait still has to be stated, together with whether one update every 533 cycles can be kept up when commands meet long purges.
+     - The spare_alloc unit test, case purge full: one stale answer for the command, and the wait is printed. No limit on the wait is checked.

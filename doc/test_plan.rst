@@ -410,3 +410,31 @@ Row 27
    stale again after its retry, that a FIFO holds a stale entry exactly while
    its purge runs and that a purge pops its head whenever it may, and block
    conservation as everywhere else.
+
+   Four more rounds check the end rule of the purge in level 1. Page A gives
+   back all but its last block first, so that its entries hold the head. The
+   blocks of pages C, B and D then follow interleaved with those of level 2
+   page E, which is alone in its FIFO, and D keeps one block. The last blocks
+   of C, B, A and E come last, 0 to 3 cycles apart, so that B and A return
+   while C's purge runs. With a gap, A's return can meet the move of one of
+   its own entries, and only that move's number covers the moved entry. In
+   the round without a gap, the ring word of A's newest entry, where the purge
+   must end, is made uncorrectable before the purge reaches it, and the
+   allocator must report it once and still end the purge.
+   After each round the level 1 FIFO must hold D's entries only, the level 2
+   FIFO must be empty, and the return counts must match the model. The test
+   fails unless some purge end was moved out, some was kept, and some return
+   took its end from a move in the same cycle.
+
+Row 28
+   The spare_alloc unit test gives back all 8,192 level 1 blocks in one burst,
+   the current page first, then the other pages from the top down, and the
+   two lowest pages last. The purge must move a head while the FIFO holds
+   8,192 entries. While the purge runs, level 2 takes the lowest page, moves
+   on to the next one and gives the lowest page back. That page then returns
+   a second time with stale entries waiting in the level 1 FIFO and current
+   ones in the level 2 FIFO. Its return count must be 2 with both waiting
+   flags set and both purges running, and once the purges have ended its
+   count and flags must be zero. A level 1 command then meets a stale head
+   and must be granted after exactly one stale answer. The test prints how
+   long the retry waited (6,679 cycles with seed 1) and checks no limit.

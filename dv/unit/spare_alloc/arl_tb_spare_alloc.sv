@@ -1988,6 +1988,10 @@ module arl_tb_spare_alloc;
     run_parked_pool();
     start_pool(Pages);
     run_worst_order();
+    start_pool(Pages);
+    run_purge_cases();
+    start_pool(Pages);
+    run_purge_full();
     start_pool(0);
     run_empty_pool();
 
@@ -2001,6 +2005,7 @@ module arl_tb_spare_alloc;
       fail($sformatf("purges moved %0d entries and dropped %0d", purge_moves, purge_drops));
     end
     if (worst_stale != Levels) fail($sformatf("worst order: %0d stale answers", worst_stale));
+    check_purge_coverage();
     if (cross_level_takes == 0) fail("no page was taken by another level after its return");
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
@@ -2036,6 +2041,7 @@ module arl_tb_spare_alloc;
   end
 
   `include "arl_tb_spare_alloc_scrub.svh"
+  `include "arl_tb_spare_alloc_purge.svh"
 
   // Watchdog
   initial begin
