@@ -424,7 +424,10 @@ Row 27
    After each round the level 1 FIFO must hold D's entries only, the level 2
    FIFO must be empty, and the return counts must match the model. The test
    fails unless some purge end was moved out, some was kept, and some return
-   took its end from a move in the same cycle.
+   took its end from a move in the same cycle. A fifth round gives back all of
+   a page C but its last block, then one block of page D and then C's last
+   block, so the purge moves D's entry while the FIFO holds two entries, and
+   only D's entry may be left.
 
 Row 28
    The spare_alloc unit test gives back all 8,192 level 1 blocks in one burst,

@@ -5,6 +5,7 @@
   int purge_keeps;
   int return_moves;
   int full_moves;
+  int short_moves;
   int purge_retry_wait;
 
   always @(posedge clk) begin
@@ -22,6 +23,9 @@
       if (u_alloc.fifo_recirculate != '0 && int'(u_alloc.fifo_count[u_alloc.move_fifo]) == Blocks)
       begin
         full_moves++;
+      end
+      if (u_alloc.fifo_recirculate != '0 && u_alloc.fifo_count[u_alloc.move_fifo] < 4) begin
+        short_moves++;
       end
     end
   end
@@ -300,6 +304,37 @@
     $display("purge full: retry waited %0d cycles for the purges", purge_retry_wait);
   endtask
 
+  // Directed: a move while the FIFO holds two entries. Level 1 gives back all of page C but
+  // its last block, then one block of page D and then C's last block. The purge drops C's
+  // entries up to D's, moves D's entry with one entry behind it, and ends at C's last entry.
+  task automatic directed_purge_short(ref int level1_pages[$]);
+    /*verilator no_inline_task*/
+    int page_c;
+    int block_d;
+    if (level1_pages.size() < 2) begin
+      fail("purge short: not enough whole pages");
+      return;
+    end
+    page_c = level1_pages.pop_front();
+    block_d = level1_pages.pop_front() * PageBlocks;
+    if (fifo[0].size() != 0) fail($sformatf("purge short: level 1 FIFO holds %0d entries",
+                                            fifo[0].size()));
+    short_moves = 0;
+    quiet();
+    for (int block = page_c * PageBlocks; block < (page_c + 1) * PageBlocks - 1; block++) begin
+      release_block(block, owner_tag[block]);
+    end
+    release_block(block_d, owner_tag[block_d]);
+    release_block((page_c + 1) * PageBlocks - 1, owner_tag[(page_c + 1) * PageBlocks - 1]);
+    check_quiet("purge short");
+    if (short_moves == 0) fail("purge short: no move with fewer than four entries");
+    if (fifo[0].size() != 1 || fifo[0][0].block != block_d || page_owner[page_c] != 0) begin
+      fail($sformatf("purge short: level 1 FIFO holds %0d entries", fifo[0].size()));
+    end
+    own_blocks(0, level_live[0] + 1);
+    check_quiet("purge short, D taken back");
+  endtask
+
   task automatic run_purge_cases();
     /*verilator no_inline_task*/
     int level1_pages[$];
@@ -308,14 +343,15 @@
     purge_keeps = 0;
     return_moves = 0;
     // own_blocks gives up after 40 passes, so the targets grow in steps
-    for (int count = 200; count < 17 * PageBlocks; count += 200) own_blocks(0, count);
-    own_blocks(0, 17 * PageBlocks);
+    for (int count = 200; count < 19 * PageBlocks; count += 200) own_blocks(0, count);
+    own_blocks(0, 19 * PageBlocks);
     for (int count = 200; count < 5 * PageBlocks; count += 200) own_blocks(1, count);
     own_blocks(1, 5 * PageBlocks);
     quiet();
     whole_pages(0, level1_pages);
     whole_pages(1, level2_pages);
     for (int gap = 0; gap < 4; gap++) directed_purge_overlap(gap, level1_pages, level2_pages);
+    directed_purge_short(level1_pages);
     release_all(100);
     if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
     fill_all();
