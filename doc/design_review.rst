@@ -151,8 +151,8 @@ yet.
    * - 18
      - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
      - low
-     - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page.
-     - The spare_alloc unit test parks a page and reclaims it. Top-level test update_parked_page parks one only with ``+PARK_LOOPS=254``.
+     - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page. Row 27 replaces the reclaim by the purge of every returned page.
+     - The spare_alloc unit test parks a page through a loaded return count, and the retry takes it after the purge. Top-level test update_parked_page: a page that returns in every round is never parked.
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium
@@ -177,7 +177,7 @@ yet.
      - The lookup port is idle with SCRUB_INTERVAL[8] set, so every cycle is a scrub slot, and the walk is at the start of table 0x90. A commit then releases 1,024 blocks, one per cycle, and each release reads the state RAM. The target of a state word is held only until the scrub slot of the next word two cycles later, so about 512 state words go unread, and SCRUB_PASSES still counts the pass. With SCRUB_INTERVAL = 16 the same commit skips 32 words, and a stale drain, which reads its FIFO ring in every cycle, skips ring positions in the same way. A word skipped in one pass collects upsets over two passes, so the rule that a state word needs two upsets within one pass to be lost does not hold.
      - low
      - One scrub hold in front of the allocator and the statistics queues the reads of tables 0x90 to 0xA1 in walk order, and each unit reports when it takes the oldest one. The scrubber keeps at most 32 such reads outstanding and otherwise launches scrub slots that name no table, which covers the round trip of a quiet block, and after a seek it waits until they are all taken. SCRUB_PASSES counts a pass when the read of the last word of table 0xA1 is taken. Bursts of releases or pops then lengthen the pass, and every word is still read once in it.
-     - The spare_alloc and scrubber unit tests: release bursts and stale drains during the scrub walk, every word read once.
+     - The spare_alloc and scrubber unit tests: release bursts and a purge during the scrub walk, every word read once.
    * - 24
      - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
      - low

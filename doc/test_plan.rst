@@ -182,8 +182,10 @@ Row 5
 Rows 6 and e
    ``update_pool_empty`` fills the pool with level 1 blocks, runs an add at once
    after a delete with the pool empty, withdraws two pages and then takes a
-   level 2 block from the pool. Level 1 pages go back to the pool, level 2
-   takes one, and an add at level 1 then meets the stale recycle entries.
+   level 2 block from the pool. Level 1 pages go back to the pool and level 2
+   takes one. The purge must have removed the withdrawn page's stale entries
+   from the level 1 FIFO by then, and an add at level 1 must be granted the
+   block just freed without a stale answer.
 
 Rows 7, 17 and d
    The vrf_stats unit test compares every snapshot with a model of both
@@ -308,8 +310,10 @@ Row 18
    proof does not reach a parked page. ``update_parked_page`` returns a level
    2 page to the pool with a current entry of the next level 2 page ahead of
    its 128 FIFO entries, then once per round through level 1, with lookups
-   running, and a level 3 add with every other page owned must complete done
-   with a block of that page.
+   running. After every return the purge must leave no entry of the page and
+   restart its return count, so the page is never parked, and a level 3 add
+   with every other page owned must complete done with a block of that page
+   and no stale answer.
 
 Row 19
    The regs unit test writes SPARE_POOL_SIZE during init and after init_done

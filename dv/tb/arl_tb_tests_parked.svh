@@ -5,7 +5,6 @@ localparam int ParkSetupLeaves = 5;
 localparam int ParkSetupChildren = 28;
 localparam int ParkLevelTwoRoutes = 70;
 localparam int ParkCycleLeaves = 32;
-localparam int ParkReturnLimit = 255;
 
 // Setup leaves are IPv6, so a level 1 node is full at two bounds
 function automatic int park_setup_slot(int leaf);
@@ -95,15 +94,28 @@ function automatic void park_range(int all_slots[$], route_t all_routes[$], int 
   end
 endfunction
 
+// Waits for the allocator's purges, then checks that no FIFO holds an entry of the page and that
+// its return count has started again
+task automatic park_purged(int page, string where);
+  /*verilator no_inline_task*/
+  longint unsigned waited = cycle;
+  while (u_dut.u_spare_alloc.purge_q != '0 && cycle - waited < 100_000) @(posedge clk);
+  check(u_dut.u_spare_alloc.purge_q == '0, {where, ": the purges did not end"});
+  check(u_dut.u_spare_alloc.page_waiting_q[page] == '0
+        && u_dut.u_spare_alloc.page_returns_q[page] == '0, $sformatf(
+        "%s: page %0d has entries waiting or a return count after the purge", where, page));
+endtask
+
 task automatic park_traffic(int percent);
   /*verilator no_inline_task*/
   traffic_sets = {routes_cpu};
   start_traffic(0, percent);
 endtask
 
-// The page's first return, at which its level 2 entries are already in the FIFO, counts as one,
-// so +PARK_LOOPS=254 parks it. The default of four rounds leaves it in the pool, because each
-// round is about 34,000 cycles of 256 updates.
+// Each return of the page starts a purge of its entries, so its return count starts again from
+// zero once the purge has ended, and the page is never parked, not even with +PARK_LOOPS=254. The
+// default of four rounds keeps the run short, because each round is about 34,000 cycles of 256
+// updates.
 task automatic test_update_parked_page();
   /*verilator no_inline_task*/
   int loops = 4;
@@ -133,7 +145,7 @@ task automatic test_update_parked_page();
 
   void'($value$plusargs("PARK_LOOPS=%d", loops));
   void'($value$plusargs("PARK_TRAFFIC=%d", percent));
-  parked = (1 + loops == ParkReturnLimit) ^ plant;
+  parked = plant;
   expected_state = "in the pool";
   if (parked) expected_state = "parked";
   watchdog_cycles = 4_000_000 + longint'(loops) * 120_000;
@@ -203,33 +215,30 @@ task automatic test_update_parked_page();
   park_batch(OpAdd, slots, routes, 1, level_one_page, 128, "set A fills the level 1 page");
   check_spare_registers(1, "level 1 page full");
 
-  // Every round returns the parked page to the pool once more through level 1, while its
-  // entries wait in the level 2 FIFO
+  // Every round returns the page to the pool once more through level 1. The purge of its return
+  // must leave no entry of it in any FIFO and restart its return count.
   loop_start = cycle;
   for (int round = 1; round <= loops; round++) begin
     string where = $sformatf("round %0d", round);
     page = parked_page;
-    stale_before = pool_answers_stale;
     park_cycle_set(1, round, slots, routes);
     park_batch(OpAdd, slots, routes, 1, page, 128, {where, ": set B takes the returned page"});
-    if (round > 1) check(pool_answers_stale > stale_before, {where, ": set B met no stale entry"});
     check_spare_registers(0, {where, ": set B added"});
     page = level_one_page;
     park_cycle_set(0, round - 1, slots, routes);
     park_batch(OpDelete, slots, routes, 1, page, 128, {where, ": set A deleted"});
     check_spare_registers(1, {where, ": set A deleted"});
-    stale_before = pool_answers_stale;
     park_cycle_set(0, round, slots, routes);
     park_batch(OpAdd, slots, routes, 1, page, 128, {where, ": set A takes its page again"});
-    check(pool_answers_stale > stale_before, {where, ": set A met no stale entry"});
     check_spare_registers(0, {where, ": set A added"});
     page = parked_page;
     park_cycle_set(1, round, slots, routes);
     park_batch(OpDelete, slots, routes, 1, page, 128, {where, ": set B deleted"});
     check_spare_registers(1, {where, ": set B deleted"});
+    park_purged(parked_page, where);
     if (round % 16 == 0 || round == loops) begin
-      $display("[%0d] round %0d: page %0d returned %0d times with its level 2 entries waiting, %0d cycles a round",
-               cycle, round, parked_page, 1 + round, (cycle - loop_start) / longint'(round));
+      $display("[%0d] round %0d: page %0d returned %0d times, %0d cycles a round", cycle, round,
+               parked_page, 1 + round, (cycle - loop_start) / longint'(round));
     end
   end
 
@@ -241,7 +250,7 @@ task automatic test_update_parked_page();
   check_spare_registers(1, "before the level 3 add");
 
   // Every other pool page is owned. The level 3 add must complete done with a block of the
-  // returned page, after a stale answer for each FIFO that holds its entries when it is parked.
+  // returned page, and with no stale answer, as the page is not parked.
   alloc_traffic(null);
   stale_before = pool_answers_stale;
   update_done(OpAdd, chain_slot, chain_three, 1, 0, "level 3 add with one page in the pool", seq);
@@ -249,8 +258,8 @@ task automatic test_update_parked_page();
   $display("[%0d] level 3 add after %0d returns: %0d stale answers, page %0d expected %0s", cycle,
            1 + loops, pool_answers_stale - stale_before, parked_page, expected_state);
   if (parked) begin
-    check(pool_answers_stale - stale_before >= 2, $sformatf(
-          "level 3 add met %0d stale answers, expected one for each of the two FIFOs that hold the parked page",
+    check(pool_answers_stale - stale_before >= 1, $sformatf(
+          "level 3 add met %0d stale answers, expected one for the parked page",
           pool_answers_stale - stale_before));
   end else begin
     check(pool_answers_stale == stale_before, $sformatf(

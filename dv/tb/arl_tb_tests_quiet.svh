@@ -601,7 +601,9 @@ task automatic test_scrub_alloc_burst();
   int unsigned first;
   int unsigned last;
   block_entry_t releases[$];
+  block_entry_t kept[$];
   longint unsigned release_addr;
+  longint unsigned kept_addr;
   int first_word;
   logic [1023:0] clean_rows[$];
   logic [31:0] value;
@@ -650,11 +652,18 @@ task automatic test_scrub_alloc_burst();
   drain();
   progress("every leaf detached");
 
-  // Correctable errors in the state words above the owned blocks
+  // Correctable errors in the state words above the owned blocks. The last block of page 0 is
+  // kept, so that page 0 goes back to the pool only in the ring walk below.
   foreach (ledger.live[block]) begin
-    releases.push_back(ledger.live[block]);
+    if (block < PageBlocks) begin
+      if (kept.size() != 0) releases.push_back(kept.pop_front());
+      kept.push_back(ledger.live[block]);
+    end else begin
+      releases.push_back(ledger.live[block]);
+    end
     if (block + 1 > first_word) first_word = block + 1;
   end
+  check(kept.size() == 1, "no level 1 block in page 0");
   clear_ecc_counters();
   clear_error_log();
   for (int n = 0; n < BurstWords; n++) begin
@@ -690,7 +699,7 @@ task automatic test_scrub_alloc_burst();
   progress($sformatf("walk moved to block %0d as the release list is read again", first_word));
   u_cpu.expect_completion(seq, CplDone, "release burst");
   u_mem.ready_percent = 70;
-  check(ledger.live_count() == 0, $sformatf("%0d blocks live after the release burst",
+  check(ledger.live_count() == 1, $sformatf("%0d blocks live after the release burst, expected 1",
                                             ledger.live_count()));
 
   // Once the walk has left the planted words, the pass ends at the last statistics words
@@ -729,19 +738,18 @@ task automatic test_scrub_alloc_burst();
   expect_register(EccCorrectedReg, '1, 0, "ECC_CORRECTED in the second pass");
   expect_register(EccUncorrectableReg, '1, 0, "ECC_UNCORRECTABLE in the second pass");
 
-  // Page 0 went back to the pool with its last release, so its entries at the head of the level 1
-  // ring are stale, and the next level 1 add drains them one per cycle while every slot scrubs
-  // the same ring positions
+  // The entries of page 0 lead the level 1 ring. The release of its kept block returns it to the
+  // pool, and the purge pops the ring one entry per cycle while every slot scrubs the same ring
+  // positions.
   begin
     int read_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.read_ptr_q);
     int write_ptr = int'(u_dut.u_spare_alloc.gen_fifo[0].u_fifo.write_ptr_q);
-    int unsigned stale_before = pool_answers_stale;
     logic [31:0] corrected;
     logic [31:0] position;
     bit pass_done;
     scrub_visit_t ring;
     clean_rows.delete();
-    progress($sformatf("level 1 ring from %0d to %0d before the drain", read_ptr, write_ptr));
+    progress($sformatf("level 1 ring from %0d to %0d before the purge", read_ptr, write_ptr));
     check(((write_ptr - read_ptr) & 8191) >= BurstRingWords, $sformatf(
           "level 1 ring holds %0d entries in RAM, expected at least %0d",
           (write_ptr - read_ptr) & 8191, BurstRingWords));
@@ -764,10 +772,15 @@ task automatic test_scrub_alloc_burst();
     end
     u_cpu.reg_write(ScrubPositionReg, ring.first);
     u_cpu.reg_write(RegScrubInterval, ScrubIdle);
-    update_done(OpAdd, pool_slot(0), byte_route(0, 60, 7, 20'h001C0), 2, 0,
-                "add over the stale entries", seq);
-    check(pool_answers_stale > stale_before, "the add after the burst met no stale recycle entry");
+    write_release_list(kept, kept_addr);
+    u_cpu.submit(command_release(0, 0, kept_addr, kept.size()), 0, seq);
+    u_cpu.records[seq].releases = kept;
+    u_cpu.expect_completion(seq, CplDone, "release of page 0's last block");
+    check(ledger.live_count() == 0, $sformatf("%0d blocks live after the last release",
+                                              ledger.live_count()));
     scrub_wait_past(ring.stop, value, "ring walk", pass_done, position);
+    check(u_dut.u_spare_alloc.page_waiting_q[0] == '0 && u_dut.u_spare_alloc.purge_q == '0,
+          "page 0 still has entries waiting after the ring walk");
     scrub_end_pass(value, pass_done, "ring walk");
     u_cpu.reg_write(RegScrubInterval, 32'd0);
     repeat (20) @(posedge clk);

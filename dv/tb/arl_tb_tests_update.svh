@@ -1041,18 +1041,22 @@ task automatic test_update_pool_empty();
   check(count_reports(u_cpu.records[delete_seq], ReportFree, 1) > 0,
         "the delete on the current page freed no block");
 
-  // Level 1 again: its recycle FIFO now starts with entries of the page that level 2 holds
+  // Level 1 again. The withdrawn page's entries went stale at its return, and the purge has
+  // removed them from its recycle FIFO since, so the add is granted the block just freed.
+  check(u_dut.u_spare_alloc.page_waiting_q[withdrawn] == '0, $sformatf(
+        "entries of withdrawn page %0d still wait in a recycle FIFO", withdrawn));
   answers_before = pool_answers_stale;
   update_done(OpAdd, pool_slot(leaves - 1), byte_route(0, 88, 8, 20'h00115), 1, 0,
-              "level 1 add over stale recycle entries", seq);
-  check(pool_answers_stale > answers_before, "the add met no stale recycle entry");
+              "level 1 add after the purge", seq);
+  check(pool_answers_stale == answers_before, $sformatf(
+        "the add met %0d stale recycle entries after the purge", pool_answers_stale - answers_before));
   foreach (u_cpu.records[seq].reports[r]) begin
     bit freed = 0;
     foreach (u_cpu.records[delete_seq].reports[f]) begin
       if (u_cpu.records[delete_seq].reports[f].block == u_cpu.records[seq].reports[r].block)
         freed = 1;
     end
-    check(freed, $sformatf("add over stale entries granted %s, which the last delete did not free",
+    check(freed, $sformatf("add after the purge granted %s, which the last delete did not free",
                            show_block(u_cpu.records[seq].reports[r])));
   end
   drain();
