@@ -39,8 +39,9 @@ one committed word.
   a recycle FIFO per level, page return to a shared pool, owner tags with the granting command's
   sequence number, tentative grants settled at the verdict, and frees held until every lookup that
   could reach them has left. SPARE_POOL_SIZE, written before the block is enabled, leaves the
-  top pages to software for subtrees of its own, and a page parked by its generation count is
-  reclaimed on demand.
+  top pages to software for subtrees of its own, and the recycle FIFO entries of a page that
+  goes back to the pool are purged in the background, so a command is answered stale at most
+  once.
 - Command ring over a 128-bit AXI4 manager: add, delete, bulk load, commit (hitless, one
   table-write slot, with a checked release list), fence, completion ring with block reports, and
   interrupt; AXI4-Lite registers. STATUS.quiet tells software when the block can be reset alone
@@ -220,7 +221,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of 58 rows, none waived | `make mutants`, fresh-clone `.ci/run` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived. On the tree with the purge the 7 `spare_alloc` rows, new rows m59 and m60 included, gave 6 killed and m34 proved equivalent | `make mutants`, fresh-clone `.ci/run`, and `dv/mutants/run.sh spare_alloc` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases; pinned to two cores only on an earlier tree, whose run stopped in the test phase (see the known issues) | `.ci/run`, 2026-12-21 |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
@@ -239,9 +240,9 @@ first cycle after them, a reset of the block alone once STATUS.quiet is set whil
 and a second manager on it keep running, AXI error responses on fetch, completion writes and
 commit lists with the resume rule, malformed commands and the skipping rule after failed bulk
 loads and commits, the pool size taken at the first enable, releases of pool blocks under
-rewritten software nodes, a page kept from the pool by its generation count, the clearing of
-uncorrectable words that hold no live data, scrub reads of the allocator RAMs during release
-bursts and stale drains, and the scrub rate of the held tables with every slot a scrub slot
+rewritten software nodes, a page returned to the pool in every round and never parked, the
+clearing of uncorrectable words that hold no live data, scrub reads of the allocator RAMs during
+release bursts and purges, and the scrub rate of the held tables with every slot a scrub slot
 (`scrub_rate`).
 
 ### Seed sweep
@@ -250,8 +251,8 @@ Every unit testbench and the random top-level tests were run once outside CI wit
 Each testbench was built once and every seed ran from that binary. The unit runs, on the tree
 before this round's file splits and spare memory change, went three at a time on a shared
 machine whose load average went from 17 up to 55 on its 8 cores. All 20 unit testbenches ran
-all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
-fixed, after which the unit passed seeds 1 to 20 again:
+all 20 seeds. Six of them failed with some seeds, five through testbench faults and one through
+the allocator's stale drain, all now fixed, after which each unit passed seeds 1 to 20 again:
 
 | unit | failing seeds | cause |
 |---|---|---|
@@ -260,17 +261,19 @@ fixed, after which the unit passed seeds 1 to 20 again:
 | `key_front_end` | 7, 9, 10, 11, 13, 14, 16 | the same reset start, and a damaged-entry phase in which no token pair read an uncorrectable entry |
 | `scrubber` | 3, 5, 10, 12, 13, 19 | reads in flight across two port runs, a dead word read again before its cleared word went back (which ports with `WaitForWriteBack`, the only ones given dead words, cannot do), and wraps of the last table cut short while busy units held older reads |
 | `update_walker` | 3, 5, 12, 14, 17 | fewer than five token-only ECC aborts of one kind, whose kind was drawn at random |
-| `spare_alloc` | 4 | 45 stale retries in a row against the setup's limit of 40, see the known issues |
+| `spare_alloc` | 4 | 45 stale retries in a row against the setup's limit of 40, because a stale answer drained only the stale heads in front of the next current entry (fixed in the RTL by the purge of returned pages, see `doc/update_rules.rst`) |
 
-`cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle that waits on host
-read latency end a run (seed 3 saw the six-entry list queue drain while all of it was requested).
-Every top-level test draws its lookups, host latency and resolver tables at random. The seven
-random update, lookup and statistics tests (`update_random_skewed`, `update_random_uniform`,
-`update_churn`, `lookup_skewed`, `lookup_uniform`, `stats_random_vrfs` and `update_pool_empty`)
-ran with seeds 1 to 20 on the final tree, from one plain build, eight at a time on an otherwise
-idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass over seeds 1
-to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a fault
-of the testbench's port checker, which looked at the first clock edge of a reset, where flops
+With the purge of returned pages in the RTL, `spare_alloc` ran seeds 1 to 20 again from one build,
+one seed at a time on the shared machine, and passed all 20, seed 4 included, with 13 to 24 stale
+answers in a run. `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle
+that waits on host read latency end a run (seed 3 saw the six-entry list queue drain while all of it
+was requested). Every top-level test draws its lookups, host latency and resolver tables at random.
+The seven random update, lookup and statistics tests (`update_random_skewed`,
+`update_random_uniform`, `update_churn`, `lookup_skewed`, `lookup_uniform`, `stats_random_vrfs` and
+`update_pool_empty`) ran with seeds 1 to 20 on the final tree, from one plain build, eight at a time
+on an otherwise idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass over
+seeds 1 to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a
+fault of the testbench's port checker, which looked at the first clock edge of a reset, where flops
 still hold their random start values. Its reset check now starts at the second edge, as the
 checkers' do. The other top-level tests ran with seed 1 only.
 
@@ -450,9 +453,9 @@ step 21.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
-allocator checker also models every recycle FIFO and checks its count, head and waiting pages and
-that no FIFO takes a block twice. The proof's other invariants about the lists and state words
-are not in the checker.
+allocator checker also models every recycle FIFO and checks its count, head and waiting pages, that
+no FIFO takes a block twice and that a FIFO holds a stale entry exactly while its purge runs. The
+proof's other invariants about the lists and state words are not in the checker.
 
 ### Mutants
 
@@ -601,15 +604,16 @@ weakness found by a probe, a review or by reasoning.
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
   too early would not show in the top-level tests. `grace.sby` does catch a copy of the walker
   whose grace ends 13 cycles early.
-- `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
-  takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
-  granted. The default run, in `make test`, returns the page to the pool five times and does not
-  park it. The spare allocator unit test parks a page in every run.
+- `update_parked_page` no longer parks its page, whatever `+PARK_LOOPS` says, because the purge
+  at each return removes the page's entries and restarts its return count. The test now checks
+  that after every round, and that the level 3 add gets the page with no stale answer. Only its
+  default of four rounds ran on this tree, and the run with `+PARK_LOOPS=254` was not repeated.
 - In `update_measure_retries` only one stale-entry retry falls in the measured window, because
   a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
   ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
-  have left grace. If every add retried once, a delete and add pair would cost 10 slots per
-  1,066 cycles, which is exactly 528 M/s with no margin.
+  have left grace. The purge keeps an add to one stale retry at most, and if every add retried
+  once, a delete and add pair would cost 10 slots per 1,066 cycles, which is exactly 528 M/s
+  with no margin.
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
@@ -635,16 +639,33 @@ weakness found by a probe, a review or by reasoning.
   minutes Verilator was still in its own pass (10.5 minutes of CPU, 1.5 GB), where the build with
   the pragma needs 56 s of CPU and 524 MB before its C++ compile, so no test ran on it and the
   comparison is still open.
-- The spare allocator unit test fails with seed 4: its setup could not own 18 level 1 blocks in
-  the 40 passes it allows, and two scrub checks that need those blocks fail after it. Seeds 1 to 3
-  and 5 to 20 pass. A copy of the test that allows 400 passes and prints every answer that is not
-  a grant passes with seed 4: its first 45 passes were each answered stale once, and the 46th
-  owned the blocks. The drain rule explains it: a stale answer drains only the stale heads in front
-  of the next current entry, so a recycle FIFO in which stale and current entries alternate in many
-  runs costs one retried pass per run (the FIFO's contents were not dumped to confirm it). The
-  retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
-  the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
-  passes, and the test's limit of 40 passes was left as it is.
+- The spare allocator unit test reaches a parked page only by loading page 0's return count with
+  254 through a write into the allocator, because with the purge at every return none of its
+  stimulus keeps entries of a page waiting through 254 returns. We know of no command sequence
+  that parks a page and have not shown that none exists, so the 255-return guard and the stale
+  answer for a pool of parked pages stay, and only that shortcut exercises them.
+- The bound of one stale answer per command needs every release to fall outside the command,
+  because a release between a dropped pass and its retry can return a page and start a purge. The
+  command processor runs a commit's releases only between commands, but
+  `arl_alloc_neighbour_checker` asserts only that no release falls inside a pass. The allocator's
+  checker asserts the bound itself against the sequence number of the retried command. An entry
+  that reads back uncorrectable costs one more stale answer.
+- The purge was added after the last measurements of coverage, timing and formal. On the tree
+  with it, the spare_alloc unit test passed seeds 1 to 20, and 30 top-level tests passed with
+  seed 1: `update_parked_page`, `update_pool_empty`, `scrub_alloc_burst`, `update_churn`,
+  `update_random_skewed`, `update_random_uniform`, `update_measure_retries`, `scrub_alloc_stats`,
+  `update_stale_release`, `update_block_reuse`, `update_release_regrant`, `update_free_grace`,
+  `commit_fail_release`, `update_software_parent_release`, `update_software_spare_page`,
+  `pool_size_before_enable`, `scrub_dead_words`, `ecc_uncorrectable`, `update_pair_forward`,
+  `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
+  `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
+  `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
+  the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
+  adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
+  the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
+  Timing are from the tree before it. `alloc.sby` was not run either, and its harness still names
+  the reclaim registers, which the purge replaced, so `make formal` cannot build that proof until
+  the harness follows the RTL.
 - The seed sweep covered every unit testbench and the seven random top-level tests. The other
   top-level tests ran with seed 1 only, although every one of them draws its lookups, host
   latency and resolver tables at random.
