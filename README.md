@@ -265,7 +265,8 @@ the allocator's stale drain, all now fixed, after which each unit passed seeds 1
 
 With the purge of returned pages in the RTL, `spare_alloc` ran seeds 1 to 20 again from one build,
 one seed at a time on the shared machine, and passed all 20, seed 4 included, with 13 to 24 stale
-answers in a run. `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle
+answers in a run. The purge cases added to it afterwards (test plan rows 27 and 28) ran with seeds
+1 to 9 and passed. `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle
 that waits on host read latency end a run (seed 3 saw the six-entry list queue drain while all of it
 was requested). Every top-level test draws its lookups, host latency and resolver tables at random.
 The seven random update, lookup and statistics tests (`update_random_skewed`,
@@ -614,6 +615,11 @@ weakness found by a probe, a review or by reasoning.
   have left grace. The purge keeps an add to one stale retry at most, and if every add retried
   once, a delete and add pair would cost 10 slots per 1,066 cycles, which is exactly 528 M/s
   with no margin.
+- A command that meets a stale head while a long purge runs waits for the whole purge before its
+  retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
+  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
+  gives the longest wait, a later return can extend the purge, and no test measures the update
+  rate when commands meet such purges (design review row 28).
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
