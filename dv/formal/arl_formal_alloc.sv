@@ -1073,7 +1073,7 @@ module arl_formal_alloc
         && current_valid_q == '0 && !pass_open_q && pass_requests_q == '0
         && pass_frees_q == '0 && grace_groups_q == '0 && request_flight_q == '0
         && !release_d1_q.valid && !release_d2_q.valid && !retry_wait_q
-        && !u_alloc.reclaim_q && u_alloc.draining_q == '0
+        && u_alloc.purge_q == '0 && u_alloc.draining_q == '0
         && u_alloc.page_waiting_q == '0 && u_alloc.page_returns_q == '0
         && grant_listed == '0 && free_listed == '0 && grace_listed == '0 && !free_pending
         && !blocks_fifo_push.valid && !u_alloc.u_blocks.lookup_pending_q

@@ -669,9 +669,10 @@ weakness found by a probe, a review or by reasoning.
   the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
   adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
   the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
-  Timing are from the tree before it. `alloc.sby` was not run either, and its harness still names
-  the reclaim registers, which the purge replaced, so `make formal` cannot build that proof until
-  the harness follows the RTL.
+  Timing are from the tree before it. The harness of `alloc.sby` named the reclaim register,
+  which the purge replaced, in its check that nothing runs before init, and now names the purge
+  there. With that, `alloc_prove` passed by k-induction (479 s) and `alloc_cover` passed on this
+  tree, each run on its own with `sby`. The other proofs of `make formal` were not run on it.
 - The seed sweep covered every unit testbench and the seven random top-level tests. The other
   top-level tests ran with seed 1 only, although every one of them draws its lookups, host
   latency and resolver tables at random.
