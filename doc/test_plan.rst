@@ -182,8 +182,10 @@ Row 5
 Rows 6 and e
    ``update_pool_empty`` fills the pool with level 1 blocks, runs an add at once
    after a delete with the pool empty, withdraws two pages and then takes a
-   level 2 block from the pool. Level 1 pages go back to the pool, level 2
-   takes one, and an add at level 1 then meets the stale recycle entries.
+   level 2 block from the pool. Level 1 pages go back to the pool and level 2
+   takes one. The purge must have removed the withdrawn page's stale entries
+   from the level 1 FIFO by then, and an add at level 1 must be granted the
+   block just freed without a stale answer.
 
 Rows 7, 17 and d
    The vrf_stats unit test compares every snapshot with a model of both
@@ -308,8 +310,10 @@ Row 18
    proof does not reach a parked page. ``update_parked_page`` returns a level
    2 page to the pool with a current entry of the next level 2 page ahead of
    its 128 FIFO entries, then once per round through level 1, with lookups
-   running, and a level 3 add with every other page owned must complete done
-   with a block of that page.
+   running. After every return the purge must leave no entry of the page and
+   restart its return count, so the page is never parked, and a level 3 add
+   with every other page owned must complete done with a block of that page
+   and no stale answer.
 
 Row 19
    The regs unit test writes SPARE_POOL_SIZE during init and after init_done
@@ -410,3 +414,34 @@ Row 27
    stale again after its retry, that a FIFO holds a stale entry exactly while
    its purge runs and that a purge pops its head whenever it may, and block
    conservation as everywhere else.
+
+   Four more rounds check the end rule of the purge in level 1. Page A gives
+   back all but its last block first, so that its entries hold the head. The
+   blocks of pages C, B and D then follow interleaved with those of level 2
+   page E, which is alone in its FIFO, and D keeps one block. The last blocks
+   of C, B, A and E come last, 0 to 3 cycles apart, so that B and A return
+   while C's purge runs. With a gap, A's return can meet the move of one of
+   its own entries, and only that move's number covers the moved entry. In
+   the round without a gap, the ring word of A's newest entry, where the purge
+   must end, is made uncorrectable before the purge reaches it, and the
+   allocator must report it once and still end the purge.
+   After each round the level 1 FIFO must hold D's entries only, the level 2
+   FIFO must be empty, and the return counts must match the model. The test
+   fails unless some purge end was moved out, some was kept, and some return
+   took its end from a move in the same cycle. A fifth round gives back all of
+   a page C but its last block, then one block of page D and then C's last
+   block, so the purge moves D's entry while the FIFO holds two entries, and
+   only D's entry may be left.
+
+Row 28
+   The spare_alloc unit test gives back all 8,192 level 1 blocks in one burst,
+   the current page first, then the other pages from the top down, and the
+   two lowest pages last. The purge must move a head while the FIFO holds
+   8,192 entries. While the purge runs, level 2 takes the lowest page, moves
+   on to the next one and gives the lowest page back. That page then returns
+   a second time with stale entries waiting in the level 1 FIFO and current
+   ones in the level 2 FIFO. Its return count must be 2 with both waiting
+   flags set and both purges running, and once the purges have ended its
+   count and flags must be zero. A level 1 command then meets a stale head
+   and must be granted after exactly one stale answer. The test prints how
+   long the retry waited (6,679 cycles with seed 1) and checks no limit.
