@@ -135,6 +135,10 @@ new one is required as soon as it is written.
    * - ``plan_stale_fifo_retry``
      - spare allocator
      - a recycle FIFO head turns out stale and the request is answered retry
+   * - ``plan_purge_move``
+     - spare allocator
+     - the purge of a returned page moves a current recycle FIFO head to the
+       tail
    * - ``plan_scrub_write_back``
      - scrubber port
      - a corrected word is written back
@@ -178,8 +182,10 @@ Row 5
 Rows 6 and e
    ``update_pool_empty`` fills the pool with level 1 blocks, runs an add at once
    after a delete with the pool empty, withdraws two pages and then takes a
-   level 2 block from the pool. Level 1 pages go back to the pool, level 2
-   takes one, and an add at level 1 then meets the stale recycle entries.
+   level 2 block from the pool. Level 1 pages go back to the pool and level 2
+   takes one. The purge must have removed the withdrawn page's stale entries
+   from the level 1 FIFO by then, and an add at level 1 must be granted the
+   block just freed without a stale answer.
 
 Rows 7, 17 and d
    The vrf_stats unit test compares every snapshot with a model of both
@@ -292,20 +298,22 @@ Row 16
    nothing stays parked.
 
 Row 18
-   The spare_alloc unit test parks page 0 of a three-page pool by 255 returns
-   through level 2, while level 1 FIFO entries of the page wait behind a
-   current entry and the other two pages are owned. A level 3 request must be
-   answered stale once for each of the two FIFOs that hold page 0, the FIFO
-   contents and waiting flags must match the model after each reclaim, and the
-   retry must take page 0. The checker asserts that no request is answered
-   empty while a page is parked and that a reclaim ends. The allocator's
-   bounded proof does not reach a parked page. ``update_parked_page`` returns a
-   level 2 page to the pool with a current entry of the next level 2 page ahead
-   of its 128 FIFO entries, then once per round through level 1, with lookups
-   running. With ``+PARK_LOOPS=254 +PARK_TRAFFIC=10`` the page is parked, and a
-   level 3 add with every other page owned must complete done with a block of
-   it after one stale answer per FIFO. That run is 8.7 million cycles, so the
-   default of four rounds checks the same add with the page still in the pool.
+   The spare_alloc unit test returns page 0 of a three-page pool with its 128
+   level 1 FIFO entries behind a current entry, and the purge must leave only
+   the current entry and restart the page's return count. Level 2 then holds
+   page 0 with entries of it waiting, the test loads page 0's return count
+   with 254 in the allocator and the model, and the next return parks the
+   page. A level 3 request with every other page owned must be answered stale,
+   and its retry (same command) must take page 0 once the purge has ended. The
+   checker asserts that no request is answered empty while a page is parked
+   and that a parked page's entries are under purge. The allocator's bounded
+   proof does not reach a parked page. ``update_parked_page`` returns a level
+   2 page to the pool with a current entry of the next level 2 page ahead of
+   its 128 FIFO entries, then once per round through level 1, with lookups
+   running. After every return the purge must leave no entry of the page and
+   restart its return count, so the page is never parked, and a level 3 add
+   with every other page owned must complete done with a block of that page
+   and no stale answer.
 
 Row 19
    The regs unit test writes SPARE_POOL_SIZE during init and after init_done
@@ -360,10 +368,10 @@ Row 22
    unit test checks the cleared write-back against its model.
 
 Row 23
-   The spare_alloc unit test sends 3,000 releases back to back and then drains
-   about 7,800 stale entries with a release in every cycle, while the scrub
-   walk covers the state RAM and level 1's ring, and checks that every word is
-   read exactly once. The scrubber unit test runs the scrubber and the hold
+   The spare_alloc unit test sends 3,000 releases back to back and then has a
+   purge drop about 7,700 stale level 1 entries, with a release in every cycle,
+   while the scrub walk covers the state RAM and level 1's ring, and checks
+   that every word is read exactly once. The scrubber unit test runs the scrubber and the hold
    behind a 48-cycle slot chain through three passes of the held tables, with
    units that are always ready, ready in 30 % and in 5 % of the cycles with
    busy bursts, and seeks among the held tables. It checks every target, every
@@ -410,3 +418,47 @@ Row 28
    RID report must follow, client 0 must get the first three beats, and quiet
    must stay clear for the 300 cycles that follow, as the quiet model of row 21
    checks in every cycle.
+
+Row 31
+   The spare_alloc unit test builds the worst order in each level: all of page
+   A and all but one block of pages B and C are released alternately, so that
+   stale and current entries alternate once A goes back to the pool. C's last
+   block is freed by a settled pass whose grace end comes only after the next
+   pass, so C goes back to the pool between the stale answer and the retry,
+   with any blocks of C that the cancel gave back. A pass of six requests follows A's return
+   at once, and the command must be answered stale exactly once and then be
+   granted all six blocks. The checker asserts that no command is answered
+   stale again after its retry, that a FIFO holds a stale entry exactly while
+   its purge runs and that a purge pops its head whenever it may, and block
+   conservation as everywhere else.
+
+   Four more rounds check the end rule of the purge in level 1. Page A gives
+   back all but its last block first, so that its entries hold the head. The
+   blocks of pages C, B and D then follow interleaved with those of level 2
+   page E, which is alone in its FIFO, and D keeps one block. The last blocks
+   of C, B, A and E come last, 0 to 3 cycles apart, so that B and A return
+   while C's purge runs. With a gap, A's return can meet the move of one of
+   its own entries, and only that move's number covers the moved entry. In
+   the round without a gap, the ring word of A's newest entry, where the purge
+   must end, is made uncorrectable before the purge reaches it, and the
+   allocator must report it once and still end the purge.
+   After each round the level 1 FIFO must hold D's entries only, the level 2
+   FIFO must be empty, and the return counts must match the model. The test
+   fails unless some purge end was moved out, some was kept, and some return
+   took its end from a move in the same cycle. A fifth round gives back all of
+   a page C but its last block, then one block of page D and then C's last
+   block, so the purge moves D's entry while the FIFO holds two entries, and
+   only D's entry may be left.
+
+Row 32
+   The spare_alloc unit test gives back all 8,192 level 1 blocks in one burst,
+   the current page first, then the other pages from the top down, and the
+   two lowest pages last. The purge must move a head while the FIFO holds
+   8,192 entries. While the purge runs, level 2 takes the lowest page, moves
+   on to the next one and gives the lowest page back. That page then returns
+   a second time with stale entries waiting in the level 1 FIFO and current
+   ones in the level 2 FIFO. Its return count must be 2 with both waiting
+   flags set and both purges running, and once the purges have ended its
+   count and flags must be zero. A level 1 command then meets a stale head
+   and must be granted after exactly one stale answer. The test prints how
+   long the retry waited (6,679 cycles with seed 1) and checks no limit.

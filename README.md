@@ -39,8 +39,9 @@ one committed word.
   a recycle FIFO per level, page return to a shared pool, owner tags with the granting command's
   sequence number, tentative grants settled at the verdict, and frees held until every lookup that
   could reach them has left. SPARE_POOL_SIZE, written before the block is enabled, leaves the
-  top pages to software for subtrees of its own, and a page parked by its generation count is
-  reclaimed on demand.
+  top pages to software for subtrees of its own, and the recycle FIFO entries of a page that
+  goes back to the pool are purged in the background, so a command is answered stale at most
+  once.
 - Command ring over a 128-bit AXI4 manager: add, delete, bulk load, commit (hitless, one
   table-write slot, with a checked release list), fence, completion ring with block reports, and
   interrupt; AXI4-Lite registers. STATUS.quiet tells software when the block can be reset alone
@@ -219,8 +220,8 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five tasks) and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent; on the tree with the purge the 7 `spare_alloc` rows, new rows m62 and m63 included, gave 6 killed and m34 proved equivalent | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager`, `dv/mutants/run.sh spare_alloc` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases (tree before the stale purge, the walker wait and the unknown RID check). Pinned to two cores (`taskset -c 0,1`) on commit 71c796e of that tree, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases and 68.9 minutes of wall time with the package installs | `.ci/run`, 2026-12-21, 8-core machine |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
@@ -239,9 +240,9 @@ first cycle after them, a reset of the block alone once STATUS.quiet is set whil
 and a second manager on it keep running, AXI error responses on fetch, completion writes and
 commit lists with the resume rule, malformed commands and the skipping rule after failed bulk
 loads and commits, the pool size taken at the first enable, releases of pool blocks under
-rewritten software nodes, a page kept from the pool by its generation count, the clearing of
-uncorrectable words that hold no live data, scrub reads of the allocator RAMs during release
-bursts and stale drains, and the scrub rate of the held tables with every slot a scrub slot
+rewritten software nodes, a page returned to the pool in every round and never parked, the
+clearing of uncorrectable words that hold no live data, scrub reads of the allocator RAMs during
+release bursts and purges, and the scrub rate of the held tables with every slot a scrub slot
 (`scrub_rate`).
 
 ### Seed sweep
@@ -250,8 +251,8 @@ Every unit testbench and the random top-level tests were run once outside CI wit
 Each testbench was built once and every seed ran from that binary. The unit runs, on the tree
 before this round's file splits and spare memory change, went three at a time on a shared
 machine whose load average went from 17 up to 55 on its 8 cores. All 20 unit testbenches ran
-all 20 seeds. Six of them failed with some seeds, five through testbench faults that are now
-fixed, after which the unit passed seeds 1 to 20 again:
+all 20 seeds. Six of them failed with some seeds, five through testbench faults and one through
+the allocator's stale drain, all now fixed, after which each unit passed seeds 1 to 20 again:
 
 | unit | failing seeds | cause |
 |---|---|---|
@@ -260,17 +261,20 @@ fixed, after which the unit passed seeds 1 to 20 again:
 | `key_front_end` | 7, 9, 10, 11, 13, 14, 16 | the same reset start, and a damaged-entry phase in which no token pair read an uncorrectable entry |
 | `scrubber` | 3, 5, 10, 12, 13, 19 | reads in flight across two port runs, a dead word read again before its cleared word went back (which ports with `WaitForWriteBack`, the only ones given dead words, cannot do), and wraps of the last table cut short while busy units held older reads |
 | `update_walker` | 3, 5, 12, 14, 17 | fewer than five token-only ECC aborts of one kind, whose kind was drawn at random |
-| `spare_alloc` | 4 | 45 stale retries in a row against the setup's limit of 40, see the known issues |
+| `spare_alloc` | 4 | 45 stale retries in a row against the setup's limit of 40, because a stale answer drained only the stale heads in front of the next current entry (fixed in the RTL by the purge of returned pages, see `doc/update_rules.rst`) |
 
-`cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle that waits on host
-read latency end a run (seed 3 saw the six-entry list queue drain while all of it was requested).
-Every top-level test draws its lookups, host latency and resolver tables at random. The seven
-random update, lookup and statistics tests (`update_random_skewed`, `update_random_uniform`,
-`update_churn`, `lookup_skewed`, `lookup_uniform`, `stats_random_vrfs` and `update_pool_empty`)
-ran with seeds 1 to 20 on the final tree, from one plain build, eight at a time on an otherwise
-idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass over seeds 1
-to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a fault
-of the testbench's port checker, which looked at the first clock edge of a reset, where flops
+With the purge of returned pages in the RTL, `spare_alloc` ran seeds 1 to 20 again from one build,
+one seed at a time on the shared machine, and passed all 20, seed 4 included, with 13 to 24 stale
+answers in a run. The purge cases added to it afterwards (test plan rows 27 and 28) ran with seeds
+1 to 9 and passed. `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle
+that waits on host read latency end a run (seed 3 saw the six-entry list queue drain while all of it
+was requested). Every top-level test draws its lookups, host latency and resolver tables at random.
+The seven random update, lookup and statistics tests (`update_random_skewed`,
+`update_random_uniform`, `update_churn`, `lookup_skewed`, `lookup_uniform`, `stats_random_vrfs` and
+`update_pool_empty`) ran with seeds 1 to 20 on the final tree, from one plain build, eight at a time
+on an otherwise idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass over
+seeds 1 to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a
+fault of the testbench's port checker, which looked at the first clock edge of a reset, where flops
 still hold their random start values. Its reset check now starts at the second edge, as the
 checkers' do. The other top-level tests ran with seed 1 only.
 
@@ -408,10 +412,12 @@ a cycle later, with a forward for a read of the same block.
 ### Formal
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
-mode, depth, result and run time. It fails on any proof that fails, stays undecided or does not
-run. In a fresh-clone run of `.ci/run` on an idle 8-core machine it took 604 s, all of it the
-allocator's induction (`alloc_prove`, 604 s), while the other 16 tasks ran beside it in at most
-157 s each. The proofs read the RTL with
+mode, depth, result, wall time and CPU time (sby and its solvers). `make formal FORMAL=alloc*`
+runs only the proofs whose name matches the pattern. It fails on any proof that fails, stays
+undecided or does not run. In a fresh-clone run of `.ci/run` on an idle 8-core machine, before
+the allocator's induction was split into parts, it took 604 s, all of it the allocator's
+induction (`alloc_prove`, 604 s), while the other 16 tasks ran beside it in at most 157 s each.
+The proofs read the RTL with
 `ARL_FORMAL_SIZE` defined, which shrinks the spare pool to four pages of two blocks, the page
 generation to 2 bits and the command sequence number to 4 bits, and builds the behavioral array
 of `arl_sram_1r1w` from flops so that a harness can name each word. It changes nothing else.
@@ -423,7 +429,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace | k-induction, depth 2 |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 2, in five parts |
 | `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts no pass after a cancel (a retry or the next command's) until `alloc_walker_retry_ready` has been high in a later cycle, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
@@ -445,14 +451,72 @@ invariants read the ring words, the refill read and the head buffer as one queue
 no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
 one to a page that level does not hold, and that each page's waiting flag and newest entry number
 match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
-Its cover task shows a release accepted at step 17 and a block leaving grace for its FIFO at
-step 21.
+For the purges, a FIFO holds a stale entry exactly while its purge runs, and the purge's last
+entry is still in the FIFO, is stale and has no stale entry behind it. A page's return count is
+zero whenever none of its waiting flags is set.
+
+The retry bound follows `stale_once_a` of the allocator checker. Once a pass with a stale answer
+is cancelled, no request with the same command sequence number is answered stale again, until a
+settle, a request of another command or a release. The harness's command processor may start a
+commit between two passes, so a release ends the bound as well. In the design the executor holds
+a command until the walker's status comes back. The retry needs no new assumption, because the
+harness already holds the walker back after every cancel until `alloc_walker_retry_ready`. An
+invariant says that from then until the pass ends no block is in grace or on its way to a FIFO,
+no page is due back in the pool and no drain or purge runs.
+
+The harness leaves `regs_pool_size` free until the allocator sees its first request, free, pass
+end or release, and holds it from then on. That is the form in which `arl_alloc_neighbour_checker`
+asserts it in the top-level tests (`pool_size_fixed`). `arl_regs` holds the size from the first
+cycle with init done and the block enabled, before any command can reach the allocator. Owner tags
+are free over every field, because the allocator only compares them.
+
+The induction runs as five tasks, `prove_blocks`, `prove_fifos`, `prove_lists`, `prove_words` and
+`prove_retry`, which `make formal` runs side by side like any other tasks. Every assertion of the
+harness carries a `proof_part` attribute. Each task proves the assertions of its own part and
+assumes those of the other parts one cycle late (`chformal -delay 1` and `-assert2assume` in
+`alloc.sby`). This is sound because in the first cycle in which any assertion fails, all of them
+held in every earlier cycle, so the delayed assumptions hold up to that cycle and the task that
+owns the failing assertion must find it. Each induction step still sees every assertion in all
+steps but the last, as the single proof did. The script stops when an assertion has no known part,
+so none can be left out.
+
+The cover task, at depth 32, shows a release accepted at step 17, a block leaving grace for its
+FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 24 and a retried
+command granted a block after its stale answer at step 29.
+
+The allocator's proof times were measured on one core with `/usr/bin/time -v` (before the split,
+around `sby`, and after it, around `make formal FORMAL=<task> FORMAL_JOBS=1`, which also prints
+the CPU time), pinned with `taskset`, on the shared build machine (load average about 20 on 8
+cores, so the wall times depend on the load):
+
+| task | before: wall time | before: CPU time | after: wall time | after: CPU time |
+|---|---|---|---|---|
+| `alloc_prove` (one task before the split) | 585 s | 386 s | | |
+| `alloc_prove_blocks` | | | 228 s | 184 s |
+| `alloc_prove_fifos` | | | 296 s | 200 s |
+| `alloc_prove_lists` | | | 171 s | 85 s |
+| `alloc_prove_words` | | | 46 s | 45 s |
+| `alloc_prove_retry` | | | 55 s | 37 s |
+| `alloc_cover` | 98 s | 81 s | 240 s | 167 s |
+
+The before column is the tree without the purge, with the pool size held from reset and four
+parents in owner tags. With the pool size and the owner tags freed, still without the purge, the
+single task had used 14 minutes of CPU without finishing when it was stopped, while the four parts
+took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge, the
+five parts take 551 s of CPU together and at most 200 s each. With two cores, `make formal`
+runs two of them side by side with the other proofs. The whole `make formal`, pinned to six cores
+of the shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 760 s of
+wall time and 771 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 697 s of that CPU time
+(189 s for the blocks, 178 s for the FIFOs, 80 s for the lists, 50 s for the words, 38 s for the
+retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each. At depth 1 the lists, words and FIFO parts
+close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
-allocator checker also models every recycle FIFO and checks its count, head and waiting pages and
-that no FIFO takes a block twice. The proof's other invariants about the lists and state words
-are not in the checker.
+allocator checker also models every recycle FIFO and checks its count, head and waiting pages,
+that no FIFO takes a block twice and that a FIFO holds a stale entry exactly while its purge runs.
+The proof's other invariants about the lists, the state words, the purge's last entry and the
+state during a retry are not in the checker.
 
 ### Mutants
 
@@ -555,7 +619,10 @@ weakness found by a probe, a review or by reasoning.
   top-level build (about 5 minutes), the 58 top-level tests on the coverage build and the 20 unit
   builds with an empty compiler cache. The two-core run was made with the other six cores of the
   machine busy with other builds, so its figures may be high. The allocator's induction alone
-  takes 493 s of one core in `make formal` on two cores.
+  took 493 s of one core in `make formal` on two cores, as one task. Split into parts and
+  extended to the purge, the allocator's tasks take 697 s of CPU in all and at most 189 s each,
+  and the whole `make formal` took 771 s of CPU (see Formal), which was not measured in a
+  two-core run.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
@@ -569,10 +636,10 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) took 2,026 s of wall
-  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores), above the
-  aim of about five minutes per proof on one core, and its cover task 800 s of wall time. Depth 1
-  does not close the induction. The harness assumes four timing rules of the walker that the
+- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 551 s of CPU
+  over its five parts, at most 200 s each (see Formal). As one task it had taken 2,026 s of wall
+  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). At depth 1
+  `prove_blocks` does not close. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
   cover of a parked page was not reached within 26 steps.
@@ -587,13 +654,11 @@ weakness found by a probe, a review or by reasoning.
   the third requester, has no such proof, so one request per cycle over the three ports, at most
   six requests and six frees per pass and no request in flight at a pass end are asserted only
   for its port. Also asserted only are a free once per pass and only of an owned or software block
-  (this depends on the trie contents), nothing before `init_done`, and the terms that name
+  (this depends on the trie contents), nothing before `init_done`, the pool size held from the
+  allocator's first request, free, pass end or release, and the terms that name
   allocator registers (settle copy pending, grace bank busy, grace unsettled), because no proof
   shows that the allocator finishes its settle copy and drains a grace bank within the walker's
-  distances. Two assumptions of the harness have no matching assertion and are open holes: it
-  holds `regs_pool_size` fixed from reset, while the design holds it only from the first enable
-  after init (asserted once the allocator has seen a request, free or release), and it names only
-  four parents in owner tags.
+  distances.
 - No top-level test starts a pass while the allocator's ready is still low after a cancel. Built
   with the walker from before the wait after failed passes, `update_random_skewed`, `bad_command`,
   `add_fail_fetch_error`, `update_ecc_abort_action`, `commit_fail_release`, `update_pool_empty`,
@@ -609,15 +674,21 @@ weakness found by a probe, a review or by reasoning.
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
   too early would not show in the top-level tests. `grace.sby` does catch a copy of the walker
   whose grace ends 13 cycles early.
-- `update_parked_page` reaches a parked page only with `+PARK_LOOPS=254 +PARK_TRAFFIC=10`, which
-  takes 1,422 s for 8.7 M cycles and passes with two stale answers before the level 3 add is
-  granted. The default run, in `make test`, returns the page to the pool five times and does not
-  park it. The spare allocator unit test parks a page in every run.
+- `update_parked_page` no longer parks its page, whatever `+PARK_LOOPS` says, because the purge
+  at each return removes the page's entries and restarts its return count. The test now checks
+  that after every round, and that the level 3 add gets the page with no stale answer. Only its
+  default of four rounds ran on this tree, and the run with `+PARK_LOOPS=254` was not repeated.
 - In `update_measure_retries` only one stale-entry retry falls in the measured window, because
   a page returns to the pool once. A retry on blocks in grace cannot be reached from the command
   ring, since an add starts about 66 cycles after the delete's last slot, when the freed blocks
-  have left grace. If every add retried once, a delete and add pair would cost 10 slots per
-  1,066 cycles, which is exactly 528 M/s with no margin.
+  have left grace. The purge keeps an add to one stale retry at most, and if every add retried
+  once, a delete and add pair would cost 10 slots per 1,066 cycles, which is exactly 528 M/s
+  with no margin.
+- A command that meets a stale head while a long purge runs waits for the whole purge before its
+  retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
+  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
+  gives the longest wait, a later return can extend the purge, and no test measures the update
+  rate when commands meet such purges (design review row 32).
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
@@ -643,16 +714,34 @@ weakness found by a probe, a review or by reasoning.
   minutes Verilator was still in its own pass (10.5 minutes of CPU, 1.5 GB), where the build with
   the pragma needs 56 s of CPU and 524 MB before its C++ compile, so no test ran on it and the
   comparison is still open.
-- The spare allocator unit test fails with seed 4: its setup could not own 18 level 1 blocks in
-  the 40 passes it allows, and two scrub checks that need those blocks fail after it. Seeds 1 to 3
-  and 5 to 20 pass. A copy of the test that allows 400 passes and prints every answer that is not
-  a grant passes with seed 4: its first 45 passes were each answered stale once, and the 46th
-  owned the blocks. The drain rule explains it: a stale answer drains only the stale heads in front
-  of the next current entry, so a recycle FIFO in which stale and current entries alternate in many
-  runs costs one retried pass per run (the FIFO's contents were not dumped to confirm it). The
-  retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
-  the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
-  passes, and the test's limit of 40 passes was left as it is.
+- The spare allocator unit test reaches a parked page only by loading page 0's return count with
+  254 through a write into the allocator, because with the purge at every return none of its
+  stimulus keeps entries of a page waiting through 254 returns. We know of no command sequence
+  that parks a page and have not shown that none exists, so the 255-return guard and the stale
+  answer for a pool of parked pages stay, and only that shortcut exercises them.
+- The bound of one stale answer per command needs every release to fall outside the command,
+  because a release between a dropped pass and its retry can return a page and start a purge. The
+  command processor runs a commit's releases only between commands, but
+  `arl_alloc_neighbour_checker` asserts only that no release falls inside a pass. The allocator's
+  checker asserts the bound itself against the sequence number of the retried command. An entry
+  that reads back uncorrectable costs one more stale answer.
+- The purge was added after the last measurements of coverage, timing and formal. On the tree
+  with it, the spare_alloc unit test passed seeds 1 to 20, and 30 top-level tests passed with
+  seed 1: `update_parked_page`, `update_pool_empty`, `scrub_alloc_burst`, `update_churn`,
+  `update_random_skewed`, `update_random_uniform`, `update_measure_retries`, `scrub_alloc_stats`,
+  `update_stale_release`, `update_block_reuse`, `update_release_regrant`, `update_free_grace`,
+  `commit_fail_release`, `update_software_parent_release`, `update_software_spare_page`,
+  `pool_size_before_enable`, `scrub_dead_words`, `ecc_uncorrectable`, `update_pair_forward`,
+  `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
+  `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
+  `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
+  the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
+  adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
+  the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
+  Timing are from the tree before it. The harness of `alloc.sby` named the reclaim register,
+  which the purge replaced, in its check that nothing runs before init, and now names the purge
+  there. With that, `alloc_prove` passed by k-induction (479 s) and `alloc_cover` passed on this
+  tree, each run on its own with `sby`. The other proofs of `make formal` were not run on it.
 - The seed sweep covered every unit testbench and the seven random top-level tests. The other
   top-level tests ran with seed 1 only, although every one of them draws its lookups, host
   latency and resolver tables at random.
