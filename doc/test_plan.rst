@@ -393,3 +393,62 @@ Row 26
    table of a walk looks up to 64 slots short. A whole run has 0.01, which
    covers the 130 cycles of the pass count. ``req_valid`` must stay low
    throughout.
+
+Update rate with page returns
+-----------------------------
+
+``update_measure_returns`` measures the lookup rate while spare pages keep
+going back to the pool and the adds behind them meet stale recycle entries.
+The pool has P + 2 pages (P = 16 by default, ``+RETURN_PAGES`` from 2 to 32).
+Before the window, adds and deletes of IPv4 and IPv6 /7 routes, each holding
+two level 1 blocks, leave level 1 in this state:
+
+* pages 0 to P - 1 each hold one route, and their other 126 blocks wait in
+  the level 1 recycle FIFO in page order;
+* two entries of page P (the keeper page) follow each page's run;
+* page P + 1 is level 1's current page and holds the first node of an IPv6
+  chain.
+
+The window has one update every 533 cycles, with a lookup offered in every
+cycle and a consumer that never stalls. The delete of page i's last route
+returns page i to the pool, and the add of a keeper route behind it finds page
+i's run stale at the FIFO head, drains it and runs again on the two keeper
+entries. After the first and the second return, chain adds need a block at
+spare level 2 and then at level 3, and those levels take pages 0 and 1 while
+the pages' stale entries still wait in the level 1 FIFO. With P = 16 that is
+34 updates in 18,122 cycles and 16 pool returns, and by the rules each keeper
+add runs exactly two passes.
+
+The interface has no register that counts retries or stale answers, so the
+test counts them at the allocator's ports, which the testbench already probes
+on the hierarchy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Counted as
+   * - pool returns and takes
+     - ``alloc_mem_owner_write`` without an owner, and with one
+   * - stale answers
+     - ``alloc_walk_response`` answered stale on any of the three ports, so
+       one pass can count two
+   * - retried passes
+     - ``walker_alloc_cancel`` pulses. Every command must complete done, so
+       each cancel was followed by another pass.
+   * - slots taken from lookups
+     - cycles with ``req_ready`` low. Each update takes four slots and each
+       retried pass two more, and the test checks that the two counts agree.
+
+Results are counted at the result port from 61 cycles after the first update
+for 533 cycles per update. The test fails when the figure is below 528 M/s at
+533 MHz (0.99062 results per cycle), when no page returns or no stale answer or
+retried pass falls in the window, or when the latency is not 61 cycles. It also
+checks every lookup against the reference model with the window rule, every
+completion, the grants and frees of every command and the pages they name (the
+keeper adds in page P, the chain adds in pages 0 and 1), the returned pages in
+order, and SPARE_FREE_PAGES at P - 2 after the window. A retried pass of every
+keeper add costs ten slots for each delete and add pair, which is exactly the
+target, and only the two chain adds without a retry leave the window above it.
+An add that ran a third pass would bring the window below.

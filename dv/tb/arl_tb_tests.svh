@@ -905,4 +905,5 @@ end
 `include "arl_tb_tests_rules.svh"
 `include "arl_tb_tests_quiet.svh"
 `include "arl_tb_tests_parked.svh"
+`include "arl_tb_tests_returns.svh"
 `include "arl_tb_tests_scrub_rate.svh"

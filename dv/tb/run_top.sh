@@ -13,7 +13,7 @@ results=${1:-}
 extra_flags=${EXTRA_FLAGS:-}
 
 # Longest tests first by CPU time on the plain build, so the last ones to finish are short
-tests=${TESTS:-"scrub_rate update_parked_page lookup_uniform axi_error_commit_list axi_error
+tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_uniform axi_error_commit_list axi_error
   bad_command lookup_skewed update_churn update_random_skewed update_random_uniform update_measure_retries
   reset_first_cycle commit_subtree commit_root reset_mid_bulk_load update_pool_empty
   scrub_alloc_burst update_slot_nesting scrub_alloc_stats update_software_spare_page
