@@ -21,16 +21,26 @@ always @(posedge clk) begin
           u_dut.u_spare_alloc.alloc_mem_owner_write.owner.level != 0) begin
         returns_taken_pages.push_back(int'(u_dut.u_spare_alloc.alloc_mem_owner_write.page));
         returns_taken_levels.push_back(int'(u_dut.u_spare_alloc.alloc_mem_owner_write.owner.level));
+        $display("[%0d] page %0d taken by level %0d", cycle,
+                 u_dut.u_spare_alloc.alloc_mem_owner_write.page,
+                 u_dut.u_spare_alloc.alloc_mem_owner_write.owner.level);
       end else begin
         returns_pages.push_back(int'(u_dut.u_spare_alloc.alloc_mem_owner_write.page));
+        $display("[%0d] page %0d returned to the pool", cycle,
+                 u_dut.u_spare_alloc.alloc_mem_owner_write.page);
       end
     end
     for (int port = 0; port < SpareLevels; port++) begin
       if (u_dut.u_spare_alloc.alloc_walk_response[port].valid &&
-          u_dut.u_spare_alloc.alloc_walk_response[port].answer == arl_walk_pkg::AllocStale)
+          u_dut.u_spare_alloc.alloc_walk_response[port].answer == arl_walk_pkg::AllocStale) begin
         returns_stale++;
+        $display("[%0d] stale answer on port %0d", cycle, port);
+      end
     end
-    if (u_dut.u_spare_alloc.walker_alloc_cancel) returns_cancels++;
+    if (u_dut.u_spare_alloc.walker_alloc_cancel) begin
+      returns_cancels++;
+      $display("[%0d] pass cancelled", cycle);
+    end
     if (!req_ready) returns_lost_slots++;
   end
 end
@@ -176,6 +186,7 @@ task automatic test_update_measure_returns();
   returns_pages.delete();
   returns_taken_pages.delete();
   returns_taken_levels.delete();
+  $display("[%0d] window of %0d updates, one every %0d cycles", cycle, updates, ReturnPeriod);
   for (int page = 0; page < pages; page++) begin
     int index = returns_leaf(page, 0);
     int keeper_index = returns_leaf(keeper, page / 2);
@@ -202,6 +213,9 @@ task automatic test_update_measure_returns();
   foreach (window_seq[n]) begin
     int unsigned s = window_seq[n];
     u_cpu.expect_completion(s, CplDone, $sformatf("window update %0d (%s)", n, window_kind[n]));
+    $display("window update %0d (%s): command %0d written at %0d, completed at %0d, first block %0d",
+             n, window_kind[n], s, u_cpu.records[s].submit_cycle, u_cpu.records[s].complete_cycle,
+             u_cpu.records[s].reports.size() > 0 ? int'(u_cpu.records[s].reports[0].block) : -1);
     if (window_kind[n] == "return") begin
       expect_blocks(s, 0, 2, "delete of a page's last route");
     end else if (window_kind[n] == "keeper") begin
