@@ -275,7 +275,23 @@ idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass o
 to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a fault
 of the testbench's port checker, which looked at the first clock edge of a reset, where flops
 still hold their random start values. Its reset check now starts at the second edge, as the
-checkers' do. The other top-level tests ran with seed 1 only.
+checkers' do.
+
+Every test of the top-level list then ran with seeds 2, 3 and 4, on the tree before
+`update_measure_returns` and the allocator's background purge (58 tests, `scrub_rate` included).
+The testbench was built once with the build step of `dv/tb/run_top.sh`, and each run used that
+binary with the script's arguments and its 1800 s time-out. Runs went two at a time at `nice 10`
+on a shared 8-core machine whose load average stayed between 12 and 25, so their wall times (6
+to 664 s) are not comparable with the figures above.
+
+| tests | seeds | runs | passed | failed |
+|---|---|---|---|---|
+| all 58 of `dv/tb/run_top.sh` | 2 | 58 | 58 | none |
+| all 58 | 3 | 58 | 57 | `ecc_correctable` |
+| all 58 | 4 | 58 | 57 | `ecc_correctable` |
+
+Both failures repeated when rerun with the same seed, and `ecc_correctable` passes seed 1 on the
+same binary, so they are listed in the known issues and not in `dv/known_failures.txt`.
 
 ### Timing
 
@@ -669,9 +685,16 @@ weakness found by a probe, a review or by reasoning.
   retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
   the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
   passes, and the test's limit of 40 passes was left as it is.
-- The seed sweep covered every unit testbench and the seven random top-level tests. The other
-  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
-  latency and resolver tables at random.
+- The seed sweep of the top-level list (seeds 2 to 4) failed `ecc_correctable` twice, both times
+  in its phase for table 0x33 (level 2 actions), where only 9 words of the image can be planted.
+  With seed 3, ELOG_STATUS read a count of 5 while lookups still ran, and ELOG_INFO(5), read a
+  few register accesses later, held a valid entry (0x80003300, address 0x1a) instead of 0, at
+  cycle 16,101. ECC_CORRECTED read 6 after the traffic stopped, so a sixth corrected event was
+  logged between the two reads. The interface lets the log fill while it is read, so this looks
+  like a race in the test's check rather than in the block. With seed 4, the 2,000 lookups of the
+  phase gave no corrected event and no log entry at all (ECC_CORRECTED 0 at cycle 16,187). The
+  test does not check that any lookup reads a planted word, and whether one did was not
+  examined, so a missed event in the block is not ruled out. Neither check was changed.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
