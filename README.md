@@ -217,7 +217,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, no updates | 533 M lookups/s at 533 MHz | 1.0000 results per cycle over the measured window, so 533 M/s at 533 MHz | `make test` (`measure`) |
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
-| the same, with pages returning to the pool | at least 528 M/s | 0.99073 results per cycle (528.1 M/s) over 34 updates in 18,122 cycles, with 16 pool returns, 32 stale answers, 16 retried passes and 168 slots taken from lookups, on the allocator before the background purge. With the purge merged the test fails its checks of the pages and retries, at 0.99250 (see the known issues) | `update_measure_returns`, seed 1, the binary run with the arguments of `dv/tb/run_top.sh` |
+| the same, with pages returning to the pool | at least 528 M/s | 0.99073 results per cycle (528.1 M/s) over 34 updates in 18,122 cycles, with 16 pool returns, 32 stale answers, 16 retried passes and 168 slots taken from lookups, on the allocator before the background purge, the same with seeds 2 and 3. With the purge merged the test fails its checks of the pages and retries, at 0.99250 (see the known issues) | `update_measure_returns`, seeds 1 to 3, the binary run with the arguments of `dv/tb/run_top.sh` (62 s of CPU) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
@@ -640,7 +640,8 @@ weakness found by a probe, a review or by reasoning.
   run at the head and take the two page 16 entries behind it. Over the window there are 0 stale
   answers and 0 retried passes, and only 10 of the 16 pages return, because 12 of the 16 adds
   were granted blocks of pages 4, 7 and 12 to 15, which then stay live. The rate is 0.99250.
-  With seed 2 one pass is retried (2 stale answers), and again 10 pages return. The purge
+  With seed 2 one pass is retried (2 stale answers) and again 10 pages return, at 0.99238.
+  With seed 3 there is no retry and 9 pages return, at 0.99250. The purge
   appears to move current entries to the tail while it runs, so a request that comes during it
   is granted out of push order, which the interface documents do not describe. The test is in
   `dv/known_failures.txt`.
