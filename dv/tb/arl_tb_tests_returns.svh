@@ -68,9 +68,16 @@ task automatic returns_expect_page(int unsigned seq, int page, string what);
   /*verilator no_inline_task*/
   foreach (u_cpu.records[seq].reports[r]) begin
     int seen = int'(u_cpu.records[seq].reports[r].block) / PageBlocks;
-    check(seen == page, $sformatf("%s: command %0d reports %s in page %0d, expected page %0d",
-                                  what, seq, show_block(u_cpu.records[seq].reports[r]), seen,
-                                  page));
+    check(seen == page, $sformatf(
+          "%s: command %0d reports %s in page %0d, expected page %0d",
+          what,
+          seq,
+          show_block(
+              u_cpu.records[seq].reports[r]
+          ),
+          seen,
+          page
+          ));
   end
 endtask
 
@@ -115,8 +122,8 @@ task automatic test_update_measure_returns();
   // Wide leaves for pages 0 to P, and an empty IPv6 leaf for a chain down to spare level 3
   wide_leaf_bytes(bytes);
   for (int index = 0; index < leaves; index++) begin
-    directed_leaf(returns_slot(index), index, bytes, 1,
-                  index % 4 == 0 ? 20'(200 + index % 50) : 0, list);
+    directed_leaf(returns_slot(index), index, bytes, 1, index % 4 == 0 ? 20'(200 + index % 50) : 0,
+                  list);
   end
   directed_leaf(chain_slot, leaves, '{}, 1, 20'h000CF, list);
   load_list(list, 64, "page return leaves");
@@ -129,8 +136,8 @@ task automatic test_update_measure_returns();
     for (int leaf = 0; leaf < ReturnPageLeaves; leaf++) begin
       int index = returns_leaf(page, leaf);
       for (int half = 0; half < 2; half++) begin
-        send_update(OpAdd, returns_slot(index), returns_route(index, half, returns_action(
-                    index, half, 0)), 1, seq);
+        send_update(OpAdd, returns_slot(index), returns_route(
+                    index, half, returns_action(index, half, 0)), 1, seq);
       end
     end
     wait_all_complete(400000);
@@ -201,8 +208,8 @@ task automatic test_update_measure_returns();
       window_kind.push_back(page == 0 ? "level 2" : "level 3");
     end
     while (cycle < start + ReturnPeriod * window_seq.size()) @(posedge clk);
-    send_update(OpAdd, returns_slot(keeper_index), returns_route(keeper_index, page % 2,
-                returns_action(keeper_index, page % 2, 1)), 1, seq);
+    send_update(OpAdd, returns_slot(keeper_index), returns_route(
+                keeper_index, page % 2, returns_action(keeper_index, page % 2, 1)), 1, seq);
     window_seq.push_back(seq);
     window_kind.push_back("keeper");
   end
@@ -213,9 +220,10 @@ task automatic test_update_measure_returns();
   foreach (window_seq[n]) begin
     int unsigned s = window_seq[n];
     u_cpu.expect_completion(s, CplDone, $sformatf("window update %0d (%s)", n, window_kind[n]));
-    $display("window update %0d (%s): command %0d written at %0d, completed at %0d, first block %0d",
-             n, window_kind[n], s, u_cpu.records[s].submit_cycle, u_cpu.records[s].complete_cycle,
-             u_cpu.records[s].reports.size() > 0 ? int'(u_cpu.records[s].reports[0].block) : -1);
+    $display(
+        "window update %0d (%s): command %0d written at %0d, completed at %0d, first block %0d", n,
+        window_kind[n], s, u_cpu.records[s].submit_cycle, u_cpu.records[s].complete_cycle,
+        u_cpu.records[s].reports.size() > 0 ? int'(u_cpu.records[s].reports[0].block) : -1);
     if (window_kind[n] == "return") begin
       expect_blocks(s, 0, 2, "delete of a page's last route");
     end else if (window_kind[n] == "keeper") begin
@@ -223,41 +231,55 @@ task automatic test_update_measure_returns();
       returns_expect_page(s, keeper, "add behind a page return");
     end else begin
       expect_blocks(s, 1, 0, {"chain add at ", window_kind[n]});
-      returns_expect_page(s, window_kind[n] == "level 2" ? 0 : 1, {"chain add at ", window_kind[n]});
+      returns_expect_page(s, window_kind[n] == "level 2" ? 0 : 1, {"chain add at ", window_kind[n]
+                          });
     end
   end
-  check(returns_pages.size() == pages, $sformatf("%0d pool returns in the window, expected %0d",
-                                                 returns_pages.size(), pages));
+  check(returns_pages.size() == pages, $sformatf(
+        "%0d pool returns in the window, expected %0d", returns_pages.size(), pages));
   foreach (returns_pages[n]) begin
     if (n < pages)
-      check(returns_pages[n] == n, $sformatf("pool return %0d was page %0d, expected page %0d", n,
-                                            returns_pages[n], n));
+      check(returns_pages[n] == n, $sformatf(
+            "pool return %0d was page %0d, expected page %0d", n, returns_pages[n], n));
   end
-  check(returns_taken_pages.size() == 2 && returns_taken_pages[0] == 0 &&
+  check(
+      returns_taken_pages.size() == 2 && returns_taken_pages[0] == 0 &&
         returns_taken_levels[0] == 2 && returns_taken_pages[1] == 1 &&
-        returns_taken_levels[1] == 3, $sformatf(
-        "%0d pages taken in the window, expected page 0 by level 2 and page 1 by level 3",
-        returns_taken_pages.size()));
+        returns_taken_levels[1] == 3,
+      $sformatf(
+      "%0d pages taken in the window, expected page 0 by level 2 and page 1 by level 3",
+      returns_taken_pages.size()
+      ));
   check_spare_registers(pages - 2, "after the window");
 
   // Rate at the result port, and the retried passes seen at the allocator and at req_ready
   rate = real'(measure_results) / real'(ReturnPeriod * updates);
   expected_lost = 4 * updates + 2 * int'(returns_cancels);
-  $display("MEASURE returns_results_per_cycle=%0.5f returns_mlookups_per_s=%0.1f target_per_cycle=%0.5f updates=%0d window_cycles=%0d",
-           rate, rate * 533.0, 528.0 / 533.0, updates, ReturnPeriod * updates);
-  $display("MEASURE returns_pool_returns=%0d returns_stale_answers=%0d returns_retried_passes=%0d returns_lost_slots=%0d latency_min=%0d latency_max=%0d",
-           returns_pages.size(), returns_stale, returns_cancels, returns_lost_slots, latency_min,
-           latency_max);
+  $display(
+      "MEASURE returns_results_per_cycle=%0.5f returns_mlookups_per_s=%0.1f target_per_cycle=%0.5f updates=%0d window_cycles=%0d",
+      rate, rate * 533.0, 528.0 / 533.0, updates, ReturnPeriod * updates);
+  $display(
+      "MEASURE returns_pool_returns=%0d returns_stale_answers=%0d returns_retried_passes=%0d returns_lost_slots=%0d latency_min=%0d latency_max=%0d",
+      returns_pages.size(), returns_stale, returns_cancels, returns_lost_slots, latency_min,
+      latency_max);
   check(rate >= 528.0 / 533.0, $sformatf(
         "%0.5f results per cycle (%0.1f M/s at 533 MHz) with pages returning, below 528 M/s",
-        rate, rate * 533.0));
+        rate,
+        rate * 533.0
+        ));
   check(returns_pages.size() > 0, "no page went back to the pool in the window");
   check(returns_stale > 0 && returns_cancels > 0, $sformatf(
         "%0d stale answers and %0d retried passes in the window, so no stale retry was measured",
-        returns_stale, returns_cancels));
+        returns_stale,
+        returns_cancels
+        ));
   check(returns_lost_slots == expected_lost, $sformatf(
         "%0d slots taken from lookups, expected %0d for %0d updates and %0d retried passes",
-        returns_lost_slots, expected_lost, updates, returns_cancels));
+        returns_lost_slots,
+        expected_lost,
+        updates,
+        returns_cancels
+        ));
   check(latency_min == ExpectedLatency && latency_max == ExpectedLatency, $sformatf(
         "latency from %0d to %0d with pages returning", latency_min, latency_max));
   drain();
@@ -267,7 +289,7 @@ endtask
 initial begin
   #1;
   if (test_name == "update_measure_returns") begin
-    test_known = 1;
+    test_known  = 1;
     load_direct = 1;
     test_update_measure_returns();
     finish_test();
