@@ -8,7 +8,8 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
-from a review of the fixes of rows 18 to 25. Each row gives the
+from a review of the fixes of rows 18 to 25, and row 27 from a seed of the
+spare_alloc unit test that failed. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -150,8 +151,8 @@ yet.
    * - 18
      - A level 1 FIFO entry of page 4 waits while no add needs a level 1 block, and page 4 returns to the pool 255 times through level 2, so it is parked. With every other page owned, an add that needs a new level 2 page completes rebuild needed, although draining one stale entry would free 128 blocks.
      - low
-     - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page.
-     - The spare_alloc unit test parks a page and reclaims it. Top-level test update_parked_page parks one only with ``+PARK_LOOPS=254``.
+     - A request that finds only parked pages in the pool is answered stale, and the allocator reclaims the lowest parked page from the lowest FIFO that holds an entry of it. The reclaim drops the stale entries and moves the current ones to the tail until the page's last entry there has left, so a current entry ahead of the parked page's entries cannot stop it. The command runs again once the reclaim has ended, with one retry per FIFO that holds the page. Row 27 replaces the reclaim by the purge of every returned page.
+     - The spare_alloc unit test parks a page through a loaded return count, and the retry takes it after the purge. Top-level test update_parked_page: a page that returns in every round is never parked.
    * - 19
      - A reset is released, and the driver's write of 62 to SPARE_POOL_SIZE reaches the block after STATUS.init_done has risen, about 2,050 cycles (3.8 µs) later. The write sets size to 62 and size_in_effect stays 64. Software that reads it back can only reset the block again, into the same window. Software that does not sends its bulk load of a software subtree, which stops with bad command at its first entry in page 62. A bulk load does not start skipping, so the commit behind it runs and points leaf L at node 63,488. Lookups under L end with error while page 62 has no owner, and once the allocator takes page 62 for spare level 1 they read the nodes that adds in other VRFs write there, which is the failure of row 12.
      - medium
@@ -176,7 +177,7 @@ yet.
      - The lookup port is idle with SCRUB_INTERVAL[8] set, so every cycle is a scrub slot, and the walk is at the start of table 0x90. A commit then releases 1,024 blocks, one per cycle, and each release reads the state RAM. The target of a state word is held only until the scrub slot of the next word two cycles later, so about 512 state words go unread, and SCRUB_PASSES still counts the pass. With SCRUB_INTERVAL = 16 the same commit skips 32 words, and a stale drain, which reads its FIFO ring in every cycle, skips ring positions in the same way. A word skipped in one pass collects upsets over two passes, so the rule that a state word needs two upsets within one pass to be lost does not hold.
      - low
      - One scrub hold in front of the allocator and the statistics queues the reads of tables 0x90 to 0xA1 in walk order, and each unit reports when it takes the oldest one. The scrubber keeps at most 32 such reads outstanding and otherwise launches scrub slots that name no table, which covers the round trip of a quiet block, and after a seek it waits until they are all taken. SCRUB_PASSES counts a pass when the read of the last word of table 0xA1 is taken. Bursts of releases or pops then lengthen the pass, and every word is still read once in it.
-     - The spare_alloc and scrubber unit tests: release bursts and stale drains during the scrub walk, every word read once.
+     - The spare_alloc and scrubber unit tests: release bursts and a purge during the scrub walk, every word read once.
    * - 24
      - Software node 63,500 in page 62 (spare level 1) is full, and an add is granted pool block 40 at spare level 2 under it, which the completion reports with parent 63,500. Software then rewrites node 63,500 with a bulk load whose child_block names a block of its own, which the ordering rule for software pages counts as removing a pointer. Block 40 is now unreachable but still owned. The release rule lets a release list name only blocks below leaf words that a commit detached, so no release of block 40 is allowed, and it stays owned, with its page kept from the pool, until reset.
      - low
@@ -192,3 +193,8 @@ yet.
      - low
      - The interface and the microarchitecture now give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
      - Top-level test scrub_rate: scrub slots per word of the held tables with every slot a scrub slot.
+   * - 27
+     - Stale and current entries alternate in a recycle FIFO after a page goes back to the pool. A stale answer drains only the stale heads in front of the next current entry, so an add is answered stale once per run, up to 128 times for one page. With seed 4 the spare_alloc unit test needed 45 passes for 18 level 1 blocks. Each retried pass costs lookup slots, and one update per 533 cycles leaves no margin for retries at 528 M lookups/s.
+     - medium
+     - A return purges the page's entries from every FIFO that holds some, in the background. Stale heads are dropped and current ones move to the tail until the page's newest entry at the return has left. The retry waits until every purge and drain has ended and no block in grace or on its way to a FIFO and no page return is left, so a command is answered stale at most once, plus once per entry that reads back uncorrectable. The parked-page reclaim is now part of the purge.
+     - The spare_alloc unit test: stale and current entries alternating over a whole page in every level, with pages that return after the stale answer, one stale answer per command. Its checker asserts the bound and that a FIFO holds a stale entry only while its purge runs.
