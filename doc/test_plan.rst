@@ -419,10 +419,10 @@ Update rate with page returns
 -----------------------------
 
 ``update_measure_returns`` measures the lookup rate while spare pages keep
-going back to the pool and the adds behind them meet stale recycle entries.
-The pool has P + 2 pages (P = 16 by default, ``+RETURN_PAGES`` from 2 to 32).
-Before the window, adds and deletes of IPv4 and IPv6 /7 routes, each holding
-two level 1 blocks, leave level 1 in this state:
+going back to the pool under add and delete churn. The pool has P + 2 pages
+(P = 16 by default, ``+RETURN_PAGES`` from 2 to 32). Before the window, adds
+and deletes of IPv4 and IPv6 /7 routes, each holding two level 1 blocks,
+leave level 1 in this state:
 
 * pages 0 to P - 1 each hold one route, and their other 126 blocks wait in
   the level 1 recycle FIFO in page order;
@@ -430,15 +430,26 @@ two level 1 blocks, leave level 1 in this state:
 * page P + 1 is level 1's current page and holds the first node of an IPv6
   chain.
 
-The window has one update every 533 cycles, with a lookup offered in every
-cycle and a consumer that never stalls. The delete of page i's last route
-returns page i to the pool, and the add of a keeper route behind it finds page
-i's run stale at the FIFO head, drains it and runs again on the two keeper
-entries. After the first and the second return, chain adds need a block at
-spare level 2 and then at level 3, and those levels take pages 0 and 1 while
-the pages' stale entries still wait in the level 1 FIFO. With P = 16 that is
-34 updates in 18,122 cycles and 16 pool returns, and by the rules each keeper
-add runs exactly two passes.
+No page goes back to the pool during this setup, so its grants follow push
+order and the test checks the page of every block. The window has one update
+every 533 cycles, with a lookup offered in every cycle and a consumer that
+never stalls. For each page i it sends:
+
+#. the delete of page i's route, which returns page i to the pool with 128
+   entries of it in the level 1 FIFO, so a purge starts;
+#. after the first and the second return only, a chain add that needs a
+   block at spare level 2 and then at level 3, and those levels take pages 0
+   and 1 from the pool;
+#. the add of a keeper route, which needs two level 1 blocks;
+#. the delete of that keeper route.
+
+The add comes while the purge moves current entries to the tail, so it can be
+granted blocks of any page that level 1 still holds, or be answered stale and
+retried. We do not predict which. The delete in step 4 frees whatever the add
+was granted, so every later page again holds only its own route when its
+delete comes, and each delete in step 1 returns its page whatever order the
+purges left. With P = 16 that is 50 updates in 26,650 cycles and 16 pool
+returns.
 
 The interface has no register that counts retries or stale answers, so the
 test counts them at the allocator's ports, which the testbench already probes
@@ -455,21 +466,40 @@ on the hierarchy:
    * - stale answers
      - ``alloc_walk_response`` answered stale on any of the three ports, so
        one pass can count two
+   * - passes answered stale, by command
+     - passes with at least one stale answer, named by the sequence number of
+       the request two cycles before the answer. A pass ends with
+       ``walker_alloc_settle`` or ``walker_alloc_cancel``.
    * - retried passes
      - ``walker_alloc_cancel`` pulses. Every command must complete done, so
        each cancel was followed by another pass.
+   * - entries left stale
+     - level 1 blocks of each returned page that the completions up to its
+       delete reported freed and not granted again
    * - slots taken from lookups
      - cycles with ``req_ready`` low. Each update takes four slots and each
        retried pass two more, and the test checks that the two counts agree.
 
+Purges are not counted, because no port that the test probes shows one. Each
+return with entries waiting starts one by the rules, so the entries left stale
+stand for them.
+
 Results are counted at the result port from 61 cycles after the first update
 for 533 cycles per update. The test fails when the figure is below 528 M/s at
-533 MHz (0.99062 results per cycle), when no page returns or no stale answer or
-retried pass falls in the window, or when the latency is not 61 cycles. It also
-checks every lookup against the reference model with the window rule, every
-completion, the grants and frees of every command and the pages they name (the
-keeper adds in page P, the chain adds in pages 0 and 1), the returned pages in
-order, and SPARE_FREE_PAGES at P - 2 after the window. A retried pass of every
-keeper add costs ten slots for each delete and add pair, which is exactly the
-target, and only the two chain adds without a retry leave the window above it.
-An add that ran a third pass would bring the window below.
+533 MHz (0.99062 results per cycle), when fewer than P pages return in the
+window or they return out of page order, when any command is answered stale
+in more than one pass, when the ledger does not have all 128 blocks of a
+returned page waiting at its return, or when the latency is not 61 cycles.
+It also checks every lookup against the reference model with the window rule,
+every completion, the grants and frees of every command against the ledger,
+the pages of the deletes and chain adds, that every block an add is granted
+was waiting in the level 1 FIFO and lies in a page that level 1 still held,
+that each keeper delete frees the blocks of its add, the pages taken by levels
+2 and 3, and SPARE_FREE_PAGES at P - 2 after the window. Every add must be
+seen at the allocator under its own sequence number, so the count of stale
+passes by command cannot miss a command.
+
+A stale answer needs the add to meet a stale head while a purge runs, which
+the rules allow but do not require, so the test does not demand one. If all 18
+adds retried once, the window would lose 236 slots in 26,650 cycles and still
+give 0.99114 results per cycle.
