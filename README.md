@@ -660,12 +660,20 @@ weakness found by a probe, a review or by reasoning.
   `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
   `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
   `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
-  the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
-  adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
-  the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
-  Timing are from the tree before it. `alloc.sby` was not run either, and its harness still names
-  the reclaim registers, which the purge replaced, so `make formal` cannot build that proof until
-  the harness follows the RTL.
+  the other unit tests, `make coverage` and the other mutant rows were not run on it. `alloc.sby`
+  was not run either, and its harness still names the reclaim registers, which the purge replaced,
+  so `make formal` cannot build that proof until the harness follows the RTL.
+- The purge misses the 1876 ps clock. `make synth-unit UNIT=arl_spare_alloc` on the tree with the
+  purge gives, buffered, -302.2 ps inside the allocator (`current_page_q` through the page return
+  to `page_generation_q`), -248.8 ps from a FIFO head to `purge_last_q` and -385.3 ps from a FIFO
+  head to `alloc_hold_taken`. The same run on the tree just before the purge gave 144.9 ps at
+  worst inside and -85.1 ps on the same output path, so that output missed before as well, by
+  less. The return page now also selects the newest numbers of the purge, which loads its
+  priority pick, the end number's compare sees the head's generation compare through a move in
+  the cycle of the return, and a move puts the head's generation compare and the pick of the
+  moving FIFO in front of the ring's write enable, which the scrub port reads. Starting the purge
+  one cycle after the return from registered values, and pushing a moved entry from a register
+  one cycle after its pop, are the fixes we expect to need. Neither is made.
 - The seed sweep covered every unit testbench and the seven random top-level tests. The other
   top-level tests ran with seed 1 only, although every one of them draws its lookups, host
   latency and resolver tables at random.
