@@ -207,8 +207,10 @@ run times:
 ## Measured results
 
 Figures from `make test`, seed 1, unless another target is named. The top-level tests that
-measure are `measure` (lookups only), `update_measure` (lookups with adds and deletes) and
-`update_measure_retries` (the same with adds that retry on a stale recycle entry).
+measure are `measure` (lookups only), `update_measure` (lookups with adds and deletes),
+`update_measure_retries` (the same with adds that retry on a stale recycle entry) and
+`update_measure_returns` (the same while 16 spare pages go back to the pool, see
+`doc/test_plan.rst`).
 
 | target | requirement | measured | measured by |
 |---|---|---|---|
@@ -216,6 +218,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, no updates | 533 M lookups/s at 533 MHz | 1.0000 results per cycle over the measured window, so 533 M/s at 533 MHz | `make test` (`measure`) |
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
+| the same, with pages returning to the pool | at least 528 M/s | 0.99250 results per cycle (529.0 M/s) over 50 updates in 26,650 cycles, with 16 pool returns that left 2,048 entries stale, 200 slots taken from lookups and no stale answer or retried pass, the same with seeds 2 and 3 (see the known issues). The former test, with 34 updates and a stale retry behind each return, measured 0.99073 on the allocator before the background purge | `update_measure_returns`, seeds 1 to 3, the binary run with the arguments of `dv/tb/run_top.sh` (53 to 56 s of CPU) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
@@ -276,7 +279,23 @@ on an otherwise idle 8-core machine, and all 140 runs passed (6 to 58 s each). A
 seeds 1 to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a
 fault of the testbench's port checker, which looked at the first clock edge of a reset, where flops
 still hold their random start values. Its reset check now starts at the second edge, as the
-checkers' do. The other top-level tests ran with seed 1 only.
+checkers' do.
+
+Every test of the top-level list then ran with seeds 2, 3 and 4, on the tree before
+`update_measure_returns` and the allocator's background purge (58 tests, `scrub_rate` included).
+The testbench was built once with the build step of `dv/tb/run_top.sh`, and each run used that
+binary with the script's arguments and its 1800 s time-out. Runs went two at a time at `nice 10`
+on a shared 8-core machine whose load average stayed between 12 and 25, so their wall times (6
+to 664 s) are not comparable with the figures above.
+
+| tests | seeds | runs | passed | failed |
+|---|---|---|---|---|
+| all 58 of `dv/tb/run_top.sh` | 2 | 58 | 58 | none |
+| all 58 | 3 | 58 | 57 | `ecc_correctable` |
+| all 58 | 4 | 58 | 57 | `ecc_correctable` |
+
+Both failures repeated when rerun with the same seed, and `ecc_correctable` passes seed 1 on the
+same binary, so they are listed in the known issues and not in `dv/known_failures.txt`.
 
 ### Timing
 
@@ -684,11 +703,13 @@ weakness found by a probe, a review or by reasoning.
   have left grace. The purge keeps an add to one stale retry at most, and if every add retried
   once, a delete and add pair would cost 10 slots per 1,066 cycles, which is exactly 528 M/s
   with no margin.
-- A command that meets a stale head while a long purge runs waits for the whole purge before its
-  retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
-  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
-  gives the longest wait, a later return can extend the purge, and no test measures the update
-  rate when commands meet such purges (design review row 32).
+- `update_measure_returns` met no stale answer with seeds 1 to 3, so its window has 16 pool
+  returns and their purges but no retried pass. The add behind each return is written more than
+  300 cycles after the page goes back, and none of its requests met a stale head. It was granted
+  current entries of later pages or of the keeper page instead, and its delete gives them back
+  before the next page's delete. If all 18 adds of the window retried once, the window would
+  lose 236 slots and give 0.99114 results per cycle, which was computed and not measured. The
+  test cannot count purges, since no port that it probes shows one.
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
@@ -742,9 +763,31 @@ weakness found by a probe, a review or by reasoning.
   which the purge replaced, in its check that nothing runs before init, and now names the purge
   there. With that, `alloc_prove` passed by k-induction (479 s) and `alloc_cover` passed on this
   tree, each run on its own with `sby`. The other proofs of `make formal` were not run on it.
-- The seed sweep covered every unit testbench and the seven random top-level tests. The other
-  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
-  latency and resolver tables at random.
+- The purge misses the 1876 ps clock. `make synth-unit UNIT=arl_spare_alloc` on the tree with the
+  purge gives, buffered, -302.2 ps inside the allocator (`current_page_q` through the page return
+  to `page_generation_q`), -248.8 ps from a FIFO head to `purge_last_q` and -385.3 ps from a FIFO
+  head to `alloc_hold_taken`. The same run on the tree just before the purge gave 144.9 ps at
+  worst inside and -85.1 ps on the same output path, so that output missed before as well, by
+  less. The return page now also selects the newest numbers of the purge, which loads its
+  priority pick, the end number's compare sees the head's generation compare through a move in
+  the cycle of the return, and a move puts the head's generation compare and the pick of the
+  moving FIFO in front of the ring's write enable, which the scrub port reads. Starting the purge
+  one cycle after the return from registered values, and pushing a moved entry from a register
+  one cycle after its pop, are the fixes we expect to need. Neither is made.
+- The seed sweeps covered every unit testbench and, on the tree before the purge, every top-level
+  test. On the tree with the purge, the top-level tests other than `update_measure_returns` ran
+  with seed 1 only, although every one of them draws its lookups, host latency and resolver
+  tables at random.
+- The seed sweep of the top-level list (seeds 2 to 4) failed `ecc_correctable` twice, both times
+  in its phase for table 0x33 (level 2 actions), where only 9 words of the image can be planted.
+  With seed 3, ELOG_STATUS read a count of 5 while lookups still ran, and ELOG_INFO(5), read a
+  few register accesses later, held a valid entry (0x80003300, address 0x1a) instead of 0, at
+  cycle 16,101. ECC_CORRECTED read 6 after the traffic stopped, so a sixth corrected event was
+  logged between the two reads. The interface lets the log fill while it is read, so this looks
+  like a race in the test's check rather than in the block. With seed 4, the 2,000 lookups of the
+  phase gave no corrected event and no log entry at all (ECC_CORRECTED 0 at cycle 16,187). The
+  test does not check that any lookup reads a planted word, and whether one did was not
+  examined, so a missed event in the block is not ruled out. Neither check was changed.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
