@@ -393,3 +393,41 @@ Row 26
    table of a walk looks up to 64 slots short. A whole run has 0.01, which
    covers the 130 cycles of the pass count. ``req_valid`` must stay low
    throughout.
+
+ECC tests
+---------
+
+``ecc_correctable`` flips one bit in words of 17 tables, one table at a
+time, and runs 2,000 lookups at full rate over each. A phase must count
+corrected events and no uncorrectable one, and the log must hold corrected
+lookup entries of the planted words only. For the root table, ECC_CORRECTED
+must also reach the number of lookups accepted for the planted slots.
+
+Only the VRFs whose root entry is at a fixed level at or above a table's own
+level read that table. In ``skewed_mixed`` those are the IPv4 and IPv6 slots of
+VRF 17 for levels 0 to 3, so a draw over all 129 VRF slots sends about 15 of
+the 2,000 lookups there. Level 2's action table (0x33) holds nine words, and
+only a lookup that wins at level 2 reads one. With seeds 4 and 10 no lookup of
+that phase did, which a probe on the level's action read port confirmed, so
+nothing was counted. In seeds 1 to 20 the probe also saw one counted event of
+table 0x33 for every corrected read of that table. For the tables of fixed
+levels, about half of the draws now come from the VRFs that reach the level,
+and the 0x33 phase counted 179 to 225 corrections in seeds 1 to 20.
+
+The log is read twice in each phase. The first read comes while lookups still
+fill every slot, and events can arrive between the reads of ELOG_STATUS and of
+the entries, as the interface allows. With seeds 3 and 12 one more correction
+was logged after ELOG_STATUS had been read, and the entry just past that count
+then read valid, which the former check took for an error. ELOG_STATUS is
+therefore read before and after the entries. An entry below the first count
+must be valid, one at or above the second must read 0, and one in between may
+read either. The second read comes once the lookups have drained and the log
+stands still. Every event of a phase comes from one unit, so the log must then
+hold the smaller of 8 and ECC_CORRECTED entries, overflow must be set exactly
+when more than 8 were counted, and every entry must be a corrected lookup read
+of a planted word.
+
+``ecc_uncorrectable`` plants double errors in six tables at once and reads the
+log after the lookups have drained. While the log moves, an entry's ELOG_INFO
+and ELOG_ADDR can come from two events, and with six tables that pair need not
+name a planted word.

@@ -269,30 +269,50 @@ function automatic bit is_planted(int table_id, int addr);
   return 0;
 endfunction
 
-// Error log, newest entry first
+// Error log, newest entry first. Lookups may still log events while the entries are read,
+// so ELOG_STATUS is read before and after them. An entry below the first count must be valid,
+// one at or above the second must read 0, and one in between can be either. While the log
+// moves, an entry's ELOG_INFO and ELOG_ADDR can belong to two events, so a check of whole
+// entries must use a read with no traffic running.
 task automatic read_error_log(output log_entry_t entries[$], output bit overflow);
   /*verilator no_inline_task*/
   logic [31:0] status;
-  logic [31:0] info;
-  logic [31:0] addr;
+  logic [31:0] status_after;
+  logic [31:0] info[ErrorLogEntries];
+  logic [31:0] addr[ErrorLogEntries];
+  int count;
+  int count_after;
   entries.delete();
   u_cpu.reg_read(ErrorLogStatusReg, status);
-  overflow = status[8];
-  check(status[3:0] <= ErrorLogEntries, $sformatf("ELOG_STATUS count %0d", status[3:0]));
+  for (int n = 0; n < ErrorLogEntries; n++) begin
+    u_cpu.reg_read(ErrorLogFirstReg + 16'(8 * n), info[n]);
+    u_cpu.reg_read(ErrorLogFirstReg + 16'(8 * n + 4), addr[n]);
+  end
+  u_cpu.reg_read(ErrorLogStatusReg, status_after);
+  count = int'(status[3:0]);
+  count_after = int'(status_after[3:0]);
+  overflow = status_after[8];
+  check(count <= ErrorLogEntries && count_after <= ErrorLogEntries && count <= count_after,
+        $sformatf("ELOG_STATUS count %0d, then %0d", count, count_after));
+  check(!status[8] || status_after[8], "ELOG_STATUS overflow cleared with no clearing write");
+
   for (int n = 0; n < ErrorLogEntries; n++) begin
     log_entry_t entry;
-    u_cpu.reg_read(ErrorLogFirstReg + 16'(8 * n), info);
-    u_cpu.reg_read(ErrorLogFirstReg + 16'(8 * n + 4), addr);
-    if (n < int'(status[3:0])) begin
-      entry.table_id = int'(info[15:8]);
-      entry.addr = int'(addr[23:0]);
-      entry.uncorrectable = info[0];
-      entry.source = int'(info[5:4]);
-      check(info[31], $sformatf("error log entry %0d of %0d not valid", n, status[3:0]));
+    if (n < count) begin
+      check(info[n][31], $sformatf("error log entry %0d of %0d not valid", n, count));
+    end else if (n >= count_after) begin
+      check(info[n] == 0 && addr[n] == 0, $sformatf(
+            "error log entry %0d beyond the count %0d reads %h %h", n, count_after, info[n], addr[n]
+            ));
+    end else if (!info[n][31]) begin
+      check(info[n] == 0, $sformatf("error log entry %0d not valid but reads %h", n, info[n]));
+    end
+    if (info[n][31]) begin
+      entry.table_id = int'(info[n][15:8]);
+      entry.addr = int'(addr[n][23:0]);
+      entry.uncorrectable = info[n][0];
+      entry.source = int'(info[n][5:4]);
       entries.push_back(entry);
-    end else begin
-      check(info == 0 && addr == 0, $sformatf(
-            "error log entry %0d beyond the count %0d reads %h %h", n, status[3:0], info, addr));
     end
   end
 endtask
@@ -404,6 +424,22 @@ task automatic load_spare_vrf(ref arl_tb_route_set spare_routes);
   foreach (spare_routes.routes[slot][n]) routes_now.add(SpareVrf, 1'b0, spare_routes.routes[slot][n]);
 endtask
 
+// Route set of the VRF slots whose root entry in the image is at fixed level `level` or above
+function automatic arl_tb_route_set routes_reaching(ref list_entry_t image[$], input int level);
+  arl_tb_route_set reaching = new();
+  foreach (routes_now.vrf_list[n]) begin
+    int slot = routes_now.vrf_list[n];
+    root_entry_t root = image_root(image, slot);
+    if (root.root_valid && int'(root.root_level) <= level) begin
+      reaching.add_vrf(slot[VrfWidth-1:0], slot[VrfWidth]);
+      foreach (routes_now.routes[slot][k]) begin
+        reaching.add(slot[VrfWidth-1:0], slot[VrfWidth], routes_now.routes[slot][k]);
+      end
+    end
+  end
+  return reaching;
+endfunction
+
 // Route set without one VRF slot
 function automatic arl_tb_route_set routes_without(arl_tb_route_set routes, int slot);
   arl_tb_route_set others = copy_routes(routes);
@@ -461,7 +497,11 @@ task automatic test_ecc_correctable();
     logic [31:0] corrected;
     logic [31:0] uncorrectable;
     log_entry_t entries[$];
+    log_entry_t settled[$];
     bit overflow;
+    bit settled_overflow;
+    int logged;
+    bit overflow_wanted;
     if (table_id >= 8'h80) resolver_words(table_id, words);
     else if (table_id == 8'h70) words = '{SpareNode};
     else if (table_id == 8'h71) words = '{SpareNode * 8, SpareNode * 8 + 1, SpareNode * 8 + 2};
@@ -476,15 +516,27 @@ task automatic test_ecc_correctable();
     if (table_id == 8'h00) foreach (words[n]) watched_slot[words[n]] = 1;
     foreach (words[n]) plant_error(table_id, words[n], 1);
 
-    // The log is read while lookups still fill every slot, so no scrub read gets in
+    // Only the VRFs rooted at or above a fixed level read its tables, which in this image is
+    // VRF 17 alone for levels 0 to 3. About half of the lookups go there, because a uniform
+    // draw over all VRFs sends it about 15 of 2,000 and can miss a few action words altogether.
+    if (table_id >= 8'h10 && table_id < 8'h70) begin
+      arl_tb_route_set reaching = routes_reaching(image, table_id / 16 - 1);
+      check(reaching.vrf_list.size() > 0, $sformatf("no VRF reaches table %02h", table_id));
+      traffic_sets = {routes_now, spare_routes, reaching, reaching};
+    end else begin
+      traffic_sets = {routes_now, spare_routes};
+    end
+
+    // The log is read once while lookups fill every slot and once after they stopped
     start_traffic(1, 100);
     while (traffic_sent < 2000) @(posedge clk);
     read_error_log(entries, overflow);
     drain();
     u_cpu.reg_read(EccCorrectedReg, corrected);
     u_cpu.reg_read(EccUncorrectableReg, uncorrectable);
+    read_error_log(settled, settled_overflow);
     $display("[%0d] table %02h: %0d words planted, ECC_CORRECTED %0d, %0d log entries", cycle,
-             table_id, words.size(), corrected, entries.size());
+             table_id, words.size(), corrected, settled.size());
     $fflush();
     check(corrected > 0, $sformatf("table %02h: no corrected event counted", table_id));
     if (table_id == 8'h00) begin
@@ -496,10 +548,24 @@ task automatic test_ecc_correctable();
           "table %02h: %0d uncorrectable events for single-bit errors", table_id, uncorrectable));
     check(log_holds(entries, table_id, 0, SourceLookup), $sformatf(
           "table %02h: the error log holds no corrected lookup entry of a planted word", table_id));
+    // The planted words of a phase share one table, so even an entry read as it moved names one
     foreach (entries[n]) begin
       check(is_planted(entries[n].table_id, entries[n].addr) && !entries[n].uncorrectable,
             $sformatf("table %02h: log entry %s names no planted word", table_id, show_log_entry(
                       entries[n])));
+    end
+
+    // Every event of the phase comes from one unit, so each one is logged
+    logged = corrected > ErrorLogEntries ? ErrorLogEntries : int'(corrected);
+    overflow_wanted = corrected > ErrorLogEntries;
+    check(settled.size() == logged && settled_overflow == overflow_wanted, $sformatf(
+          "table %02h: %0d log entries, overflow %0d", table_id, settled.size(), settled_overflow));
+    foreach (settled[n]) begin
+      string shown = show_log_entry(settled[n]);
+      bit wanted = is_planted(settled[n].table_id, settled[n].addr);
+      wanted &= !settled[n].uncorrectable && settled[n].source == SourceLookup;
+      check(wanted, $sformatf(
+            "table %02h: log entry %s is no corrected lookup of a planted word", table_id, shown));
     end
     restore_planted();
   end
@@ -575,10 +641,11 @@ task automatic test_ecc_uncorrectable();
   faults.bad_member[member_group*64+member_position] = 1;
   model_now = faults;
 
+  // The planted words lie in six tables, so the log is read once it stands still
   start_traffic(1, 100);
   while (traffic_sent < 4000) @(posedge clk);
-  read_error_log(entries, overflow);
   drain();
+  read_error_log(entries, overflow);
   $display("[%0d] %0d lookups read a planted word", cycle, faults.fault_hits);
   $fflush();
   check(faults.fault_hits > 0, "no lookup read a planted word");
