@@ -272,7 +272,18 @@ idle 8-core machine, and all 140 runs passed (6 to 58 s each). An earlier pass o
 to 10 on a loaded machine had failed seeds 5, 8 and 10 of every test at cycle 0, through a fault
 of the testbench's port checker, which looked at the first clock edge of a reset, where flops
 still hold their random start values. Its reset check now starts at the second edge, as the
-checkers' do. The other top-level tests ran with seed 1 only.
+checkers' do.
+
+`ecc_correctable` ran with seeds 1 to 20 and `ecc_uncorrectable` with seeds 1 to 5, each seed
+from one plain build on a shared machine, and all 25 runs passed. Before the fix of two test
+faults, `ecc_correctable` failed four of its 20 seeds (see `doc/test_plan.rst`, ECC tests):
+
+| failing seeds | cause |
+|---|---|
+| 3, 12 | the error log was read while lookups still ran, and a correction logged after the ELOG_STATUS read made the entry just past that count valid |
+| 4, 10 | about 15 of the 2,000 lookups of a phase went to VRF 17, the only VRF that reaches fixed levels 0 to 3, and none of them read one of the nine planted level 2 action words |
+
+The other top-level tests ran with seed 1 only.
 
 ### Timing
 
@@ -645,9 +656,10 @@ weakness found by a probe, a review or by reasoning.
   retries of one command are bounded only by the FIFO's contents, which makes this a weakness of
   the drain rather than a hang. It is not in `dv/known_failures.txt`, because `make test` runs seed 1, which
   passes, and the test's limit of 40 passes was left as it is.
-- The seed sweep covered every unit testbench and the seven random top-level tests. The other
-  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
-  latency and resolver tables at random.
+- The seed sweep covered every unit testbench, the seven random top-level tests,
+  `ecc_correctable` (seeds 1 to 20) and `ecc_uncorrectable` (seeds 1 to 5). The other top-level
+  tests ran with seed 1 only, although every one of them draws its lookups, host latency and
+  resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
