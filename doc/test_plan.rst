@@ -425,7 +425,8 @@ read either. The second read comes once the lookups have drained and the log
 stands still. Every event of a phase comes from one unit, so the log must then
 hold the smaller of 8 and ECC_CORRECTED entries, overflow must be set exactly
 when more than 8 were counted, and every entry must be a corrected lookup read
-of a planted word.
+of a planted word. On a copy of the error log whose push-out left overflow
+clear, seed 1 failed this check in all 17 phases.
 
 ``ecc_uncorrectable`` plants double errors in six tables at once and reads the
 log after the lookups have drained. While the log moves, an entry's ELOG_INFO
