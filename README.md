@@ -294,8 +294,16 @@ to 664 s) are not comparable with the figures above.
 | all 58 | 3 | 58 | 57 | `ecc_correctable` |
 | all 58 | 4 | 58 | 57 | `ecc_correctable` |
 
-Both failures repeated when rerun with the same seed, and `ecc_correctable` passes seed 1 on the
-same binary, so they are listed in the known issues and not in `dv/known_failures.txt`.
+Both failures repeated when rerun with the same seed. Both were faults of the test, since fixed:
+
+After the fix, `ecc_correctable` ran with seeds 1 to 20 and `ecc_uncorrectable` with seeds 1 to 5, each seed
+from one plain build on a shared machine, and all 25 runs passed. Before the fix of two test
+faults, `ecc_correctable` failed four of its 20 seeds (see `doc/test_plan.rst`, ECC tests):
+
+| failing seeds | cause |
+|---|---|
+| 3, 12 | the error log was read while lookups still ran, and a correction logged after the ELOG_STATUS read made the entry just past that count valid |
+| 4, 10 | about 15 of the 2,000 lookups of a phase went to VRF 17, the only VRF that reaches fixed levels 0 to 3, and none of them read one of the nine planted level 2 action words |
 
 ### Timing
 
@@ -775,19 +783,10 @@ weakness found by a probe, a review or by reasoning.
   one cycle after the return from registered values, and pushing a moved entry from a register
   one cycle after its pop, are the fixes we expect to need. Neither is made.
 - The seed sweeps covered every unit testbench and, on the tree before the purge, every top-level
-  test. On the tree with the purge, the top-level tests other than `update_measure_returns` ran
-  with seed 1 only, although every one of them draws its lookups, host latency and resolver
-  tables at random.
-- The seed sweep of the top-level list (seeds 2 to 4) failed `ecc_correctable` twice, both times
-  in its phase for table 0x33 (level 2 actions), where only 9 words of the image can be planted.
-  With seed 3, ELOG_STATUS read a count of 5 while lookups still ran, and ELOG_INFO(5), read a
-  few register accesses later, held a valid entry (0x80003300, address 0x1a) instead of 0, at
-  cycle 16,101. ECC_CORRECTED read 6 after the traffic stopped, so a sixth corrected event was
-  logged between the two reads. The interface lets the log fill while it is read, so this looks
-  like a race in the test's check rather than in the block. With seed 4, the 2,000 lookups of the
-  phase gave no corrected event and no log entry at all (ECC_CORRECTED 0 at cycle 16,187). The
-  test does not check that any lookup reads a planted word, and whether one did was not
-  examined, so a missed event in the block is not ruled out. Neither check was changed.
+  test with seeds 1 to 4, then `ecc_correctable` with seeds 1 to 20 and `ecc_uncorrectable` with
+  seeds 1 to 5 after the fix of their checks. On the tree with the purge, the top-level tests other
+  than `update_measure_returns` ran with seed 1 only, although every one of them draws its lookups,
+  host latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
