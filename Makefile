@@ -34,7 +34,8 @@ COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_off.vlt
 UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
 UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
-.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level formal
+.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level pnr \
+	pnr-report formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -111,3 +112,21 @@ synth:
 LEVEL ?= 5
 place-level:
 	syn/place_level.sh $(BUILD)/synth_top $(BUILD)/place_level$(LEVEL) $(LEVEL)
+
+# Place and route of the layout units at the reduced size (syn/config.mk), one after the other, or
+# of LAYOUT_UNIT alone, then one report line per unit, outside CI
+PNR_FLOW = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(BUILD))/pnr
+PNR_CORES ?= 2
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@for unit in $(or $(LAYOUT_UNIT),$$($(PNR_FLOW) -s print-LAYOUT_UNITS | sed -n 's/^LAYOUT_UNITS: //p')); do \
+		echo "pnr $$unit: log in $(BUILD)/pnr/$$unit.log"; \
+		TMPDIR=/tmp $(PNR_FLOW) LAYOUT_UNIT=$$unit NUM_CORES=$(PNR_CORES) finish \
+			>$(BUILD)/pnr/$$unit.log 2>&1 || { tail -20 $(BUILD)/pnr/$$unit.log; exit 1; }; \
+	done
+	python3 syn/pnr_report.py $(BUILD)/pnr $(or $(LAYOUT_UNIT),$$($(PNR_FLOW) -s print-LAYOUT_UNITS | sed -n 's/^LAYOUT_UNITS: //p'))
+
+# The report lines of every layout unit from the flow's reports, failing on any unit not run
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr $$($(PNR_FLOW) -s print-LAYOUT_UNITS | sed -n 's/^LAYOUT_UNITS: //p')

@@ -63,6 +63,14 @@ package arl_pkg;
   localparam int unsigned SparePageWidth = 2;
   localparam int unsigned SparePageNodes = 16;
   localparam int unsigned SpareBlockWidth = 3;
+`elsif ARL_LAYOUT_SIZE
+  // Layout size: four pages of 256 nodes
+  localparam int unsigned SpareNodes = 1024;
+  localparam int unsigned SpareNodeWidth = 10;
+  localparam int unsigned SparePages = 4;
+  localparam int unsigned SparePageWidth = 2;
+  localparam int unsigned SparePageNodes = 256;
+  localparam int unsigned SpareBlockWidth = 7;
 `else
   localparam int unsigned SpareNodes = 65536;
   localparam int unsigned SpareNodeWidth = 16;
@@ -81,17 +89,32 @@ package arl_pkg;
   localparam int unsigned SpareSlotWidth = 3;
 
   // Resolver tables
+`ifdef ARL_LAYOUT_SIZE
+  localparam int unsigned EcmpGroups = 16;
+  localparam int unsigned EcmpGroupWidth = 4;
+`else
   localparam int unsigned EcmpGroups = 4096;
   localparam int unsigned EcmpGroupWidth = 12;
+`endif
   localparam int unsigned EcmpMaxMembers = 64;
   localparam int unsigned EcmpMemberWidth = 6;
+`ifdef ARL_LAYOUT_SIZE
+  localparam int unsigned NextHops = 256;
+  localparam int unsigned NextHopIndexWidth = 8;
+`else
   localparam int unsigned NextHops = 65536;
   localparam int unsigned NextHopIndexWidth = 16;
+`endif
 
   // Root and default table, one entry per VRF and family
   localparam int unsigned RootEntries = 8192;
   localparam int unsigned RootAddrWidth = 13;
 
+`ifdef ARL_LAYOUT_SIZE
+  // Layout size, small enough for each unit to go through place and route on its own
+  localparam int unsigned FixedNodeDepth[FixedLevels] = '{256, 256, 256, 512, 1024, 2048};
+  localparam int unsigned FixedActionDepth[FixedLevels] = '{256, 256, 256, 1024, 2048, 4096};
+`else
   // Per-level depths of the shipped build, from the builder's sizing run (make sizing)
   localparam int unsigned FixedNodeDepth[FixedLevels] = '{
       2048, 2048, 2048, 10240, 38912, 571392
@@ -99,6 +122,7 @@ package arl_pkg;
   localparam int unsigned FixedActionDepth[FixedLevels] = '{
       2048, 2048, 2048, 38912, 571392, 3796992
   };
+`endif
 
   // SECDED granule: every stored word is split into granules of at most 64 data bits
   localparam int unsigned EccGranuleWidth = 64;

@@ -1,6 +1,49 @@
-# One ORFS configuration for every unit and for the whole block; UNIT selects the top module
+# One ORFS configuration for every unit and for the whole block; UNIT selects the top module, or
+# LAYOUT_UNIT one of the layout units below at the reduced size
 export PLATFORM = asap7
 export DESIGN_NICKNAME = arl
+
+# Layout units
+# Each unit of arl_top goes through place and route alone, built with ARL_LAYOUT_SIZE (small
+# level depths, four spare pages, 16 ECMP groups and 256 next hops, set in arl_pkg). The fixed
+# levels differ by level number and latency, so each one is its own unit. Spare levels 2 and 3
+# differ from spare level 1 only in their level number and are not routed separately.
+export LAYOUT_UNITS = key_front_end fixed_level0 fixed_level1 fixed_level2 fixed_level3 \
+  fixed_level4 fixed_level5 spare_level spare_mem spare_alloc update_walker nh_resolver \
+  result_fifo cmd_proc regs scrubber vrf_stats
+LAYOUT_TOP_key_front_end = arl_key_front_end
+LAYOUT_TOP_fixed_level0 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level0 = Level 0 Latency 5
+LAYOUT_TOP_fixed_level1 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level1 = Level 1 Latency 5
+LAYOUT_TOP_fixed_level2 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level2 = Level 2 Latency 5
+LAYOUT_TOP_fixed_level3 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level3 = Level 3 Latency 5
+LAYOUT_TOP_fixed_level4 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level4 = Level 4 Latency 6
+LAYOUT_TOP_fixed_level5 = arl_fixed_level
+LAYOUT_PARAMS_fixed_level5 = Level 5 Latency 6
+LAYOUT_TOP_spare_level = arl_spare_level
+LAYOUT_PARAMS_spare_level = SpareLevel 1
+LAYOUT_TOP_spare_mem = arl_spare_mem
+LAYOUT_TOP_spare_alloc = arl_spare_alloc
+LAYOUT_TOP_update_walker = arl_update_walker
+LAYOUT_TOP_nh_resolver = arl_nh_resolver
+LAYOUT_TOP_result_fifo = arl_result_fifo
+LAYOUT_TOP_cmd_proc = arl_cmd_proc
+LAYOUT_TOP_regs = arl_regs
+# Two ECC event sources for each of the eleven units that report them, as in arl_top
+LAYOUT_PARAMS_regs = EccSources 22
+LAYOUT_TOP_scrubber = arl_scrubber
+LAYOUT_TOP_vrf_stats = arl_vrf_stats
+
+ifneq ($(LAYOUT_UNIT),)
+UNIT = $(LAYOUT_TOP_$(LAYOUT_UNIT))
+export FLOW_VARIANT = $(LAYOUT_UNIT)
+export VERILOG_TOP_PARAMS = $(LAYOUT_PARAMS_$(LAYOUT_UNIT))
+ARL_SIZE_DEFINE = -D ARL_LAYOUT_SIZE
+endif
 export DESIGN_NAME = $(UNIT)
 export ARL_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -e 's|^|$(ARL_ROOT)/|' $(ARL_ROOT)/rtl/arl_top.f)
@@ -8,7 +51,7 @@ export SDC_FILE = $(ARL_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 # The RAM wrappers build arrays over 4,096 bits from these macros, which synthesis keeps as
 # black boxes from their liberty views
-export VERILOG_DEFINES = -D ARL_ASAP7_MACROS
+export VERILOG_DEFINES = -D ARL_ASAP7_MACROS $(ARL_SIZE_DEFINE)
 ARL_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
   fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
@@ -21,8 +64,9 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+# The macros have one timing view, which both corners use
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
