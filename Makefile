@@ -35,7 +35,7 @@ UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
 UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
 .PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level pnr \
-	pnr-report formal
+	pnr-report gate-reset formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -130,3 +130,14 @@ pnr:
 # The report lines of every layout unit from the flow's reports, failing on any unit not run
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/pnr $$($(PNR_FLOW) -s print-LAYOUT_UNITS | sed -n 's/^LAYOUT_UNITS: //p')
+
+# The synthesized netlists of the layout units that drive the block's control outputs, each in
+# Icarus from unknown state, failing on an unknown control output after reset, outside CI
+GATE_UNITS ?= key_front_end result_fifo cmd_proc regs
+gate-reset:
+	@mkdir -p $(BUILD)/pnr
+	@for unit in $(GATE_UNITS); do \
+		TMPDIR=/tmp $(PNR_FLOW) LAYOUT_UNIT=$$unit NUM_CORES=$(PNR_CORES) synth \
+			>$(BUILD)/pnr/synth_$$unit.log 2>&1 || { tail -20 $(BUILD)/pnr/synth_$$unit.log; exit 1; }; \
+	done
+	python3 syn/gate_reset.py $(BUILD)/pnr $(GATE_UNITS)
