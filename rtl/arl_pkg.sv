@@ -64,13 +64,13 @@ package arl_pkg;
   localparam int unsigned SparePageNodes = 16;
   localparam int unsigned SpareBlockWidth = 3;
 `elsif ARL_LAYOUT_SIZE
-  // Layout size: four pages of 256 nodes
-  localparam int unsigned SpareNodes = 1024;
-  localparam int unsigned SpareNodeWidth = 10;
+  // Layout size: four pages of the shipped size, which keeps the allocator's RAMs in macros
+  localparam int unsigned SpareNodes = 4096;
+  localparam int unsigned SpareNodeWidth = 12;
   localparam int unsigned SparePages = 4;
   localparam int unsigned SparePageWidth = 2;
-  localparam int unsigned SparePageNodes = 256;
-  localparam int unsigned SpareBlockWidth = 7;
+  localparam int unsigned SparePageNodes = 1024;
+  localparam int unsigned SpareBlockWidth = 9;
 `else
   localparam int unsigned SpareNodes = 65536;
   localparam int unsigned SpareNodeWidth = 16;
