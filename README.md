@@ -110,6 +110,9 @@ Plain `make test` is the faster form for daily work.
 | `make synth-unit UNIT=<module> [PARAMS=Name=Value]` | one module through the flow's synthesis with per-stage timing at the slow corner, outside CI |
 | `make synth` | the whole block at full size with the ASAP7 macros, each distinct module synthesized once, then linked and timed at the slow corner, paths between units included, outside CI (see Timing below) |
 | `make place-level [LEVEL=5]` | floorplan, macro placement and global placement of one fixed level's memory from the netlists of `make synth`, timed with wire loads from the placement, outside CI |
+| `make pnr [LAYOUT_UNIT=<unit>]` | place and route of every unit of `arl_top` at the layout size, or of one, with one sign-off line per unit, outside CI (see `doc/layout.rst`) |
+| `make pnr-report` | the sign-off lines of every layout unit from the runs already made, failing on a unit not run or not signed off |
+| `make gate-reset` | the synthesized netlists of the layout units that drive the control outputs, in Icarus from unknown state, failing on an unknown control output after reset, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
 (standard library only), and ccache, which `.ci/run` installs when it is missing.
@@ -405,6 +408,35 @@ registered one-hot select (`arl_spare_page_mux`). The allocator's release check 
 state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
 a cycle later, with a forward for a read of the same block.
 
+### Layout
+
+`make pnr` takes each unit of `arl_top` through the OpenROAD flow for ASAP7 on its own, at the
+layout size (`ARL_LAYOUT_SIZE` in `arl_pkg`: fixed levels of 256 to 2,048 nodes, four spare
+pages, 16 ECMP groups and 256 next hops), and signs it off at 1876 ps at the WC and BC corners.
+The flow, the constraints, the sign-off and the report are described in `doc/layout.rst`, with
+the results of every unit run so far. Only units below 10,000 cells have been through place and
+route so far (see the known issues). `make gate-reset` found every control output known after
+reset in the synthesized netlists of the four units that drive them.
+
+| unit | cells after synthesis | laid out |
+|---|---|---|
+| `scrubber` | 763 | yes, signed off |
+| `update_walker` | 3,942 | yes, signed off |
+| `regs` | 7,038 | no |
+| `key_front_end` | 7,918, with 8 macros | started, not finished |
+| `result_fifo` | 33,758 | no |
+| `spare_alloc` | 23,661 | no |
+| `spare_level` | 44,814 | no |
+| `vrf_stats` | 49,044, with 16 macros | no |
+| `nh_resolver` | 75,192 | no |
+| `cmd_proc` | 81,373 | no |
+| `fixed_level0`, `fixed_level1` | 83,302 and 83,742 | no |
+| `fixed_level2` to `fixed_level5` | not synthesized | no |
+| `spare_mem` | 166,745 | no |
+
+Cell counts are those of the flow's synthesis report (`synth_stat.txt`) at the layout size,
+macros included.
+
 ### Formal
 
 `make formal` runs every SymbiYosys script in `dv/formal/` and prints one line per proof with its
@@ -520,7 +552,23 @@ weakness found by a probe, a review or by reasoning.
   removal checks and the fast corner. Elaboration and module runs took 97 minutes on the shared
   build machine. The whole-block timing with the macro nets buffered (`openroad` step of
   `make synth`) did not finish within this work, so whole-block slack is known only as
-  synthesized. `make place-level` has not been run, and `make pnr` does not exist.
+  synthesized. `make place-level` has not been run.
+- `make pnr` has signed off only `scrubber` and `update_walker` (see `doc/layout.rst`). The other
+  units, most of them well over 10,000 cells even at the layout size, were not routed within this
+  work, on an 8-core machine shared with other runs. `key_front_end` (7,918 cells and 8 macros) was
+  started and had reached global placement. `regs` (7,038 cells) is synthesized and waits for its
+  run. `result_fifo` (33,758), `spare_alloc` (23,661), `spare_level` (44,814), `vrf_stats`
+  (49,044), `nh_resolver` (75,192), `cmd_proc` (81,373), `fixed_level0` (83,302), `fixed_level1`
+  (83,742) and `spare_mem` (166,745) are synthesized at the layout size and have not been placed.
+  `fixed_level2` to `fixed_level5` have not been synthesized at the layout size. By the flow's
+  figure of 18 GB for 60,000 cells, the five above 75,000 cells need about 22 GB or more each,
+  close to or above the machine's 24 GB.
+  Spare levels 2 and 3 are not in the unit list, because they differ from spare level 1 only in
+  the level number.
+- At the layout size, Verilator's lint of `arl_top` (`-DARL_LAYOUT_SIZE`) warns about widths in
+  `arl_cmd_release.sv`, `arl_cmd_complete.sv`, `arl_regs.sv` and `arl_nh_resolver.sv`, where a
+  field sized for the shipped tables meets a narrower one, as the formal size does. slang passes.
+  The shipped build is unchanged.
 - The done flags of the RAM clears and inits (`clear_done`, `init_done`) and `u_regs`'s enable
   reach `u_cmd_proc`'s release fetch address register through 39 to 41 cells and miss 1876 ps by
   up to 214.8 ps as synthesized (`make synth`). Inside `u_cmd_proc`, the list fetch's read pointer
