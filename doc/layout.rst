@@ -90,8 +90,7 @@ A unit passes when all of the following hold on its final database:
 - the worst setup slack and the worst hold slack are zero or more at both corners, recovery and
   removal included.
 
-``syn/pnr_report.py`` prints one line per unit with the cells and macros, the area of the cells and
-macros, the worst setup and hold slack at each corner, the router's DRC count and the number of
+``syn/pnr_report.py`` prints one line per unit with the standard cells and macros, their area, the worst setup and hold slack at each corner, the router's DRC count and the number of
 unrouted nets. It reads the cell counts and areas from the flow's final metrics, and it checks that
 the DRC report lists as many violations as the router's own metric. The flow reports slack only as
 the worst over both corners, so the script times the final database and its extracted parasitics
@@ -115,8 +114,9 @@ Results
 =======
 
 The lines of ``make pnr`` for the units routed so far, each run on two cores of an 8-core machine
-shared with other work (load average near 22). Cells count the standard cells after routing,
-buffers and hold cells included, without taps and fill. Slack is in ps and area in um².
+shared with other work (load average near 22). Cells are the standard cells of the final
+database, with the buffers and hold cells that the flow added and the tap cells, but without fill.
+Area is that of these cells and the macros. Slack is in ps and area in um².
 
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC   Unrouted Run time

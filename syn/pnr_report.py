@@ -146,9 +146,10 @@ def report_unit(work, unit):
 
     finish_path = os.path.join(logs, "6_report.json")
     finish = metrics(finish_path)
-    cells = metric(finish, "finish__design__instance__count", finish_path)
+    cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
     macros = metric(finish, "finish__design__instance__count__macros", finish_path)
-    area = metric(finish, "finish__design__instance__area", finish_path)
+    area = (metric(finish, "finish__design__instance__area__stdcell", finish_path)
+            + metric(finish, "finish__design__instance__area__macros", finish_path))
     route_path = os.path.join(logs, "5_2_route.json")
     route_drc = metric(metrics(route_path), "detailedroute__route__drc_errors", route_path)
     drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
