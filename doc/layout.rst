@@ -125,9 +125,9 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-Both units are signed off. ``key_front_end`` stopped in clock tree synthesis, where the hold repair
-of its input paths ran out of buffers, and every other unit is still to be routed. Their states
-are listed in the README's known issues.
+Both units are signed off. ``key_front_end`` and ``regs`` stopped in clock tree synthesis, where
+the hold repair of their input paths ran out of buffers, and every other unit is still to be
+routed. Their states are listed in the README's known issues.
 
 Reset check of the netlists
 ===========================

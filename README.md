@@ -422,7 +422,7 @@ reset in the synthesized netlists of the four units that drive them.
 |---|---|---|
 | `scrubber` | 763 | yes, signed off |
 | `update_walker` | 3,942 | yes, signed off |
-| `regs` | 7,038 | no |
+| `regs` | 7,038 | stopped in clock tree synthesis on hold (see the known issues) |
 | `key_front_end` | 7,918, with 8 macros | stopped in clock tree synthesis on hold (see the known issues) |
 | `result_fifo` | 33,758 | no |
 | `spare_alloc` | 23,661 | no |
@@ -555,8 +555,7 @@ weakness found by a probe, a review or by reasoning.
   synthesized. `make place-level` has not been run.
 - `make pnr` has signed off only `scrubber` and `update_walker` (see `doc/layout.rst`). The other
   units, most of them well over 10,000 cells even at the layout size, were not routed within this
-  work, on an 8-core machine shared with other runs. `regs` (7,038 cells) was started last and
-  had not finished by the end of this work. `result_fifo` (33,758), `spare_alloc` (23,661), `spare_level` (44,814), `vrf_stats`
+  work, on an 8-core machine shared with other runs. `result_fifo` (33,758), `spare_alloc` (23,661), `spare_level` (44,814), `vrf_stats`
   (49,044), `nh_resolver` (75,192), `cmd_proc` (81,373), `fixed_level0` (83,302), `fixed_level1`
   (83,742) and `spare_mem` (166,745) are synthesized at the layout size and have not been placed.
   `fixed_level2` to `fixed_level5` have not been synthesized at the layout size. By the flow's
@@ -564,16 +563,18 @@ weakness found by a probe, a review or by reasoning.
   close to or above the machine's 24 GB.
   Spare levels 2 and 3 are not in the unit list, because they differ from spare level 1 only in
   the level number.
-- `key_front_end` fails `make pnr` in clock tree synthesis. After the tree is built, 1,383 flops
-  fed from the unit's inputs miss hold by up to 636 ps, and the flow stops with RSZ-0060 after
-  inserting its maximum of 2,777 hold buffers (worst still -546.8 ps, at `request_s1_q`). The tree
-  is four to five buffers deep across a 70,658 um² core, which the eight 167 um tall root table
-  macros spread out, while the port budgets are set against the ideal clock, so an input can
-  change 20 ps after the edge that reaches the capturing flops some 600 ps later. Inside
-  `arl_top` the launching flops hang on the same tree. The same run also leaves one setup path
-  from `fe_scrubber_take` 34.2 ps short after repair. Modelling the insertion delay in the port
-  budgets (a clock latency for the launching and capturing flops outside the unit) is a change of
-  the constraints and has not been made.
+- `key_front_end` and `regs` fail `make pnr` in clock tree synthesis. In `key_front_end`, once the
+  tree is built, 1,383 flops fed from the unit's inputs miss hold by up to 636 ps, and the flow
+  stops with RSZ-0060 (buffer limit reached) after 2,777 hold buffers, with the worst still -546.8
+  ps at `request_s1_q`. The tree is four to five buffers deep across a 70,658 um² core, which the
+  eight 167 um tall root table macros spread out, while the port budgets are set against the ideal
+  clock, so an input can change 20 ps after the edge that reaches the capturing flops some 600 ps
+  later. Inside `arl_top` the launching flops hang on the same tree. The same run also leaves one
+  setup path from `fe_scrubber_take` 34.2 ps short after repair. `regs`, which has no macros, starts
+  at -142.9 ps of hold on 975 endpoints and stops the same way after 1,978 hold buffers, still -26.2
+  ps short at `stats_counters_q`. Modelling the insertion delay in the port budgets (a clock latency
+  for the launching and capturing flops outside the unit) is a change of the constraints and has not
+  been made.
 - At the layout size, Verilator's lint of `arl_top` (`-DARL_LAYOUT_SIZE`) warns about widths in
   `arl_cmd_release.sv`, `arl_cmd_complete.sv`, `arl_regs.sv` and `arl_nh_resolver.sv`, where a
   field sized for the shipped tables meets a narrower one, as the formal size does. slang passes.
