@@ -555,14 +555,13 @@ weakness found by a probe, a review or by reasoning.
   synthesized. `make place-level` has not been run.
 - `make pnr` has signed off only `scrubber` and `update_walker` (see `doc/layout.rst`). The other
   units, most of them well over 10,000 cells even at the layout size, were not routed within this
-  work, on an 8-core machine shared with other runs. `result_fifo` (33,758), `spare_alloc` (23,661), `spare_level` (44,814), `vrf_stats`
-  (49,044), `nh_resolver` (75,192), `cmd_proc` (81,373), `fixed_level0` (83,302), `fixed_level1`
-  (83,742) and `spare_mem` (166,745) are synthesized at the layout size and have not been placed.
-  `fixed_level2` to `fixed_level5` have not been synthesized at the layout size. By the flow's
-  figure of 18 GB for 60,000 cells, the five above 75,000 cells need about 22 GB or more each,
-  close to or above the machine's 24 GB.
-  Spare levels 2 and 3 are not in the unit list, because they differ from spare level 1 only in
-  the level number.
+  work, on an 8-core machine shared with other runs. `result_fifo` (33,758), `spare_alloc` (23,661),
+  `spare_level` (44,814), `vrf_stats` (49,044), `nh_resolver` (75,192), `cmd_proc` (81,373),
+  `fixed_level0` (83,302), `fixed_level1` (83,742) and `spare_mem` (166,745) are synthesized at the
+  layout size and have not been placed. `fixed_level2` to `fixed_level5` have not been synthesized
+  at the layout size. By the flow's figure of 18 GB for 60,000 cells, the five above 75,000 cells
+  need about 22 GB or more each, close to or above the machine's 24 GB. Spare levels 2 and 3 are not
+  in the unit list, because they differ from spare level 1 only in the level number.
 - `key_front_end` and `regs` fail `make pnr` in clock tree synthesis. In `key_front_end`, once the
   tree is built, 1,383 flops fed from the unit's inputs miss hold by up to 636 ps, and the flow
   stops with RSZ-0060 (buffer limit reached) after 2,777 hold buffers, with the worst still -546.8
