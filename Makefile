@@ -67,11 +67,16 @@ mutants:
 	@mkdir -p $(BUILD)
 	BUILD=$(BUILD) dv/mutants/run.sh
 
-# One unit testbench: dv/unit/<U>/files.f with top module arl_tb_<U>
+# One unit testbench: dv/unit/<U>/files.f with top module arl_tb_<U>. A unit with a
+# generate.sh writes its generated includes into $(BUILD)/unit_<U>_gen first.
+UNIT_GENERATE = $(wildcard dv/unit/$(U)/generate.sh)
+
 unit:
 	@mkdir -p $(BUILD)
 	@test -n "$(U)" || { echo "usage: make unit U=<unit>"; exit 1; }
+	$(if $(UNIT_GENERATE),$(UNIT_GENERATE) $(BUILD)/unit_$(U)_gen)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_EXTRA_FLAGS) -f dv/unit/$(U)/files.f \
+		$(if $(UNIT_GENERATE),+incdir+$(BUILD)/unit_$(U)_gen) \
 		--top-module arl_tb_$(U) -Mdir $(BUILD)/unit_$(U) -o sim >$(BUILD)/unit_$(U).build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit_$(U).build.log; exit 1; }
 	@rm -f $(BUILD)/unit_$(U).log
