@@ -144,6 +144,36 @@ but the cover point sees only that the two commands run back to back, because a
 commit names table addresses and not a range. With seed 1 that test is the only
 one to hit either order.
 
+Software header
+---------------
+
+The ``header`` unit test (``unit_header`` in the tally of ``make test``) checks
+``sw/arl_lpm.h`` against the register block. Its ``generate.sh``, which
+``make unit`` runs before the build, lists every ``ARL_`` macro with the C
+preprocessor and compiles a small C program that prints their values into an
+include of the testbench. Register macros that take an index (``ELOG_INFO(n)``,
+``ELOG_ADDR(n)``, ``SPARE_LEVEL(level)``) are expanded over the header's own
+ranges, and a new one of that kind stops the build until its range is added.
+
+The testbench drives ``arl_regs`` through its AXI4-Lite port at the header's
+offsets only. Each register is given a value or an input of its own, so two
+swapped offsets fail as well as a wrong one. For a read-write register the
+value written must come back and reach its output, and for a read-only one
+the input the testbench drives must be read. Every field is checked by setting
+it alone, and where the RTL allows, with all of its bits set, so a mask that is
+one bit too narrow or too wide fails. A mask must also be one run of ones
+starting at its shift. The offsets must be word aligned, distinct and inside
+the 16-bit port.
+
+With every register holding a value that is not zero, the test then reads all
+16,384 word offsets of the port. Every offset of the header must read its value
+again, and an offset that the header does not name must read 0, so a register
+that the RTL decodes and the header lacks fails too. Last, every header entry
+of the register groups (``ARL_REG_``, the field prefixes of the registers and
+``ARL_ELOG_``) must have been used by a check, so an entry added to the header
+fails the test until a check covers it. Entries outside those groups (ring and
+table formats) are not checked here.
+
 Design review cases
 -------------------
 

@@ -59,7 +59,8 @@ one committed word.
 
 The interface is specified in `doc/interface.rst` (with `doc/update_rules.rst`), the pipeline in
 `doc/microarchitecture.rst`, and the design review in `doc/design_review.rst`. Software sees the
-block through `sw/arl_lpm.h`.
+block through `sw/arl_lpm.h`, whose register offsets and fields the `header` unit test compiles
+with the C compiler and checks against the register block (see `doc/test_plan.rst`).
 
 ## SRAM sizes
 
