@@ -166,6 +166,23 @@ m_axi_rvalid   in  1
 m_axi_rready   out 1
 ============== === ===== ======================================
 
+The block uses one read ID per kind of host read and a single write ID. It keeps room for every
+beat that it has asked for, so ``m_axi_rready`` and ``m_axi_bready`` are always high.
+
+======================== ================================================================
+Property                 Value
+======================== ================================================================
+Read ID 0                Command ring fetches
+Read ID 1                Table-write lists of bulk loads and target lists of commits
+Read ID 2                Release lists of commits
+Write ID                 0, completion ring writes (completions and block reports)
+Burst length             1 to 16 beats (``arlen`` and ``awlen`` 0 to 15)
+Reads outstanding        Up to 8 bursts per read ID, 24 in all
+Writes outstanding       Up to 8 bursts
+Write data               A burst's beats start only after its write address has
+                         transferred, and bursts send their data in address order
+======================== ================================================================
+
 Every burst is INCR with 16-byte beats, starts 16-byte aligned and never crosses a 4 KB boundary.
 Several reads can be outstanding, and the host may return them in any order that AXI4 allows.
 Completion writes carry whole 16-byte entries with every strobe set. A response of SLVERR (2) or
@@ -302,6 +319,11 @@ Registers
 Registers are 32 bits wide. Reserved bits read 0 and ignore writes. The reset value applies after
 every reset of ``rst_n``.
 
+A write to a read-only (RO) register is ignored, except where the access column names what a
+write does. The port takes a read and a write independently, and when both transfer at the same
+edge, the read returns the value from before the write. ``sw/arl_lpm.h`` gives the same offsets
+and fields for software.
+
 ====== ================= ================ ============ =========================================
 Offset Name              Access           Reset        Contents
 ====== ================= ================ ============ =========================================
@@ -405,24 +427,36 @@ high one cycle after any bit is set in both IRQ_STATUS and IRQ_ENABLE, until no 
 TW_BUDGET and SCRUB_INTERVAL
 ----------------------------
 
-TW_BUDGET[2:0] limits the table-write slots that are granted and have not yet left the pipeline,
-from 1 to 4. A written 0 is stored as 1 and a value above 4 as 4, and the register reads back the
-value in use. A new value applies to the next grant.
+================ ===== ======== ===== ===========================================================
+Register         Bits  Field    Reset Meaning
+================ ===== ======== ===== ===========================================================
+TW_BUDGET        [2:0] budget   4     Table-write slots granted and not yet out of the pipeline
+SCRUB_INTERVAL   [7:0] interval 0     One slot in every N reserved for the scrubber, 0 for none
+SCRUB_INTERVAL   [8]   idle     0     Unused lookup cycles go to the scrubber
+================ ===== ======== ===== ===========================================================
 
-SCRUB_INTERVAL[7:0] reserves one slot in every N for the scrubber when N is not zero. The
-reserved slot takes the place of a lookup, so lookup throughput drops by 1/N.
-SCRUB_INTERVAL[8] (idle) gives the scrubber every cycle that was planned for a lookup but in which
-no request transferred, either because ``req_valid`` was low or because no result credit was
-left. These cycles cost the requester nothing. Both fields reset to 0, so the scrubber is off
-until software turns it on.
+The budget ranges from 1 to 4. A written 0 is stored as 1 and a value above 4 as 4, and the
+register reads back the value in use. A new value applies to the next grant.
+
+With ``interval`` at N (not zero), the reserved slot takes the place of a lookup, so lookup
+throughput drops by 1/N. With ``idle`` set, the scrubber also gets every cycle that was planned
+for a lookup but in which no request transferred, either because ``req_valid`` was low or because
+no result credit was left. These cycles cost the requester nothing. Both fields reset to 0, so the
+scrubber is off until software turns it on.
 
 Ring registers
 --------------
 
 CMD_BASE must be 64-byte aligned and CPL_BASE 16-byte aligned. CMD_SIZE and CPL_SIZE are powers of
-two from 2 to 65,536. The four index registers are free-running 32-bit counts that wrap at 2^32.
-Base and size registers must only be written while CTRL.enable is 0. CMD_PROD and CPL_CONS can be
-written at any time.
+two from 2 to 65,536. The block takes an index modulo the size by masking it with size - 1, so
+other sizes are not supported. The four index registers are free-running 32-bit counts that wrap at
+2^32. Base and size registers must only be written while CTRL.enable is 0. CMD_PROD and CPL_CONS
+can be written at any time.
+
+The block checks neither index that software writes. It takes every index from CMD_CONS up to
+CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE. It takes
+CPL_SIZE - (CPL_PROD - CPL_CONS) as the free room of the completion ring, so CPL_CONS must never
+pass CPL_PROD.
 
 ERR_STATUS and ERR_ADDR
 -----------------------
@@ -1376,7 +1410,10 @@ rises. A reset clears every piece of control state:
   their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
 * a bulk load in progress is abandoned, and its entries not yet written are never written;
 * the halted and skipping states and the error log are cleared;
-* the page owner table is cleared, so no spare page has an owner.
+* the page owner table is cleared, so no spare page has an owner;
+* the allocator holds no block and every pool page is back in the pool, once init has cleared its
+  RAMs, and the occupancy registers and their high-water marks restart from 0;
+* the scrubber starts again from table 0x00 address 0, with SCRUB_PASSES at 0.
 
 No port accepts a transfer while the logic behind it is in reset. During reset ``req_ready``,
 ``res_valid``, ``irq``, every AXI4 manager valid and every AXI4-Lite ready and valid are low.
