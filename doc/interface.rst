@@ -631,7 +631,9 @@ Bits   Field  Meaning
               registers have been loaded. Read-only.
 ====== ====== =============================================================================
 
-A write to STATS_CTRL while busy is 1 is ignored. The four count registers are loaded together
+A write to STATS_CTRL while busy is 1 is ignored. Any other write starts a snapshot, whatever its
+strobes. Byte strobes apply to the value that the register reads, so a write with ``wstrb[2]``
+low keeps clear as the last snapshot had it. The four count registers are loaded together
 from one read of the counter word, so they always belong to the same snapshot and keep it until
 the next snapshot completes.
 
