@@ -174,6 +174,12 @@ of the register groups (``ARL_REG_``, the field prefixes of the registers and
 fails the test until a check covers it. Entries outside those groups (ring and
 table formats) are not checked here.
 
+Nine faults were planted in copies of the header, and the test failed on each:
+an offset moved to an unmapped word (CMD_PROD), two offsets swapped (CPL_PROD
+and CPL_CONS), the ELOG_ADDR(n) stride halved, STATUS.quiet moved up one bit,
+the high-water field shifted down one bit, the ELOG_ADDR mask one bit short, a
+register and an ERR_STATUS bit added without a check, and SCRUB_PASSES removed.
+
 Design review cases
 -------------------
 
