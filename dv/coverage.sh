@@ -18,7 +18,7 @@ start=$SECONDS
 # while -O1 with the slow path at -O0 builds in about 6 minutes there.
 sources() {
   echo "seed $seed"
-  find rtl dv Makefile -name __pycache__ -prune -o -type f -print0 | LC_ALL=C sort -z | xargs -0 sha1sum |
+  find rtl dv sw Makefile -name __pycache__ -prune -o -type f -print0 | LC_ALL=C sort -z | xargs -0 sha1sum |
     sha1sum
 }
 
