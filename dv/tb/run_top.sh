@@ -33,8 +33,8 @@ mkdir -p "$obj"
 # Every task of the testbench is compiled as a function of its own (no_inline_task), so no
 # generated coroutine grows past what the C++ compiler optimizes in reasonable time. Verilator
 # calls a non-inlined task that touches module variables IMPURE, and the waiver is safe here
-# because the tasks run only from initial blocks: the build was checked against the inlined one
-# and printed the same log, cycle for cycle.
+# because the tasks run only from initial blocks. A copy built with the tasks inlined printed
+# the same log, cycle for cycle, on every test with seed 1 (see the README's known issues).
 #
 # The generated C++ is compiled at -O1, which takes half the CPU time of -O2 (about 330 s
 # against 650 s) while the tests run within a few percent of the -O2 speed.

@@ -122,8 +122,8 @@ copying it into each caller, and new tests keep that form (see the head of
 `dv/tb/arl_tb_tests.svh`). The command processor's four register bus tasks are the exception,
 because the pragma there changes the order of its random draws. The -O1 build takes about half the
 compile time of -O2 (333 s against 651 s of CPU) and ran two tests within 7 % of the -O2 speed. A
-build of a copy of the testbench without the pragma, meant to compare the whole suite with the same
-seed, did not finish (see the known issues). A profile of the top-level simulation finds about 85 %
+copy of the testbench without the pragma, built to compare the whole suite with the same seed,
+printed the same log as this build on all 58 tests (see the known issues). A profile of the top-level simulation finds about 85 %
 of the time in the design and its checkers, spread over Verilator's evaluation functions, and 9 %
 in Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no
 option to drop.
@@ -630,12 +630,22 @@ weakness found by a probe, a review or by reasoning.
   on the simulation build only.
 - The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`, a
   combination that Verilator calls unsupported. The unit testbenches that got the same change
-  printed the same logs as before, while the top-level build was compared with the former inlined
-  build on two tests only (equal cycle and lookup counts). A copy of the testbench with the pragma
-  removed was built at `nice 10` with two jobs to compare the whole suite at seed 1, but after 109
-  minutes Verilator was still in its own pass (10.5 minutes of CPU, 1.5 GB), where the build with
-  the pragma needs 56 s of CPU and 524 MB before its C++ compile, so no test ran on it and the
-  comparison is still open.
+  printed the same logs as before. For the top level, a copy of `dv/tb` with its 157 pragmas
+  removed was built in the build folder and ran all 58 tests of `dv/tb/run_top.sh` with seed 1
+  and the same plusargs. Every test passed on both builds and printed the same log, line for line:
+  every cycle stamp, lookup count, `MEASURE` figure and verdict, and the simulated time at
+  `$finish`, with only host times and memory left out. No test differed, so no pragma was
+  dropped. Other seeds were not compared.
+  With Verilator's default optimizations the copy does not build in reasonable time. Its own pass
+  was stopped after 327 s of CPU (1.3 GB), over 200 s of them in the variable lifetime pass
+  (V3Life) with no end in sight, where this build needs 56 s in all. With `-fno-life
+  -fno-life-post` the pass took 431 s of CPU and 2.5 GB and wrote 276 MB of C++ (81 MB for this
+  build). The 58 files that hold the tests' processes (166 MB) were compiled at -O0 (748 s of CPU)
+  and the rest at -O1 as here (1,040 s). The copy simulates about ten times slower, 5,920 s of CPU
+  for the 58 tests against 624 s here. Every inlined call of a task that drives the AXI4-Lite port
+  with `<=` gets its own delayed-assignment flags (89,536 in all against 1,948), and a profile of
+  `scrub_rate` on the copy found 91 % of the time in the functions that apply non-blocking
+  assignments.
 - The spare allocator unit test fails with seed 4: its setup could not own 18 level 1 blocks in
   the 40 passes it allows, and two scrub checks that need those blocks fail after it. Seeds 1 to 3
   and 5 to 20 pass. A copy of the test that allows 400 passes and prints every answer that is not
