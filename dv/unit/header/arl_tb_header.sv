@@ -245,6 +245,15 @@ module arl_tb_header;
     repeat (2) @(negedge clk);
   endtask
 
+  task automatic pulse_unknown_rid();
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    cp_regs_status.unknown_rid = 1'b1;
+    @(negedge clk);
+    cp_regs_status.unknown_rid = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic pulse_completion();
     /*verilator no_inline_task*/
     @(negedge clk);
@@ -524,6 +533,14 @@ module arl_tb_header;
                  "ERR_STATUS after a completion write error");
     reg_write(header("ARL_REG_ERR_STATUS"), 32'hFFFF_FFFF);
     reg_write(header("ARL_REG_IRQ_STATUS"), 32'hFFFF_FFFF);
+
+    // Read beat with an unknown ID
+    pulse_unknown_rid();
+    expect_read("ARL_REG_ERR_STATUS", header("ARL_ERR_UNKNOWN_RID"));
+    expect_read("ARL_REG_IRQ_STATUS", header("ARL_IRQ_ERROR"));
+    reg_write(header("ARL_REG_ERR_STATUS"), 32'hFFFF_FFFF);
+    reg_write(header("ARL_REG_IRQ_STATUS"), 32'hFFFF_FFFF);
+    expect_read("ARL_REG_ERR_STATUS", 0);
 
     // ECC counters with different counts
     begin
