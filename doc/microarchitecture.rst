@@ -747,6 +747,25 @@ idle, so no new request can appear while quiet is set. An AR or AW needs at leas
 after the enable rises, so quiet is always clear in the cycle before one is valid.
 A completion write that failed keeps quiet clear until a resume lets the writer retry it.
 
+The executor decides from the entries at its queue heads, so its restarts and limits for the list
+and release windows reach their queues through one register stage in ``arl_cmd_proc``. A queue
+shows no entry while its restart waits in that stage, and it clears itself at the end of that
+cycle. Inside each queue the size of the next read request is registered too (``chunk_q``). It is
+not used in the cycle after a request, a restart or a cycle in which the queue was stopped,
+because only those can shrink the free space or the window. These two registers keep the
+executor's decode and the window compare out of the cycle that loads the fetch address.
+
+The first read request of a list or release window is therefore loaded three cycles after the
+executor's restart (one cycle for the stage, one for the queue's own restart and one for the
+size), and the ring queue takes one cycle to react to a start or a new CMD_PROD. The executor
+waits for entries in those cycles (bulk load, commit fetch or release check) and takes them only
+once they have arrived, so no command changes its order or its results. A bulk load or commit
+takes two cycles more for its list, and a commit with a release list two more for the second read
+of that list. Table-write slots are requested and granted as before once the entries are there,
+and add and delete commands use the ring only. A queue makes no request while a restart waits in
+the stage, so the quiet argument above still holds: once the executor is idle, its windows are
+closed at the queues as well.
+
 A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
 after reset before it fetches. The ring's restart is held while the ring is not running, and the
 list and release limits stay at zero until the executor opens their window with a restart. The

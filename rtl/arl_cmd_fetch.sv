@@ -77,16 +77,18 @@ module arl_cmd_fetch
   logic          [      PtrWidth-1:0]                    write_ptr_q;
   logic          [      PtrWidth-1:0]                    read_ptr_q;
   logic          [     BeatWidth-1:0]                    beat_q;
-  logic          [    EntryBeats-1:0][HostDataWidth-1:0] data_q       [Depth];
+  logic          [    EntryBeats-1:0][HostDataWidth-1:0] data_q        [Depth];
   logic          [         Depth-1:0]                    error_q;
-  logic          [               1:0]                    resp_q       [Depth];
-  logic          [ HostAddrWidth-1:0]                    error_addr_q [Depth];
+  logic          [               1:0]                    resp_q        [Depth];
+  logic          [ HostAddrWidth-1:0]                    error_addr_q  [Depth];
 
   // Next request size
   logic          [RingIndexWidth-1:0]                    available;
   logic          [  RingIndexWidth:0]                    to_wrap;
   logic          [    CountWidth-1:0]                    free_entries;
   logic          [    CountWidth-1:0]                    chunk;
+  logic          [    CountWidth-1:0]                    chunk_q;
+  logic                                                  chunk_valid_q;
   logic                                                  request_load;
   logic          [RingIndexWidth-1:0]                    index_after;
 
@@ -100,8 +102,24 @@ module arl_cmd_fetch
     if (to_wrap < (RingIndexWidth + 1)'(chunk)) chunk = CountWidth'(to_wrap);
   end
 
-  assign request_load = run && !restart && !req_valid_q && (discard_q == '0) && (chunk != '0);
-  assign index_after  = index_q + RingIndexWidth'(chunk);
+  // The size is registered before a request uses it, which keeps the limit compare out of the
+  // address update. Between restarts the limit only moves forward and a pop only adds space, so
+  // only a request or a restart can make the registered size too large, and both drop it for a
+  // cycle. A size taken while the queue was stopped is dropped as well, so a queue still makes no
+  // request before its first restart as long as its run input is low or its limit is zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_q       <= '0;
+      chunk_valid_q <= 1'b0;
+    end else begin
+      chunk_q       <= chunk;
+      chunk_valid_q <= run && !restart && !request_load;
+    end
+  end
+
+  assign request_load = run && !restart && chunk_valid_q && !req_valid_q && (discard_q == '0)
+      && (chunk_q != '0);
+  assign index_after = index_q + RingIndexWidth'(chunk_q);
 
   // Beat arrival
   logic beat_keep;
@@ -130,14 +148,14 @@ module arl_cmd_fetch
       end else if (request_load) begin
         index_q <= index_after;
         addr_q <= ((index_after & mask_q) == '0) ? base_q :
-            addr_q + HostAddrWidth'(chunk * EntryBytes);
+            addr_q + HostAddrWidth'(chunk_q * EntryBytes);
       end
 
       // A request already offered is never withdrawn. A restart discards its data instead.
       if (request_load) begin
         req_valid_q <= 1'b1;
         req_q.addr  <= addr_q;
-        req_q.beats <= RequestBeatsWidth'(chunk * EntryBeats);
+        req_q.beats <= RequestBeatsWidth'(chunk_q * EntryBeats);
       end else if (axi_fetch_req_ready) begin
         req_valid_q <= 1'b0;
       end
@@ -158,7 +176,7 @@ module arl_cmd_fetch
       beat_q      <= '0;
     end else begin
       inflight_q <= inflight_q
-          + (request_load ? InflightWidth'(chunk * EntryBeats) : '0)
+          + (request_load ? InflightWidth'(chunk_q * EntryBeats) : '0)
           - (axi_fetch_beat_valid ? InflightWidth'(1) : '0);
 
       if (restart) begin
@@ -172,7 +190,8 @@ module arl_cmd_fetch
         if (axi_fetch_beat_valid && (discard_q != '0)) discard_q <= discard_q - 1'b1;
         count_q <= count_q + (entry_push ? CountWidth'(1) : '0)
             - ((entry_pop && entry_valid) ? CountWidth'(1) : '0);
-        reserved_q <= reserved_q + (request_load ? chunk : '0) - (entry_push ? CountWidth'(1) : '0);
+        reserved_q <= reserved_q + (request_load ? chunk_q : '0)
+            - (entry_push ? CountWidth'(1) : '0);
         if (beat_keep) beat_q <= beat_last ? '0 : beat_q + 1'b1;
         if (entry_push) write_ptr_q <= next_ptr(write_ptr_q, 1);
         if (entry_pop && entry_valid) read_ptr_q <= next_ptr(read_ptr_q, 1);

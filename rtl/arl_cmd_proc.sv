@@ -122,6 +122,11 @@ module arl_cmd_proc
   logic                                                             list_restart;
   logic             [         HostAddrWidth-1:0]                    list_base;
   logic             [        RingIndexWidth-1:0]                    list_limit;
+  logic                                                             list_restart_q;
+  logic             [         HostAddrWidth-1:0]                    list_base_q;
+  logic             [        RingIndexWidth-1:0]                    list_limit_q;
+  logic                                                             list_queue_valid;
+  logic             [   $clog2(ListDepth+1)-1:0]                    list_queue_count;
   logic                                                             list_entry_valid;
   logic             [        ListEntryWidth-1:0]                    list_entry_data;
   logic                                                             list_entry_error;
@@ -138,6 +143,11 @@ module arl_cmd_proc
   logic                                                             release_restart;
   logic             [         HostAddrWidth-1:0]                    release_base;
   logic             [        RingIndexWidth-1:0]                    release_limit;
+  logic                                                             release_restart_q;
+  logic             [         HostAddrWidth-1:0]                    release_base_q;
+  logic             [        RingIndexWidth-1:0]                    release_limit_q;
+  logic                                                             release_queue_valid;
+  logic             [$clog2(ReleaseDepth+1)-1:0]                    release_queue_count;
   logic                                                             release_entry_valid;
   logic             [         HostDataWidth-1:0]                    release_entry_data;
   logic                                                             release_entry_error;
@@ -254,6 +264,33 @@ module arl_cmd_proc
       .peek_error_addr     (ring_peek_error_addr)
   );
 
+  // List and release windows reach their queues a cycle after the executor opens or closes them,
+  // because the executor decides from the entries at the queue heads. A queue shows no entry in
+  // the cycle its restart waits here, so the executor never reads one from the closed window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_restart_q    <= 1'b0;
+      list_limit_q      <= '0;
+      release_restart_q <= 1'b0;
+      release_limit_q   <= '0;
+    end else begin
+      list_restart_q    <= list_restart;
+      list_limit_q      <= list_limit;
+      release_restart_q <= release_restart;
+      release_limit_q   <= release_limit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_restart) list_base_q <= list_base;
+    if (release_restart) release_base_q <= release_base;
+  end
+
+  assign list_entry_valid = list_queue_valid && !list_restart_q;
+  assign list_entry_count = list_restart_q ? '0 : list_queue_count;
+  assign release_entry_valid = release_queue_valid && !release_restart_q;
+  assign release_entry_count = release_restart_q ? '0 : release_queue_count;
+
   arl_cmd_fetch #(
       .EntryBeats (ListEntryBeats),
       .Depth      (ListDepth),
@@ -262,23 +299,23 @@ module arl_cmd_proc
       .clk                 (clk),
       .rst_n               (rst_n),
       .run                 (1'b1),
-      .restart             (list_restart),
-      .restart_base        (list_base),
+      .restart             (list_restart_q),
+      .restart_base        (list_base_q),
       .restart_index       ('0),
       .restart_mask        (ListMask),
-      .limit_index         (list_limit),
+      .limit_index         (list_limit_q),
       .fetch_axi_req_valid (client_axi_rd_req_valid[ClientList]),
       .axi_fetch_req_ready (axi_client_rd_req_ready[ClientList]),
       .fetch_axi_req       (client_axi_rd_req[ClientList]),
       .axi_fetch_beat_valid(axi_client_rd_beat_valid[ClientList]),
       .axi_fetch_beat      (axi_client_rd_beat),
-      .entry_valid         (list_entry_valid),
+      .entry_valid         (list_queue_valid),
       .entry_data          (list_entry_data),
       .entry_error         (list_entry_error),
       .entry_resp          (list_entry_resp),
       .entry_error_addr    (list_entry_error_addr),
       .entry_pop           (list_entry_pop),
-      .entry_count         (list_entry_count),
+      .entry_count         (list_queue_count),
       .peek_header         (list_peek_header),
       .peek_error          (list_peek_error),
       .peek_resp           (list_peek_resp),
@@ -293,23 +330,23 @@ module arl_cmd_proc
       .clk                 (clk),
       .rst_n               (rst_n),
       .run                 (1'b1),
-      .restart             (release_restart),
-      .restart_base        (release_base),
+      .restart             (release_restart_q),
+      .restart_base        (release_base_q),
       .restart_index       ('0),
       .restart_mask        (ListMask),
-      .limit_index         (release_limit),
+      .limit_index         (release_limit_q),
       .fetch_axi_req_valid (client_axi_rd_req_valid[ClientRelease]),
       .axi_fetch_req_ready (axi_client_rd_req_ready[ClientRelease]),
       .fetch_axi_req       (client_axi_rd_req[ClientRelease]),
       .axi_fetch_beat_valid(axi_client_rd_beat_valid[ClientRelease]),
       .axi_fetch_beat      (axi_client_rd_beat),
-      .entry_valid         (release_entry_valid),
+      .entry_valid         (release_queue_valid),
       .entry_data          (release_entry_data),
       .entry_error         (release_entry_error),
       .entry_resp          (release_entry_resp),
       .entry_error_addr    (release_entry_error_addr),
       .entry_pop           (release_entry_pop),
-      .entry_count         (release_entry_count),
+      .entry_count         (release_queue_count),
       .peek_header         (release_peek_header),
       .peek_error          (release_peek_error),
       .peek_resp           (release_peek_resp),

@@ -154,6 +154,8 @@ module arl_fetch_pair
     assert (`SAME(reserved_q));
     assert (`SAME(inflight_q));
     assert (`SAME(discard_q));
+    assert (`SAME(chunk_q));
+    assert (`SAME(chunk_valid_q));
     assert (`SAME(req_valid_q));
     if (u_gold.req_valid_q) assert (`SAME(req_q));
     assert (`SAME(write_ptr_q));

@@ -155,11 +155,14 @@ module arl_fetch_pair
     assert (`SAME(mask_q));
     assert (`SAME(index_q));
     if (opened_q) assert (`SAME(addr_q));
-    else assert ((u_gold.index_q == '0) && (u_gold.mask_q == '0) && !u_gold.req_valid_q);
+    else assert ((u_gold.index_q == '0) && (u_gold.mask_q == '0) && !u_gold.req_valid_q
+                 && (!u_gold.chunk_valid_q || (u_gold.chunk_q == '0)));
     assert (`SAME(count_q));
     assert (`SAME(reserved_q));
     assert (`SAME(inflight_q));
     assert (`SAME(discard_q));
+    assert (`SAME(chunk_q));
+    assert (`SAME(chunk_valid_q));
     assert (`SAME(req_valid_q));
     assert (`SAME(req_q));
     assert (`SAME(write_ptr_q));
