@@ -34,7 +34,8 @@ COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_off.vlt
 UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
 UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
-.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level formal
+.PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level \
+	time-instance formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -107,7 +108,13 @@ synth-unit:
 synth:
 	syn/synth_top.sh $(BUILD)/synth_top
 
-# Floorplan and global placement of one fixed level's memory from the netlists of make synth, outside CI
+# Floorplan, global placement and placed buffering of one fixed level's memory from the netlists
+# of make synth, outside CI
 LEVEL ?= 5
 place-level:
 	syn/place_level.sh $(BUILD)/synth_top $(BUILD)/place_level$(LEVEL) $(LEVEL)
+
+# One instance of arl_top timed alone from the netlists of make synth, outside CI
+time-instance:
+	@test -n "$(INSTANCE)" || { echo "usage: make time-instance INSTANCE=arl_top.<path>"; exit 1; }
+	syn/time_instance.sh $(BUILD)/synth_top $(BUILD)/time_$(INSTANCE) $(INSTANCE)

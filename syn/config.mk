@@ -21,8 +21,10 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+# The corners of the placement steps read the macros' liberty views as well, so that the macro
+# pins have timing arcs after synthesis
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40

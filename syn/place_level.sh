@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Floorplan and global placement of one fixed level's memory from the netlists of make synth,
-# then its timing with wire loads from the placement
+# Floorplan, global placement and placed buffering of one fixed level's memory from the netlists
+# of make synth, then its timing with wire loads from the placement
 # usage: syn/place_level.sh <make synth build dir> <build dir> [level, 5 by default]
 set -euo pipefail
 
@@ -17,22 +17,8 @@ root=$(realpath "$(dirname "$0")/..")
 export TMPDIR=/tmp
 
 # The level's memory module and every module below it, from the synthesis manifest
-modules=$(python3 - "$synth/split/manifest.json" "arl_top.g_fixed[$level].u_fixed_level.u_mem" <<'EOF'
-import json, sys
-manifest = {entry["module"]: entry for entry in json.load(open(sys.argv[1]))}
-top = [name for name, entry in manifest.items() if entry["example"] == sys.argv[2]]
-if len(top) != 1:
-    sys.exit(f"no single module for {sys.argv[2]}")
-found = []
-def visit(name):
-    if name not in found:
-        found.append(name)
-        for child in manifest[name]["children"]:
-            visit(child)
-visit(top[0])
-print(" ".join(found))
-EOF
-)
+modules=$(python3 "$root/syn/subtree.py" "$synth/split/manifest.json" \
+  "arl_top.g_fixed[$level].u_fixed_level.u_mem")
 module=${modules%% *}
 : >"$work/netlist.v"
 for name in $modules; do
@@ -44,13 +30,15 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$m
   WORK_HOME="$work" NUM_CORES=2 SYNTH_NETLIST_FILES="$work/netlist.v")
 results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 
-# The flow takes the netlist as its synthesis result, places the macros and then the cells
+# The flow takes the netlist as its synthesis result, places the macros and then the cells, and
+# buffers the placed nets (its resize step), because the nets into thousands of macro pins leave
+# synthesis unbuffered
 cd "$root"
-"${flow[@]}" "$results/3_3_place_gp.odb" >"$work/flow.log" 2>&1 ||
+"${flow[@]}" "$results/3_4_place_resized.odb" >"$work/flow.log" 2>&1 ||
   { tail -30 "$work/flow.log" >&2; exit 1; }
 
 ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
-  ARL_ODB="$results/3_3_place_gp.odb" \
+  ARL_ODB="$results/3_4_place_resized.odb" \
   ARL_SDC="$root/syn/constraint.sdc" \
   ARL_RC="$("${flow[@]}" -s print-SET_RC_TCL | sed -n 's/^SET_RC_TCL: //p')" \
   ARL_TOP="$module" \
