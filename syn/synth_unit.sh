@@ -41,7 +41,7 @@ ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
   ARL_DETAIL="$work/stage_paths.rpt" \
   sta -no_init -no_splash -exit "$root/syn/stage_timing.tcl" | tee "$work/stage_timing.txt"
 
-# The same netlist with the macro nets buffered by gain, grouped by sub-instance
+# The same netlist with the macro nets buffered by gain, grouped by sub-instance and then by stage
 ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
   ARL_LEFS=$("${flow[@]}" -s print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*LEFS\?: //p' | tr '\n' ' ') \
   ARL_BUFFER_GAIN=4 \
@@ -51,6 +51,18 @@ ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
   ARL_DETAIL="$work/buffered_paths.rpt" \
   openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/buffered_timing.log" 2>&1
 sed -n '/^Endpoint group/,$p' "$work/buffered_timing.log" | tee "$work/buffered_timing.txt"
+grep -q "^Timing complete" "$work/buffered_timing.txt"
+
+ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
+  ARL_LEFS=$("${flow[@]}" -s print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*LEFS\?: //p' | tr '\n' ' ') \
+  ARL_BUFFER_GAIN=4 \
+  ARL_NETLIST="$results/1_2_yosys.v" \
+  ARL_SDC="$root/syn/constraint.sdc" \
+  ARL_TOP="$unit" \
+  ARL_DETAIL="$work/buffered_stage_paths.rpt" \
+  openroad -no_init -no_splash -exit "$root/syn/stage_timing.tcl" >"$work/buffered_stage_timing.log" 2>&1
+sed -n '/^Endpoint group/,$p' "$work/buffered_stage_timing.log" | tee "$work/buffered_stage_timing.txt"
+grep -q "^input to output" "$work/buffered_stage_timing.txt"
 
 grep -m1 -E "^ +[0-9]+ .* cells$" "$reports/synth_stat.txt" | tee -a "$work/stage_timing.txt"
 grep -m1 -i "chip area" "$reports/synth_stat.txt" | tee -a "$work/stage_timing.txt"
