@@ -186,8 +186,6 @@ def main():
     timings = [("Timing as synthesized (OpenSTA)", "top_timing.txt", ["Constraint check passed"]),
                ("Timing with the macro nets buffered by gain, no placement (OpenROAD)",
                 "top_timing_buffered.txt", ["Constraint check passed", "Buffered before timing"])]
-    tables = [(title, *read_timing(os.path.join(work, name), needed))
-              for title, name, needed in timings]
 
     macro_count = 0
     macro_area = 0.0
@@ -224,8 +222,20 @@ def main():
     print("Macros:")
     print("\n".join(macro_lines))
     print()
-    for title, header, rows in tables:
+    # Each timing run is printed if it is complete. One that is not fails the report after the
+    # others are printed, so a buffered run that died still leaves the figures as synthesized.
+    failed = []
+    for title, name, needed in timings:
+        try:
+            header, rows = read_timing(os.path.join(work, name), needed)
+        except (ReportError, OSError) as error:
+            print(f"{title}: not available ({error})")
+            print()
+            failed.append(title)
+            continue
         print_timing(title, header, rows)
+    if failed:
+        raise ReportError("incomplete timing: " + "; ".join(failed))
 
 
 if __name__ == "__main__":

@@ -84,14 +84,17 @@ while read -r module; do
   cat "$module_netlist" >>"$netlist"
 done <"$work/module_order.txt"
 
-# Timing as synthesized, then with the macro nets buffered by gain. The two runs take about
-# 7 GB each while linking, so they run one after the other.
+# Timing as synthesized, then with the macro nets buffered by gain. The two runs take 13 GB or
+# more each, so they run one after the other.
 export ARL_LIBS=$libs ARL_NETLIST=$netlist ARL_SDC="$root/syn/constraint.sdc" ARL_TOP=arl_top
 ARL_DETAIL="$work/top_paths.rpt" \
   sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/top_timing.txt" 2>&1 ||
   { echo "timing as synthesized failed" >&2; exit 1; }
+buffered=0
 ARL_DETAIL="$work/top_paths_buffered.rpt" ARL_LEFS=$lefs ARL_BUFFER_GAIN=4 \
   openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
-  >"$work/top_timing_buffered.txt" 2>&1 || { echo "buffered timing failed" >&2; exit 1; }
+  >"$work/top_timing_buffered.txt" 2>&1 || { echo "buffered timing failed" >&2; buffered=1; }
 
+# The report prints whatever finished and fails on a timing run that did not
 python3 "$root/syn/synth_report.py" "$work" | tee "$work/report.txt"
+exit "$buffered"
