@@ -216,7 +216,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block, synthesized from the tree before the file splits and that write-decode change, fails 165 of 255 endpoint groups as synthesized, mostly on unbuffered macro nets, and the command processor's fetch address registers miss by up to 626.2 ps on logic depth; it was not timed buffered (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. The buffered whole-block run has not finished (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
@@ -289,8 +289,8 @@ carry 40 % of the period as input or output delay, which is pessimistic for port
 #### Whole block
 
 `make synth` elaborates `arl_top` with the flow's slang front end, which makes a module of each
-of the 592 instances. `syn/unique_modules.py` compares them, after renumbering the internal names
-that the front end numbers across the whole design, and keeps the 205 distinct modules. One spare
+of the 608 instances. `syn/unique_modules.py` compares them, after renumbering the internal names
+that the front end numbers across the whole design, and keeps the 216 distinct modules. One spare
 page port and its two RAM wrappers stand for all 64 pages, for example, while the six fixed
 levels keep their own memories, engines and scrub ports because their parameters differ. Each
 distinct module goes once through the flow's synthesis with the speed script, with its children
@@ -299,18 +299,22 @@ OpenSTA and OpenROAD link and time. Because each module is mapped on its own,
 nothing is optimized across a module boundary, so a constant on a unit port is not propagated
 into the unit.
 
-| figure | value | measured by |
-|---|---|---|
-| distinct modules | 205, for 592 instances | `make synth` |
-| cells | 2,762,500, of which 2,751,077 standard cells and 11,423 macros | `make synth` |
-| macros | 10,591 `fakeram7_2048x39`, 512 `fakeram7_256x256` and 320 `fakeregfile_128x64`, 882.1 Mbit | `make synth` |
-| area | 37.34 mm², of which 37.02 mm² macros and 0.32 mm² standard cells | `make synth` |
-| run time | 97 minutes for elaboration and module synthesis, up to 20 module runs side by side on an 8-core machine shared with other jobs (load average near 50) | `make synth` |
-| longest module | level 5's node RAM wrapper (`arl_sram_sp`, 279 tiles), 81 minutes, 1.3 GB | `make synth` |
+Every figure in this part was measured by `make synth` on commit 71c796e, which has neither the
+command processor change of 949705d nor the flow changes after it.
+
+| figure | value |
+|---|---|
+| distinct modules | 216, for 608 instances |
+| cells | 2,782,460, of which 2,771,037 standard cells and 11,423 macros |
+| macros | 10,591 `fakeram7_2048x39`, 512 `fakeram7_256x256` and 320 `fakeregfile_128x64`, 882.1 Mbit |
+| area | 37.34 mm², of which 37.02 mm² macros and 0.32 mm² standard cells |
+| run time | 95.6 minutes for elaboration and module synthesis with three module runs side by side (`ARL_SYNTH_JOBS=3`, cores 2 to 7 of an 8-core machine shared with other jobs, load average near 22), then about 17 minutes for the timing as synthesized |
+| longest module | level 5's node RAM wrapper (`arl_sram_sp`, 279 tiles), 67.3 minutes, 1.3 GB |
+| memory of the timing as synthesized | 12.8 GB resident (OpenSTA), read from the process list during the run |
 
 The cell counts and areas are those of each distinct module times its number of instances.
-Yosys passed 12 GB while reading the linked netlist back and was stopped, so the script does not
-count the netlist whole.
+Yosys needs over 12 GB to read the linked netlist back, so the script adds up the modules'
+statistics instead of counting the netlist whole.
 Macros hold more bits than the tables (788 Mbit with SECDED, see SRAM sizes) because every RAM
 wrapper rounds its width up to whole 39-bit macro columns and its depth up to whole 2,048-word
 tiles (`arl_sram_sp`).
@@ -319,91 +323,143 @@ Endpoints are grouped by the unit they sit in. For every unit we also time the p
 in it and end in another unit, searching from the unit's own registers and macros, which covers
 every path between units. Inside `arl_top` only the block's own ports carry the 40 % budgets.
 
-Measured by `make synth` (its OpenSTA step), as synthesized:
-
 | unit | worst endpoint, as synthesized | worst path to another unit, as synthesized |
 |---|---|---|
-| `g_fixed[0].u_fixed_level` | 411.7 ps | -211.9 ps |
-| `g_fixed[1].u_fixed_level` | 411.7 ps | -155.8 ps |
-| `g_fixed[2].u_fixed_level` | 434.0 ps | -921.0 ps |
-| `g_fixed[3].u_fixed_level` | -1101.5 ps | -6361.9 ps |
-| `g_fixed[4].u_fixed_level` | -8420.6 ps | -124003.4 ps |
-| `g_fixed[5].u_fixed_level` | -124003.4 ps | -366.8 ps |
-| `g_spare[0].u_spare_level` | 638.2 ps | -306.5 ps |
-| `g_spare[1].u_spare_level` | 638.2 ps | -346.1 ps |
-| `g_spare[2].u_spare_level` | 638.0 ps | 2.1 ps |
-| `u_cmd_proc` | -626.2 ps | -2763.6 ps |
-| `u_key_front_end` | 610.8 ps | -137.5 ps |
-| `u_nh_resolver` | -3273.8 ps | -159.9 ps |
-| `u_regs` | 476.6 ps | -109.7 ps |
+| `g_fixed[0].u_fixed_level` | 390.3 ps | -224.2 ps |
+| `g_fixed[1].u_fixed_level` | 390.3 ps | -168.1 ps |
+| `g_fixed[2].u_fixed_level` | 413.0 ps | -954.3 ps |
+| `g_fixed[3].u_fixed_level` | -1096.8 ps | -6363.0 ps |
+| `g_fixed[4].u_fixed_level` | -8422.7 ps | -123949.4 ps |
+| `g_fixed[5].u_fixed_level` | -123949.4 ps | -390.1 ps |
+| `g_spare[0].u_spare_level` | 641.4 ps | -321.1 ps |
+| `g_spare[1].u_spare_level` | 641.4 ps | -374.1 ps |
+| `g_spare[2].u_spare_level` | 635.3 ps | 18.2 ps |
+| `u_cmd_proc` | -604.6 ps | -2621.5 ps |
+| `u_key_front_end` | 600.8 ps | -149.9 ps |
+| `u_nh_resolver` | -3315.7 ps | -172.2 ps |
+| `u_regs` | 512.3 ps | -114.7 ps |
 | `u_reset_sync` | 1737.3 ps | no path |
 | `u_result_fifo` | 673.4 ps | 1560.8 ps |
-| `u_scrub_hold` | 122.8 ps | -2754.8 ps |
-| `u_scrubber` | 416.6 ps | 1352.3 ps |
-| `u_spare_alloc` | -3260.0 ps | -214.8 ps |
-| `u_spare_mem` | -387.6 ps | -161.9 ps |
-| `u_update_walker` | 887.5 ps | -123737.3 ps |
-| `u_vrf_stats` | 391.3 ps | -179.3 ps |
+| `u_scrub_hold` | 135.5 ps | -2754.8 ps |
+| `u_scrubber` | 418.6 ps | 1322.3 ps |
+| `u_spare_alloc` | -3184.1 ps | -227.1 ps |
+| `u_spare_mem` | -559.0 ps | -174.2 ps |
+| `u_update_walker` | 778.5 ps | -123729.0 ps |
+| `u_vrf_stats` | 375.4 ps | -198.1 ps |
 
-The block's inputs reach registers with 416.6 ps to spare and its outputs with 234.6 ps. Of 255
-groups, 165 fail as synthesized. In 154 of them the worst path has a stage above 200 ps, an
-address or enable net into many macros that leaves synthesis unbuffered (the worst, level 4's
-slot register into level 5's node macros, has one 124.7 ns stage with 3,906 loads). The other 11
-fail on logic depth. The clear and init done flags of the RAMs (`clear_done`, `init_done`) and
-`u_regs`'s enable reach `u_cmd_proc`'s release fetch address register (`addr_q`) through 39 to
-41 cells, with -214.8 ps at worst (from `u_spare_alloc`). Inside `u_cmd_proc`, the list fetch's
-read pointer reaches the release fetch's address register in 48 cells (-626.2 ps) and its own
-address register in 46 cells (-473.6 ps). The buffered run of the same netlist
-(`openroad`, `repair_design`) did not finish within the time of this work, so there are no
-buffered whole-block figures yet. These figures come from the tree before the file splits of the
-level memory, resolver, command executor and spare memory and before the spare memory's write
-decode moved ahead of its slot. The last two steps of `syn/synth_top.sh` (the two timing runs one
-after the other, and the totals from each module's statistics) were changed after this run
-started and have been run only piece by piece, so the script has not yet run from start to end
-in its committed form.
+The block's inputs reach registers with 418.6 ps to spare and its outputs with 223.9 ps. The
+script prints 111 groups (a unit, its paths to other units, its paths from its macros, each of
+its sub-instances, the inputs and the outputs), 110 of them with a path, and 36 fail as
+synthesized. In 25 of those the worst path has a stage above 200 ps, an address, data or enable
+net into several macros that leaves synthesis unbuffered. The worst, level 4's slot register into
+level 5's node macros, has one 124.7 ns stage with 3,906 loads. These include:
+
+- In `u_spare_mem`, the head of a spare write queue's pending FIFO reaches a page's node macro
+  address through the node scrub port's write-back decision, the page select and the page port in
+  43 cells (-559.0 ps), with a last stage of 279.2 ps into 8 macros.
+- The node read requests of the spare levels, and fixed level 5's slot that spare level 1 reads
+  from, reach the page macros with -321.1 ps to -390.1 ps, ending in the same kind of 8-macro net.
+
+The other 11 fail on logic depth, and all of them end at `u_cmd_proc`'s fetch address registers:
+
+- Inside `u_cmd_proc`, the ring fetch's read pointer reaches the release fetch's address register
+  through the executor's decode in 51 cells (-604.6 ps) and the list fetch's in 48 cells
+  (-395.8 ps).
+- The done flags of the RAM clears and inits (`clear_done`, `init_done`) of seven units and
+  `u_regs`'s enable reach the release fetch's address register through 40 to 42 cells, with
+  -227.1 ps at worst (from `u_spare_alloc`) and -114.7 ps from `u_regs`.
+
+Commit 949705d registers the command processor's list and release windows and its fetch request
+size, so on that tree the paths of the last two items end at the new window registers or at the
+request size register instead. Those paths are timed only with `arl_cmd_proc` alone (see Units
+alone). The whole block was not synthesized again on that tree.
+
+The buffered run of the same netlist (`openroad`, `repair_design`) had not finished when this was
+written. After 23 minutes `repair_design` had inserted 564,152 buffers and repaired 1,018,370
+nets, with 3,900,186 nets still to go, at 14.5 GB resident on a machine of 24 GB shared with
+other jobs. There are no buffered whole-block figures, so the spare pages' write paths from the
+write queue's page one-hots to the page macros (-701.6 ps at the spare memory's ports before the
+look-ahead decode) are not timed buffered either. A run of `syn/time_instance.sh` (the script of
+`make time-instance`) on `arl_top.u_spare_mem.u_pages` from the same module netlists was stopped
+during its unbuffered part, to leave the memory to the whole-block run. Its first groups showed the clear start net of
+the 128 page RAM wrappers unbuffered (-378.1 ps, one 554.2 ps stage), which says nothing about
+the write paths. On 71c796e `syn/synth_top.sh` has run through its module synthesis and its
+timing as synthesized, while its buffered timing and its report had not finished. The cell, macro and area totals above come from `syn/synth_report.py` run by
+itself on the finished module runs, which since 8d4f3b1 prints every finished part and then fails
+on the missing buffered table.
 
 These paths were not timed:
 
 - Hold paths. The fast corner was not run and the clock is ideal.
 - The reset. `rst_n` is a false path, and the recovery and removal checks of the asynchronous
   resets were not run.
-- Wire loads of any kind, because nothing is placed.
+- Wire loads of any kind, because nothing is placed. `make place-level`, below, is the first step.
+- The whole block on any tree after 71c796e, so nothing of 949705d is timed inside `arl_top`.
+- The whole block buffered (see above), and with it the spare pages' write paths into the page
+  macros after the look-ahead decode.
 
 `make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
-netlists of `make synth`, floorplans it with the flow's macro placement, places it globally and
-times it again with wire loads estimated from the placement. It has not been run yet, because
-the machine was busy with the whole-block timing until the end of the work on it.
+netlists of `make synth`, floorplans it with the flow's macro placement, places it globally,
+buffers the placed nets with the flow's resize step and times it again with wire loads estimated
+from the placement. It has not been run on the real netlists. It waits for `make synth` to
+finish, because the two runs together would not fit the machine's memory, and the run on
+71c796e was still in its buffered timing at the end of this work. Its steps were run end to end only on a RAM wrapper of four macros standing in for a
+level's memory (floorplan, macro placement, global placement, resize and placed timing). Level
+5's memory holds 9,108 macros (3,906 node, 1,953 length, 1,395 pointer and 1,854 action), and
+the flow's macro placement has not been tried at that size.
 
 #### Units alone
 
-
-| path | unit run | slack as synthesized | slack buffered |
-|---|---|---|---|
-| node read of levels 0 to 3 (macro, 5-tile mux, SECDED, window shift), level 3 | `arl_fixed_level`, `Level=3` | 470.8 ps | 273.7 ps |
-| whole level 3 | same | -1349.1 ps (address net to 60 macros) | 93.7 ps |
-| unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 564.3 ps | 415.4 ps |
-| action address into the 1,854 level 5 action macros | same | -58615.9 ps (unbuffered) | 99.3 ps |
-| spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 899.4 ps | 179.7 ps |
-| allocator decision cycle | `arl_spare_alloc` | 165.5 ps | 375.0 ps |
-| allocator release check, then the state write a cycle later | same | 457.9 ps | 322.3 ps |
-| allocator recycle FIFOs (worst of three) | same | 534.6 ps | 88.5 ps |
-| allocator outputs (ECC event registered) | same | 111.5 ps | 67.8 ps |
-| spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | 756 ps or more | 1378.8 ps or more |
-| spare action page read (page mux, SECDED, to the level) | same | not reported | 50.7 ps or more |
-| spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | 25.4 ps | 9.3 ps |
-| spare write queue, registers (worst: request port to the early owner lookup's target register) | same | 433.5 ps | 342.1 ps |
-| spare pages, page write one-hot to a page macro | `arl_spare_pages`, hierarchical, area script | not reported (register pins only) | not finished |
-| resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 499.5 ps | 399.9 ps |
-| compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 384 ps and 343 ps | not run |
-| level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 341 ps | not run |
+| path | unit run | tree | slack as synthesized | slack buffered |
+|---|---|---|---|---|
+| node read of levels 0 to 3 (macro, 5-tile mux, SECDED, window shift), level 3 | `arl_fixed_level`, `Level=3` | 2ab8b7d or older | 470.8 ps | 273.7 ps |
+| whole level 3 | same | 2ab8b7d or older | -1349.1 ps (address net to 60 macros) | 93.7 ps |
+| unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 2ab8b7d or older | 564.3 ps | 415.4 ps |
+| action address into the 1,854 level 5 action macros | same | 2ab8b7d or older | -58615.9 ps (unbuffered) | 99.3 ps |
+| spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 2ab8b7d or older | 899.4 ps | 179.7 ps |
+| allocator decision cycle | `arl_spare_alloc` | e458fcd or older | 165.5 ps | 375.0 ps |
+| allocator release check, then the state write a cycle later | same | e458fcd or older | 457.9 ps | 322.3 ps |
+| allocator recycle FIFOs (worst of three) | same | e458fcd or older | 534.6 ps | 88.5 ps |
+| allocator outputs (ECC event registered) | same | e458fcd or older | 111.5 ps | 67.8 ps |
+| spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | e458fcd or older | 756 ps or more | 1378.8 ps or more |
+| spare action page read (page mux, SECDED, to the level) | same | e458fcd or older | not reported | 50.7 ps or more |
+| spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | b3a9aa3 or older | 25.4 ps | 9.3 ps |
+| spare write queue, registers (worst: request port to the early owner lookup's target register) | same | b3a9aa3 or older | 433.5 ps | 342.1 ps |
+| spare pages, page write one-hot to a page macro | `arl_spare_pages`, hierarchical, area script | b3a9aa3 or older | not reported (register pins only) | not finished |
+| resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 2ab8b7d or older | 499.5 ps | 399.9 ps |
+| compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 2ab8b7d or older | 384 ps and 343 ps | not run |
+| level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 27cef0d or older | 341 ps | not run |
+| command processor, worst path from a register (list fetch read pointer, executor decode, fetch address) | `arl_cmd_proc` | 71c796e | -181.4 ps (to the list fetch's own address, 38 cells) | -323.5 ps (to the release fetch's address, 51 cells) |
+| command processor, worst path from an input port (750 ps input delay; `regs_cp_config` to the completion request register) | same | 71c796e | -784.6 ps | -892.9 ps |
+| command processor with the window stage and the registered request size, worst path from a register (list fetch's request size to its address) | same | 949705d | 462.2 ps | 372.5 ps |
+| the same, worst path from an input port (750 ps input delay; the ring base in `regs_cp_config` to the ring fetch's address) | same | 949705d | -139.1 ps | -198.3 ps |
 
 Measured by `make synth-unit UNIT=<module> [PARAMS=...]`, the spare memory with
 `ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1`, because ABC's speed script does not finish on its
 flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of a 40-minute run:
-1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The page mux is an AND-OR tree with a
+1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The tree of the rows from earlier
+rounds was not written down. For those rows the column names the commit that first put the figure
+in this file, so the run was on that tree or an older one. The command processor's buffered
+figures come from the stage grouping of the buffered netlist, which `make synth-unit` prints since
+commit 573d605 (`buffered_stage_timing.txt`). The page mux is an AND-OR tree with a
 registered one-hot select (`arl_spare_page_mux`). The allocator's release check used to write the
 state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
 a cycle later, with a forward for a read of the same block.
+
+In `arl_cmd_proc` alone every path from a register meets 1876 ps after the change, as synthesized
+and buffered. Before it, the paths from registers missed by 181.4 ps into the list fetch's
+address, 167.4 ps into the release fetch's and 3.6 ps into the ring fetch's (index to address
+inside the queue) as synthesized. Buffered they missed by 323.5 ps, 307.8 ps and 242.1 ps, by
+151.3 ps into the executor's consumer index, by 167.5 ps inside the AXI manager and by 30.5 ps
+inside the completion writer. The AXI manager and the completion writer did not change, and after
+the change their worst register paths came out at 589.4 ps and 513.9 ps buffered, so a flattened
+run of this unit moves by a few hundred ps with ABC's choices alone. The misses left after the
+change start at input ports with 40 % of the period as input delay: the ring base to the ring
+fetch's address (-139.1 ps as synthesized, -198.3 ps buffered) and a completion ring field to the
+completion request register (-37.2 ps and -121.8 ps). Inside `arl_top` both words come straight
+from `u_regs`'s registers. The whole-block run on 71c796e, where these two paths are the same as
+on 949705d, gives the ring fetch's address 360.2 ps from `u_regs`'s ring size register and every
+endpoint of the completion writer at least 255.4 ps, as synthesized (see Whole block).
 
 ### Formal
 
@@ -517,15 +573,28 @@ weakness found by a probe, a review or by reasoning.
 - `make synth` synthesizes each distinct module on its own, so no logic is optimized across a
   module boundary and constants at unit ports stay in the netlist. It times setup only, at the
   slow corner with an ideal clock and no wire load, and leaves out hold, the reset's recovery and
-  removal checks and the fast corner. Elaboration and module runs took 97 minutes on the shared
-  build machine. The whole-block timing with the macro nets buffered (`openroad` step of
-  `make synth`) did not finish within this work, so whole-block slack is known only as
-  synthesized. `make place-level` has not been run, and `make pnr` does not exist.
-- The done flags of the RAM clears and inits (`clear_done`, `init_done`) and `u_regs`'s enable
-  reach `u_cmd_proc`'s release fetch address register through 39 to 41 cells and miss 1876 ps by
-  up to 214.8 ps as synthesized (`make synth`). Inside `u_cmd_proc`, the list fetch's read pointer
-  misses by 626.2 ps into the release fetch's address register and by 473.6 ps into its own.
-  These paths were not fixed, and their buffered slack is not known.
+  removal checks and the fast corner. On 71c796e the elaboration and module runs took 95.6
+  minutes with three runs side by side and the timing as synthesized about 17 minutes and
+  12.8 GB. The whole-block timing with the macro nets buffered (`openroad` step of
+  `make synth`) has not finished in either run. On 71c796e, `repair_design` had repaired 1.0 M
+  of about 4.9 M nets after 23 minutes at 14.5 GB, so whole-block slack is known only as
+  synthesized, and `synth_report.py` has not printed a report. `make place-level` has not been
+  run on real netlists, and `make pnr` does not exist.
+- On 71c796e the done flags of the RAM clears and inits (`clear_done`, `init_done`) and
+  `u_regs`'s enable reach `u_cmd_proc`'s release fetch address register through 40 to 42 cells
+  and miss 1876 ps by up to 227.1 ps as synthesized, and inside `u_cmd_proc` the ring fetch's read
+  pointer misses by 604.6 ps into the release fetch's address register and by 395.8 ps into the
+  list fetch's (`make synth`). Commit 949705d registers the list and release windows and the
+  fetch request size, after which `arl_cmd_proc` alone meets 1876 ps on every path from a
+  register, as synthesized and buffered (`make synth-unit`). The whole block was not synthesized
+  on that tree, so the fix is not confirmed inside `arl_top`. The change adds two cycles to each
+  read of a list (see `doc/microarchitecture.rst`, Command side). On 949705d the `cmd_proc` unit
+  test, its 12 mutant rows (10 killed, 2 proved equivalent) and 13 top-level tests passed with
+  seed 1: `bulk_load_stop_skip`, `commit_subtree`, `commit_root`, `commit_fail_release`,
+  `reset_mid_bulk_load`, `bad_command`, `axi_error_commit_list`, `update_stale_release`,
+  `update_release_regrant`, `update_software_parent_release`, `reset_alone_quiet`,
+  `update_measure` (0.9925 results per cycle, 130.0 cycles per command, latency 61) and
+  `lookup_skewed`. The rest of `make test` was not run on it.
 - The spare memory, synthesized alone at full size with hierarchy and the area script
   (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), met
   1876 ps on its page read paths but not on its write paths: a write slot's request port to a
@@ -535,12 +604,16 @@ weakness found by a probe, a review or by reasoning.
   owner lookup now happen before the slot (see `doc/microarchitecture.rst`, Memories), and the
   write queue was timed alone (see Timing). `arl_spare_pages` was synthesized alone as well
   (788,837 cells, hierarchical, area script), but its buffered timing to the page macros had not
-  finished, so the write path from a request port to a macro is not measured end to end. The
-  whole spare memory was not synthesized again, so the scrub paths, which run through
-  `arl_spare_mem`, are not timed after the change. A scrub read still looks up its page's owner from the scrub slot's
-  target in the cycle of the macro enable, because `arl_scrub_port` needs the owner check to
-  decide the read. In the write queue, spare level 1's table-write take drives the queue and
-  FIFO enables as well as the page one-hots, which puts about 140 ps of buffers on that path.
+  finished, and neither has the buffered whole-block run on 71c796e, so the write path from a
+  request port to a macro is not measured buffered. As synthesized in that whole-block run, the
+  worst path into the page macros (-559.0 ps) runs from the head of a pending FIFO of the write
+  queue through the node scrub port's write-back decision into a page's node macro address, in 43
+  cells with a last, unbuffered stage of 279.2 ps into 8 macros. The spare level read requests
+  reach the page macros with -321.1 ps to -390.1 ps, on the same kind of unbuffered net. A scrub
+  read still looks up its page's owner from the scrub slot's target in the cycle of the macro
+  enable, because `arl_scrub_port` needs the owner check to decide the read. In the write queue,
+  spare level 1's table-write take drives the queue and FIFO enables as well as the page
+  one-hots, which puts about 140 ps of buffers on that path.
 - The result FIFO keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
