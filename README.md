@@ -589,8 +589,8 @@ weakness found by a probe, a review or by reasoning.
   register, as synthesized and buffered (`make synth-unit`). The whole block was not synthesized
   on that tree, so the fix is not confirmed inside `arl_top`. The change adds two cycles to each
   read of a list (see `doc/microarchitecture.rst`, Command side). On 949705d the `cmd_proc` unit
-  test, its 12 mutant rows (10 killed, 2 proved equivalent) and 13 top-level tests passed with
-  seed 1: `bulk_load_stop_skip`, `commit_subtree`, `commit_root`, `commit_fail_release`,
+  test passed with seeds 1 to 10, and its 12 mutant rows (10 killed, 2 proved equivalent) and 13
+  top-level tests passed with seed 1: `bulk_load_stop_skip`, `commit_subtree`, `commit_root`, `commit_fail_release`,
   `reset_mid_bulk_load`, `bad_command`, `axi_error_commit_list`, `update_stale_release`,
   `update_release_regrant`, `update_software_parent_release`, `reset_alone_quiet`,
   `update_measure` (0.9925 results per cycle, 130.0 cycles per command, latency 61) and
