@@ -216,7 +216,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s at 533 MHz | `make test` (`update_measure`) |
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), while the pages' part is not measured yet. The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. The buffered whole-block run has not finished (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`). The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. The buffered whole-block run ran out of memory (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation proof and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
@@ -374,19 +374,22 @@ size, so on that tree the paths of the last two items end at the new window regi
 request size register instead. Those paths are timed only with `arl_cmd_proc` alone (see Units
 alone). The whole block was not synthesized again on that tree.
 
-The buffered run of the same netlist (`openroad`, `repair_design`) had not finished when this was
-written. After 23 minutes `repair_design` had inserted 564,152 buffers and repaired 1,018,370
-nets, with 3,900,186 nets still to go, at 14.5 GB resident on a machine of 24 GB shared with
-other jobs. There are no buffered whole-block figures, so the spare pages' write paths from the
+The buffered run of the same netlist (`openroad`, `repair_design`) did not finish. Its
+`repair_design` completed after about 23 minutes and inserted 564,152 buffers on 1,018,370 nets,
+and the process was then killed by the kernel for want of memory at 17.4 GB resident, during the
+first timing queries, on a machine of 24 GB shared with other jobs. `make synth` ended with
+status 2. There are no buffered whole-block figures, so the spare pages' write paths from the
 write queue's page one-hots to the page macros (-701.6 ps at the spare memory's ports before the
-look-ahead decode) are not timed buffered either. A run of `syn/time_instance.sh` (the script of
-`make time-instance`) on `arl_top.u_spare_mem.u_pages` from the same module netlists was stopped
-during its unbuffered part, to leave the memory to the whole-block run. Its first groups showed the clear start net of
-the 128 page RAM wrappers unbuffered (-378.1 ps, one 554.2 ps stage), which says nothing about
-the write paths. On 71c796e `syn/synth_top.sh` has run through its module synthesis and its
-timing as synthesized, while its buffered timing and its report had not finished. The cell, macro and area totals above come from `syn/synth_report.py` run by
-itself on the finished module runs, which since 8d4f3b1 prints every finished part and then fails
-on the missing buffered table.
+look-ahead decode) are not timed buffered inside `arl_top` either. Timed alone from the module
+netlists of this run (`syn/time_instance.sh`, the script of `make time-instance`), with 40 % of the
+period on its ports, `arl_spare_pages` meets 1876 ps on every path into a page macro, by 391.2 ps
+as synthesized and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its
+clear start net into the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and
+meets with 1458.4 ps buffered. On 71c796e `syn/synth_top.sh`
+has run through its module synthesis and its timing as synthesized, while its buffered timing
+and its report have not finished. The cell, macro and area totals above come from
+`syn/synth_report.py` run by itself on the finished module runs, which since 8d4f3b1 prints every
+finished part and then fails on the missing buffered table.
 
 These paths were not timed:
 
@@ -401,9 +404,10 @@ These paths were not timed:
 `make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
 netlists of `make synth`, floorplans it with the flow's macro placement, places it globally,
 buffers the placed nets with the flow's resize step and times it again with wire loads estimated
-from the placement. It has not been run on the real netlists. It waits for `make synth` to
-finish, because the two runs together would not fit the machine's memory, and the run on
-71c796e was still in its buffered timing at the end of this work. Its steps were run end to end only on a RAM wrapper of four macros standing in for a
+from the placement. It has not been run on the real netlists. It was not started beside the
+whole-block timing of 71c796e, because the two would not fit the machine's memory, and that run
+ended too close to the end of this work for a placement of this size. The module netlists it
+reads are complete in that run's build folder. Its steps were run end to end only on a RAM wrapper of four macros standing in for a
 level's memory (floorplan, macro placement, global placement, resize and placed timing). Level
 5's memory holds 9,108 macros (3,906 node, 1,953 length, 1,395 pointer and 1,854 action), and
 the flow's macro placement has not been tried at that size.
@@ -426,6 +430,7 @@ the flow's macro placement has not been tried at that size.
 | spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | b3a9aa3 or older | 25.4 ps | 9.3 ps |
 | spare write queue, registers (worst: request port to the early owner lookup's target register) | same | b3a9aa3 or older | 433.5 ps | 342.1 ps |
 | spare pages, page write one-hot to a page macro | `arl_spare_pages`, hierarchical, area script | b3a9aa3 or older | not reported (register pins only) | not finished |
+| spare pages, any input port to a page macro pin (page decode, page port, RAM wrapper), 750 ps input delay | `make time-instance INSTANCE=arl_top.u_spare_mem.u_pages` on the module netlists of `make synth` | 71c796e | 391.2 ps (owner entry to a node macro address) | 441.5 ps (owner entry to an action macro address) |
 | resolver tables (group, threshold compare, member and next-hop reads) | `arl_nh_resolver` | 2ab8b7d or older | 499.5 ps | 399.9 ps |
 | compare engines alone | `arl_fixed_pe`, `arl_spare_pe` | 2ab8b7d or older | 384 ps and 343 ps | not run |
 | level 5 walk stage alone | `arl_walk_stage`, `Level=5` | 27cef0d or older | 341 ps | not run |
@@ -576,9 +581,11 @@ weakness found by a probe, a review or by reasoning.
   removal checks and the fast corner. On 71c796e the elaboration and module runs took 95.6
   minutes with three runs side by side and the timing as synthesized about 17 minutes and
   12.8 GB. The whole-block timing with the macro nets buffered (`openroad` step of
-  `make synth`) has not finished in either run. On 71c796e, `repair_design` had repaired 1.0 M
-  of about 4.9 M nets after 23 minutes at 14.5 GB, so whole-block slack is known only as
-  synthesized, and `synth_report.py` has not printed a report. `make place-level` has not been
+  `make synth`) has not finished in either run. On 71c796e it buffered 1,018,370 nets and was
+  then killed for want of memory at 17.4 GB, so whole-block slack is known only as synthesized,
+  and `make synth` ends with an error. The step needs less memory before it can run on this
+  machine, for example by buffering in one process and timing in another, or by buffering each
+  distinct module on its own as synthesis does. `make place-level` has not been
   run on real netlists, and `make pnr` does not exist.
 - On 71c796e the done flags of the RAM clears and inits (`clear_done`, `init_done`) and
   `u_regs`'s enable reach `u_cmd_proc`'s release fetch address register through 40 to 42 cells
@@ -605,7 +612,9 @@ weakness found by a probe, a review or by reasoning.
   write queue was timed alone (see Timing). `arl_spare_pages` was synthesized alone as well
   (788,837 cells, hierarchical, area script), but its buffered timing to the page macros had not
   finished, and neither has the buffered whole-block run on 71c796e, so the write path from a
-  request port to a macro is not measured buffered. As synthesized in that whole-block run, the
+  request port to a macro is not measured buffered end to end. The pages alone, timed from the
+  module netlists of that run with 40 % of the period on their ports, meet 1876 ps into every
+  page macro pin with 441.5 ps buffered (`make time-instance`). As synthesized in that whole-block run, the
   worst path into the page macros (-559.0 ps) runs from the head of a pending FIFO of the write
   queue through the node scrub port's write-back decision into a page's node macro address, in 43
   cells with a last, unbuffered stage of 279.2 ps into 8 macros. The spare level read requests
