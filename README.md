@@ -398,8 +398,9 @@ These paths were not timed:
   resets were not run.
 - Wire loads of any kind, because nothing is placed. `make place-level`, below, is the first step.
 - The whole block on any tree after 71c796e, so nothing of 949705d is timed inside `arl_top`.
-- The whole block buffered (see above), and with it the spare pages' write paths into the page
-  macros after the look-ahead decode.
+- The whole block buffered (see above), and with it the spare memory's write paths from the
+  write queue's registers into the page macros, which are timed buffered only from the pages'
+  own ports.
 
 `make place-level` (`syn/place_level.sh`, level 5 by default) takes the level's memory from the
 netlists of `make synth`, floorplans it with the flow's macro placement, places it globally,
