@@ -35,7 +35,7 @@ UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
 UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
 .PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level pnr \
-	pnr-report gate-reset formal
+	pnr-report gate-reset time-instance formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -113,7 +113,8 @@ synth-unit:
 synth:
 	syn/synth_top.sh $(BUILD)/synth_top
 
-# Floorplan and global placement of one fixed level's memory from the netlists of make synth, outside CI
+# Floorplan, global placement and placed buffering of one fixed level's memory from the netlists
+# of make synth, outside CI
 LEVEL ?= 5
 place-level:
 	syn/place_level.sh $(BUILD)/synth_top $(BUILD)/place_level$(LEVEL) $(LEVEL)
@@ -146,3 +147,8 @@ gate-reset:
 			>$(BUILD)/pnr/synth_$$unit.log 2>&1 || { tail -20 $(BUILD)/pnr/synth_$$unit.log; exit 1; }; \
 	done
 	python3 syn/gate_reset.py $(BUILD)/pnr $(GATE_UNITS)
+
+# One instance of arl_top timed alone from the netlists of make synth, outside CI
+time-instance:
+	@test -n "$(INSTANCE)" || { echo "usage: make time-instance INSTANCE=arl_top.<path>"; exit 1; }
+	syn/time_instance.sh $(BUILD)/synth_top $(BUILD)/time_$(INSTANCE) $(INSTANCE)
