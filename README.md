@@ -905,6 +905,15 @@ weakness found by a probe, a review or by reasoning.
   `arl_alloc_neighbour_checker` asserts only that no release falls inside a pass. The allocator's
   checker asserts the bound itself against the sequence number of the retried command. An entry
   that reads back uncorrectable costs one more stale answer.
+- A command that meets a stale head while a long purge runs waits for the whole purge before its
+  retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
+  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
+  gives the longest wait, a later return can extend the purge, and no test measures the update
+  rate when commands meet such purges (design review row 32).
+- A block request of one level in the one cycle between another level's last push of a page and
+  that page's return to the pool sees no pool page, so with nothing in grace it is answered
+  rebuild needed although the page returns in the next cycle. This predates the purge. With the
+  walker's timing we believe it cannot be reached from the command ring, and no test reaches it.
 - The purge was added after the last measurements of coverage, timing and formal. On the tree
   with it, the spare_alloc unit test passed seeds 1 to 20, and 30 top-level tests passed with
   seed 1: `update_parked_page`, `update_pool_empty`, `scrub_alloc_burst`, `update_churn`,
