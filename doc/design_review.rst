@@ -200,7 +200,7 @@ yet.
      - A return purges the page's entries from every FIFO that holds some, in the background. Stale heads are dropped and current ones move to the tail until the page's newest entry at the return has left. The retry waits until every purge and drain has ended and no block in grace or on its way to a FIFO and no page return is left, so a command is answered stale at most once, plus once per entry that reads back uncorrectable. The parked-page reclaim is now part of the purge.
      - The spare_alloc unit test: stale and current entries alternating over a whole page in every level, with pages that return after the stale answer, one stale answer per command. Its checker asserts the bound and that a FIFO holds a stale entry only while its purge runs.
    * - 28
-     - Level 1 gives back all 8,192 of its blocks, its current page first, so its FIFO holds 8,192 entries when the purge starts. A level 1 add that meets a stale head while the purge drops the entries of the old pages is answered stale, and its retry waits 6,679 cycles (12.5 µs) for the purge to end, which is about 12 update periods at one update per 533 cycles. A page return during the wait can extend the purge further. No document gives the longest wait, and the checker's limit of 65,536 cycles per purge is not derived from the design.
+     - Level 1 gives back all 8,192 of its blocks, its current page first, so its FIFO holds 8,192 entries when the purge starts. A level 1 add that meets a stale head while the purge drops the entries of the old pages is answered stale, and its retry waits 6,681 cycles (12.5 µs) for the purge to end, which is about 12 update periods at one update per 533 cycles. A page return during the wait can extend the purge further. No document gives the longest wait, and the checker's limit of 65,536 cycles per purge is not derived from the design.
      - low
      - Open. The wait costs no lookup slot, and the drain that the purge replaces cost a whole pass for each run of stale entries. The longest wait still has to be stated, together with whether one update every 533 cycles can be kept up when commands meet long purges.
      - The spare_alloc unit test, case purge full: one stale answer for the command, and the wait is printed. No limit on the wait is checked.

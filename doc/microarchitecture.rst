@@ -550,8 +550,8 @@ Port                         Dir  Type                       Use
 ``walker_alloc_cancel``      in   pulse                      Pass failed
 ``walker_alloc_grace_end``   in   pulse                      Frees of the oldest settled pass leave grace
 ``alloc_walker_retry_ready`` out  level                      No block in grace or on its way to a FIFO,
-                                                             no page due back in the pool, and no
-                                                             drain or purge running
+                                                             no page due back in the pool or just
+                                                             returned, and no drain or purge running
 ``cp_alloc_release``         in   ``alloc_release_t``        Release list entry, one per cycle at most
 ``alloc_cp_release_result``  out  ``alloc_release_result_t`` Exactly two cycles after the release
 ``alloc_cp_report``          out  ``alloc_report_t``         Block reports, one per cycle
@@ -607,24 +607,37 @@ number is never in the FIFO twice, and the pop side never looks at the entry's d
 counter of a page restarts when none of its three flags is set.
 
 Each FIFO has a purge, held in ``purge_q`` and ``purge_last_q`` (the push number at which it
-ends). A page return starts the purge of every FIFO whose waiting flag for the page is still set
-after that cycle, with the page's newest number there, or with the number of the push in the
-same cycle when that push is a move of one of the page's entries. When the purge already runs, its
-end moves out only if the new number lies further from the pop number. Both numbers belong to
-entries in the FIFO, which holds at most 8,192, so the two distances are compared modulo 2^14.
+ends). The return's page number is registered (``return_q``, ``return_page_q``), and in the next
+cycle the purge starts in every FIFO whose waiting flag for the page is set, with the page's
+newest number there, or with the number of the push in that cycle when that push is a move of one
+of the page's entries. If the page's newest entry leaves in that cycle, the FIFO has nothing left
+to purge and no purge starts. When the purge already runs, its end moves out only if the new number
+lies further from the pop number. Both numbers belong to entries in the FIFO, which holds at most
+8,192, so the two distances are compared modulo 2^14. We start a cycle late because the return's
+priority pick over the 64 pages was also selecting the newest numbers, which put the page table's
+generation update 302 ps over the clock.
+
 While ``purge_q`` is set, a stale head is popped in every cycle as in a drain, and the purge ends
-at the pop whose number is ``purge_last_q``, be it a drop, a grant or a move. A current head is
-popped and pushed again at the tail (``fifo_recirculate``) in a cycle without a block push and
-without a decision, which keeps the push port free and keeps a grant from popping the same head.
-One FIFO moves an entry per cycle, the lowest one whose head is current and under purge. A moved
-entry keeps its generation and changes neither the live counts nor the level's occupancy.
+at the pop whose number is ``purge_last_q``. A current entry is moved to the tail in two cycles.
+In a cycle without a decision, the lowest FIFO whose purge goes on and whose next head is current
+is picked, and that entry is copied into ``move_q`` and ``move_entry_q``. The next head is the
+entry behind the head (``next_entry`` of the FIFO's head buffer) when the FIFO moves its head in
+that same cycle, and the head otherwise, so one FIFO can still move an entry in every cycle. In
+the following cycle the head is popped and ``move_entry_q`` is pushed at the tail
+(``fifo_recirculate``), unless a block push or a decision takes that cycle, in which case the
+pick is dropped and made again. Both FIFO ports thus see only registered values on a move, which
+keeps the head's generation compare and the choice of FIFO away from the ring's write enable. A
+moved entry keeps its own generation and changes neither the live counts nor the level's
+occupancy. If its page goes back to the pool in the cycle of the pick, the entry is moved stale,
+and the purge that starts in the cycle of the move ends at it.
 
 A purge thus takes one pass over its FIFO, plus the cycles in which the push port or the decision
 is busy, and a later return can extend it. A FIFO holds a stale entry exactly while its purge
-runs, which the checker asserts against its model of the FIFOs. ``alloc_walker_retry_ready``
-waits for every purge and drain to end and for every pending page return (``return_found``), so
-a retry meets no stale entry that reads back correctly. A FIFO that holds entries always shows
-its head (the checker asserts it), so a retry meets no head in refill either.
+runs, or in the cycle after a return when its purge is about to start, which the checker asserts
+against its model of the FIFOs. ``alloc_walker_retry_ready`` waits for every purge and drain to
+end, for every pending page return (``return_found``) and for the cycle after a return
+(``return_q``), so a retry meets no stale entry that reads back correctly. A FIFO that holds
+entries always shows its head (the checker asserts it), so a retry meets no head in refill either.
 
 A parked page is in ``page_parked`` (not owned, in the pool, returns counter at 255). Its entries
 are stale, so a purge is already removing them, and a request that finds only parked pages is

@@ -444,4 +444,4 @@ Row 28
    flags set and both purges running, and once the purges have ended its
    count and flags must be zero. A level 1 command then meets a stale head
    and must be granted after exactly one stale answer. The test prints how
-   long the retry waited (6,679 cycles with seed 1) and checks no limit.
+   long the retry waited (6,681 cycles with seed 1) and checks no limit.

@@ -269,14 +269,16 @@ FIFO entry carries the generation of its page when it was pushed, and an entry
 whose generation no longer matches is stale.
 
 When a page goes back to the pool, the allocator purges its entries in the
-background. In every FIFO that holds an entry of the page, it takes entries
-off the head until the newest entry that the page had there at its return has
-left. A stale entry is dropped, and a current one is put back at the tail with
-its generation, so the FIFO loses no current entry and no live count changes.
-Grants, frees, releases and scrub reads go on meanwhile. A stale head is
-dropped in any cycle, and a current one is moved only in a cycle in which no
-block is pushed and no request is decided. A request therefore meets a stale
-head only while a purge runs, or when the head reads back uncorrectable.
+background, starting in the next cycle. In every FIFO that holds an entry of
+the page, it takes entries off the head until the newest entry that the page
+had there at the start has left. A stale entry is dropped, and a current one
+is put back at the tail with its generation, so the FIFO loses no current
+entry and no live count changes. Grants, frees, releases and scrub reads go on
+meanwhile. A stale head is dropped in any cycle. A current one is picked in a
+cycle in which no request is decided and moved in the next, if no block is
+pushed and no request is decided then either. A request therefore meets a
+stale head only while a purge runs or is about to start, or when the head
+reads back uncorrectable.
 
 When the request finds no block in any of the three places but some block is
 in grace, the answer is wait. When the FIFO head is stale, the answer is
@@ -285,7 +287,7 @@ until the head is current or the FIFO is empty. In both cases the walker drops
 the pass, returns any tentative grant, and runs the same command again from
 its first read slot once the allocator is ready for the retry. It is ready
 when no block is in grace or on its way to a FIFO, no page is due to go back
-to the pool, and no drain or purge runs. Rebuild needed is given only when no current FIFO entry, no unused
+to the pool or went back in the cycle before, and no drain or purge runs. Rebuild needed is given only when no current FIFO entry, no unused
 block of the current page, no pool page (parked or not) and no block in grace
 exists.
 
@@ -350,8 +352,8 @@ Page 4 goes back once more and is parked. An add that needs a new level 3
 page is answered stale. The purge moves the page 1 entry to the tail and drops
 the page 4 entries, and the add runs again and takes page 4.
 
-A purge ends at the pop of the newest entry that its page had in the FIFO at
-the return. It cannot wait for the page's waiting flag to clear, because a
+A purge ends at the pop of the newest entry that its page had in the FIFO
+when the purge started, one cycle after the return. It cannot wait for the page's waiting flag to clear, because a
 current entry of the page would keep the flag set once the page has been
 taken again, and so would an entry that the purge itself has put back at the
 tail. Each FIFO has one purge, and a later return whose entry lies further

@@ -5,7 +5,8 @@
 // page counts its live blocks, and a page other than its level's current page goes back to the
 // pool with a new generation once that count is zero, which makes its FIFO entries stale. The pool
 // holds pages 0 to regs_pool_size - 1 only, and we never grant in or write the owner of the others.
-// A return also starts a background purge of the page's entries from every FIFO that holds some.
+// A return also starts a background purge of the page's entries from every FIFO that holds some,
+// in the next cycle.
 module arl_spare_alloc
   import arl_pkg::*;
   import arl_walk_pkg::*;
@@ -85,7 +86,10 @@ module arl_spare_alloc
   // Purge of the entries of returned pages
   logic [SpareLevels-1:0] purge_q;
   logic [SpareLevels-1:0][FifoCountWidth-1:0] purge_last_q;
-  logic [LevelIndexWidth-1:0] move_fifo;
+  logic return_q;
+  logic [SparePageWidth-1:0] return_page_q;
+  logic [SpareLevels-1:0] move_q;
+  recycle_entry_t move_entry_q;
 
   // Scrub reads, one of the four RAMs takes each
   access_slot_t scrub_access;
@@ -106,6 +110,9 @@ module arl_spare_alloc
   logic [SpareLevels-1:0] fifo_head_valid;
   recycle_entry_t [SpareLevels-1:0] fifo_head;
   logic [SpareLevels-1:0] fifo_head_error;
+  logic [SpareLevels-1:0] fifo_next_valid;
+  recycle_entry_t [SpareLevels-1:0] fifo_next;
+  logic [SpareLevels-1:0] fifo_next_error;
   logic [SpareLevels-1:0] fifo_head_stale;
   logic [SpareLevels-1:0] fifo_empty;
   logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
@@ -116,12 +123,13 @@ module arl_spare_alloc
   ecc_event_t blocks_scrub_event;
   logic blocks_init_done;
 
-  // A recirculated head is current, so the generation of its page is still its own
-  assign push_block = (|fifo_recirculate) ? fifo_head[move_fifo].block : blocks_fifo_push.block;
+  // A moved entry keeps its own generation, which is stale if its page went back to the pool
+  // in the cycle of the pick
+  assign push_block = (|fifo_recirculate) ? move_entry_q.block : blocks_fifo_push.block;
 
-  assign push_entry = '{
-          block: push_block,
-          generation: page_generation_q[block_page(push_block)]
+  assign push_entry = (|fifo_recirculate) ? move_entry_q : '{
+          block: blocks_fifo_push.block,
+          generation: page_generation_q[block_page(blocks_fifo_push.block)]
       };
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_fifo
@@ -140,6 +148,9 @@ module arl_spare_alloc
         .head_valid  (fifo_head_valid[level]),
         .head_entry  (fifo_head[level]),
         .head_error  (fifo_head_error[level]),
+        .next_valid  (fifo_next_valid[level]),
+        .next_entry  (fifo_next[level]),
+        .next_error  (fifo_next_error[level]),
         .empty       (fifo_empty[level]),
         .count       (fifo_count[level]),
         .scrub_access(scrub_access),
@@ -209,7 +220,6 @@ module arl_spare_alloc
   alloc_answer_e answer;
   logic grant_valid;
   logic [SpareBlockWidth-1:0] grant_block;
-  logic grant_from_head;
   logic grant_from_current;
   logic take_page;
 
@@ -220,7 +230,6 @@ module arl_spare_alloc
     answer = AllocEmpty;
     grant_valid = 1'b0;
     grant_block = '0;
-    grant_from_head = 1'b0;
     grant_from_current = 1'b0;
     take_page = 1'b0;
     if (request_valid_q) begin
@@ -230,7 +239,6 @@ module arl_spare_alloc
           answer = AllocGranted;
           grant_valid = 1'b1;
           grant_block = fifo_head[level].block;
-          grant_from_head = 1'b1;
         end else begin
           answer = AllocStale;
         end
@@ -272,9 +280,11 @@ module arl_spare_alloc
       end
     end
 
-    assign fifo_pop[index] = ((draining_q[index] || purge_q[index]) && fifo_head_stale[index])
-        || fifo_recirculate[index]
-        || (grant_from_head && (level == LevelIndexWidth'(index)));
+    // The head's stale check arrives last, so it only chooses between a drop and a grant. It
+    // reaches the scrub taken output through the FIFO's refill read.
+    assign fifo_pop[index] = fifo_recirculate[index] || (fifo_head_valid[index]
+        && (fifo_head_stale[index] ? (draining_q[index] || purge_q[index])
+        : (request_valid_q && (level == LevelIndexWidth'(index)))));
   end
 
   // Page return, in cycles without a decision so that a take and a return never meet
@@ -366,24 +376,47 @@ module arl_spare_alloc
   // Purge. A page that goes back to the pool makes each of its waiting entries stale. For every
   // FIFO that still holds one, the purge pops heads up to the page's newest entry there, drops
   // the stale ones and moves the current ones to the tail, as a stale drain cannot pass a current
-  // head. The newest number is taken at the return, because a current entry of the page pushed
+  // head. The newest number is taken at the start, because a current entry of the page pushed
   // later, or moved to the tail, would otherwise keep the purge going. A later return moves the
   // end of a running purge out to its own newest entry when that one lies further back.
+  // The purge starts one cycle after the return, from the registered page number, so that the
+  // return's priority pick drives only the page table.
   logic [SpareLevels-1:0] purge_start;
   logic [SpareLevels-1:0] purge_end;
+  logic [SpareLevels-1:0] purge_waiting;
+  logic [SpareLevels-1:0] purge_newest_load;
   logic [SpareLevels-1:0][FifoCountWidth-1:0] purge_newest;
+  logic [SpareLevels-1:0][FifoCountWidth-1:0] purge_kept_newest;
   logic [SpareLevels-1:0] purge_extend;
-  logic [SpareLevels-1:0] purge_movable;
-  logic move_allowed;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q <= 1'b0;
+    end else begin
+      return_q <= page_return;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (page_return) begin
+      return_page_q <= return_page;
+    end
+  end
+
+  // A move of one of the page's entries in the start cycle gives the newest number. The newest
+  // entry can also leave in that cycle, and then there is nothing to purge.
   always_comb begin
     for (int index = 0; index < SpareLevels; index++) begin
-      purge_newest[index] = page_newest_load[return_page][index] ? push_number_q[index]
-          : page_newest_q[return_page][index];
-      purge_start[index] = page_return && page_waiting_d[return_page][index];
+      purge_newest_load[index] = page_newest_load[return_page_q][index];
+      purge_kept_newest[index] = page_newest_q[return_page_q][index];
+      purge_newest[index] = purge_newest_load[index] ? push_number_q[index]
+          : purge_kept_newest[index];
+      purge_waiting[index] = return_q && page_waiting_q[return_page_q][index];
+      purge_start[index] = purge_waiting[index] && (purge_newest_load[index]
+          || !(fifo_pop_accept[index] && pop_number[index] == purge_kept_newest[index]));
       purge_end[index] = purge_q[index] && fifo_pop_accept[index]
           && (pop_number[index] == purge_last_q[index]);
-      purge_extend[index] = !purge_q[index] || purge_end[index]
+      purge_extend[index] = !purge_q[index] || (pop_number[index] == purge_last_q[index])
           || ((purge_newest[index] - pop_number[index])
               > (purge_last_q[index] - pop_number[index]));
     end
@@ -403,28 +436,70 @@ module arl_spare_alloc
     end
   end
 
-  // The end number is read only while its purge runs
+  // The end number is read only while its purge runs. It is loaded without looking at this
+  // cycle's pop, which only decides whether a purge starts. A start that a pop cancels leaves
+  // the number of that pop, or the number of an idle FIFO.
   always_ff @(posedge clk) begin
     for (int index = 0; index < SpareLevels; index++) begin
-      if (purge_start[index] && purge_extend[index]) begin
+      if (purge_waiting[index] && purge_extend[index]) begin
         purge_last_q[index] <= purge_newest[index];
       end
     end
   end
 
-  // One move per cycle, lowest FIFO first, in a cycle that leaves the push port and the heads free
-  assign move_allowed = !blocks_fifo_push.valid && !request_valid_q;
+  // Purge moves. A current entry under purge is picked in one cycle and moved in the next: popped
+  // from the head and pushed at the tail from the move register, in a cycle without a block push
+  // and without a decision. When the pick's FIFO moves its head in the same cycle, the pick looks
+  // at the entry behind it. A move that meets a push or a decision is dropped and picked again.
+  recycle_entry_t [SpareLevels-1:0] move_candidate;
+  logic [SpareLevels-1:0] move_candidate_current;
+  logic [SpareLevels-1:0] purge_movable;
+  logic [SpareLevels-1:0] move_pick;
+  recycle_entry_t move_pick_entry;
+
+  for (genvar index = 0; index < SpareLevels; index++) begin : gen_move
+    logic [GenerationWidth-1:0] next_page_generation;
+    logic next_current;
+
+    assign fifo_recirculate[index] = move_q[index] && !blocks_fifo_push.valid && !request_valid_q;
+
+    // The head's own stale check is reused, so the head's page number drives one generation
+    // mux only
+    assign next_page_generation = page_generation_q[block_page(fifo_next[index].block)];
+    assign next_current = fifo_next_valid[index] && !fifo_next_error[index]
+        && (fifo_next[index].generation == next_page_generation);
+
+    assign move_candidate[index] = fifo_recirculate[index] ? fifo_next[index] : fifo_head[index];
+    assign move_candidate_current[index] = fifo_recirculate[index] ? next_current
+        : (fifo_head_valid[index] && !fifo_head_stale[index]);
+    assign purge_movable[index] = purge_q[index] && !purge_end[index]
+        && move_candidate_current[index] && !request_valid_q;
+  end
 
   always_comb begin
-    move_fifo = '0;
+    move_pick = '0;
+    move_pick_entry = move_candidate[0];
     for (int index = SpareLevels - 1; index >= 0; index--) begin
-      purge_movable[index] = purge_q[index] && fifo_head_valid[index] && !fifo_head_stale[index];
       if (purge_movable[index]) begin
-        move_fifo = LevelIndexWidth'(index);
+        move_pick = '0;
+        move_pick[index] = 1'b1;
+        move_pick_entry = move_candidate[index];
       end
     end
-    fifo_recirculate = '0;
-    fifo_recirculate[move_fifo] = move_allowed && purge_movable[move_fifo];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_q <= '0;
+    end else begin
+      move_q <= move_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|move_pick) begin
+      move_entry_q <= move_pick_entry;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -546,10 +621,10 @@ module arl_spare_alloc
 
   assign init_done = blocks_init_done && (&fifo_init_done);
 
-  // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool and
-  // no drain or purge runs. A retry then meets no stale entry that reads back correctly.
-  assign alloc_walker_retry_ready = !blocks_waiting && !return_found && !(|draining_q)
-      && !(|purge_q);
+  // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool or
+  // about to start its purge, and no drain or purge runs. A retry then meets no stale entry that reads back correctly.
+  assign alloc_walker_retry_ready = !blocks_waiting && !return_found && !return_q
+      && !(|draining_q) && !(|purge_q);
 
   // Occupancy
   logic [SpareLevels-1:0][LevelBlocksWidth-1:0] level_blocks_q;

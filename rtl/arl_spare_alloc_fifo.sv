@@ -22,6 +22,9 @@ module arl_spare_alloc_fifo
     output logic                            head_valid,
     output recycle_entry_t                  head_entry,
     output logic                            head_error,
+    output logic                            next_valid,
+    output recycle_entry_t                  next_entry,
+    output logic                            next_error,
     output logic                            empty,
     output logic           [CountWidth-1:0] count,
     input  access_slot_t                    scrub_access,
@@ -51,7 +54,8 @@ module arl_spare_alloc_fifo
   logic [HeadCountWidth-1:0] head_count_q;
 
   logic pop_accept;
-  logic [HeadCountWidth-1:0] head_kept;
+  logic room_now;
+  logic room_after_pop;
   logic push_head;
   logic push_ram;
   logic read_issue;
@@ -66,15 +70,18 @@ module arl_spare_alloc_fifo
   logic read_uncorrectable;
 
   assign pop_accept = pop && (head_count_q != '0);
-  assign head_kept = head_count_q - HeadCountWidth'(pop_accept);
 
   // Routing of a push
   assign push_head = push && (ram_count_q == '0) && !read_pending_q
-      && (head_kept < HeadCountWidth'(HeadEntries));
+      && ((head_count_q < HeadCountWidth'(HeadEntries)) || pop_accept);
   assign push_ram = push && !push_head;
 
-  // Refill from RAM. Reads stay ahead of pops by the RAM's one-cycle latency.
-  assign read_issue = (ram_count_q != '0) && ((32'(head_kept) + 32'(read_pending_q)) < HeadEntries);
+  // Refill from RAM. Reads stay ahead of pops by the RAM's one-cycle latency. The pop arrives
+  // late, so it only selects between two room checks made from the registers, which keeps it
+  // short on its way through the ring's read port to the scrub taken output.
+  assign room_now = (32'(head_count_q) + 32'(read_pending_q)) < HeadEntries;
+  assign room_after_pop = (32'(head_count_q) + 32'(read_pending_q)) < HeadEntries + 1;
+  assign read_issue = (ram_count_q != '0) && (room_now || (pop_accept && room_after_pop));
 
   always_comb begin
     head_d = head_q;
@@ -130,6 +137,9 @@ module arl_spare_alloc_fifo
   assign head_valid = head_count_q != '0;
   assign head_entry = head_q[0].entry;
   assign head_error = head_q[0].error;
+  assign next_valid = head_count_q > HeadCountWidth'(1);
+  assign next_entry = head_q[1].entry;
+  assign next_error = head_q[1].error;
   assign empty = count_q == '0;
   assign count = count_q;
 

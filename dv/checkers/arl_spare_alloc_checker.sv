@@ -46,6 +46,12 @@ module arl_spare_alloc_checker
     input logic                  [     SparePages-1:0][    SpareLevels-1:0] page_waiting_q,
     input logic                  [    SpareLevels-1:0]                      fifo_recirculate,
     input logic                  [    SpareLevels-1:0]                      purge_q,
+    input logic                  [    SpareLevels-1:0]                      purge_waiting,
+    input logic                  [    SpareLevels-1:0]                      purge_movable,
+    input logic                                                             return_q,
+    input logic                  [ SparePageWidth-1:0]                      return_page_q,
+    input logic                  [    SpareLevels-1:0]                      move_q,
+    input recycle_entry_t                                                   move_entry_q,
     input logic                  [     SparePages-1:0][GenerationWidth-1:0] page_generation_q,
     input logic                                                             alloc_walker_retry_ready
 );
@@ -201,25 +207,39 @@ module arl_spare_alloc_checker
         draining_q[level] |-> ##[0:SpareBlocks] !draining_q[level])
     else $error("level %0d stale drain did not end", level + 1);
 
-    // A purge moves only a current head, and only when no block is pushed and no request is
-    // decided
+    // A purge moves only the head that it picked in the cycle before, and only when no block is
+    // pushed and no request is decided. The head is current unless its page went back to the
+    // pool in the cycle of the pick.
+    move_head_a :
+    assert property (@(posedge clk) disable iff (!rst_n) move_q[level] |->
+        purge_q[level] && fifo_head_valid[level] && !fifo_head_error[level]
+        && fifo_head[level] == move_entry_q)
+    else $error("level %0d FIFO head is not the entry picked for a move", level + 1);
+
     recirculate_current_a :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_recirculate[level] |->
-        purge_q[level] && fifo_head_valid[level] && !fifo_head_stale[level]
-        && !blocks_fifo_push.valid && !request_valid_q)
+        move_q[level] && (!fifo_head_stale[level]
+        || (return_q && block_page(
+        fifo_head[level].block
+    ) == return_page_q)) && !blocks_fifo_push.valid && !request_valid_q)
     else $error("level %0d FIFO moved a head that is stale, missing or beside a push", level + 1);
 
-    // A purge drops every stale head it meets and moves a current one in every free cycle that
-    // no lower FIFO takes
+    // A purge drops every stale head it meets, picks a current entry in every cycle without a
+    // decision that no lower FIFO takes, and moves a picked head in every cycle without a block
+    // push and without a decision
     localparam logic [SpareLevels-1:0] Lower = SpareLevels'((1 << level) - 1);
 
     purge_pops_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         purge_q[level] && fifo_head_valid[level] && (fifo_head_stale[level]
-        || (!blocks_fifo_push.valid && !request_valid_q
-            && (purge_q & fifo_head_valid & ~fifo_head_stale & Lower) == '0))
+        || (move_q[level] && !blocks_fifo_push.valid && !request_valid_q))
         |-> fifo_pop[level])
     else $error("level %0d purge passed a cycle without popping its head", level + 1);
+
+    purge_picks_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        purge_movable[level] && (purge_movable & Lower) == '0 |=> move_q[level])
+    else $error("level %0d purge passed a cycle without picking its current entry", level + 1);
 
     purge_ends_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -377,11 +397,18 @@ module arl_spare_alloc_checker
   assert property (@(posedge clk) disable iff (!rst_n) !fifo_twice_q)
   else $error("a recycle FIFO took a block that it already held");
 
-  // A FIFO holds a stale entry exactly while its purge runs. A retry after the purges therefore
-  // finds no stale entry, apart from entries that read back uncorrectable.
+  // A FIFO holds a stale entry exactly while its purge runs or, in the cycle after a return,
+  // starts. A retry after the purges therefore finds no stale entry, apart from entries that read
+  // back uncorrectable.
   purge_while_stale_a :
-  assert property (@(posedge clk) disable iff (!rst_n) purge_q == fifo_stale_held)
-  else $error("purges %b with stale entries held in FIFOs %b", purge_q, fifo_stale_held);
+  assert property (@(posedge clk) disable iff (!rst_n) (purge_q | purge_waiting) == fifo_stale_held)
+  else
+    $error(
+        "purges %b, starting %b, with stale entries held in FIFOs %b",
+        purge_q,
+        purge_waiting,
+        fifo_stale_held
+    );
 `endif
 
   // Parked pages: a parked page has an entry waiting and a purge running in that FIFO, and no
@@ -395,7 +422,8 @@ module arl_spare_alloc_checker
     parked_waiting_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         page_parked[page] |-> page_waiting_q[page] != '0
-        && (page_waiting_q[page] & ~purge_q) == '0)
+        && (page_waiting_q[page] & ~purge_q & ~(
+        (return_q && return_page_q == SparePageWidth'(page)) ? purge_waiting : '0)) == '0)
     else $error("page %0d parked with no entry waiting or no purge", page);
   end
 
@@ -466,7 +494,7 @@ module arl_spare_alloc_checker
   // While a retry waits, the allocator holds ready low until the purges have ended
   retry_after_purge_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_walker_retry_ready |-> purge_q == '0 && draining_q == '0 && !page_return)
+      alloc_walker_retry_ready |-> purge_q == '0 && draining_q == '0 && !page_return && !return_q)
   else $error("retry ready with a purge, drain or page return running");
 
   // Software pages: nothing at or above the pool size is granted, taken, returned or given an
@@ -732,7 +760,7 @@ module arl_spare_alloc_checker
           entries = entries + PageQueuedWidth'(1);
         end
         for (int level = 0; level < SpareLevels; level++) begin
-          if (fifo_recirculate[level] && block_page(
+          if (fifo_recirculate[level] && !fifo_head_stale[level] && block_page(
                   fifo_head[level].block
               ) == SparePageWidth'(page)) begin
             entries = entries + PageQueuedWidth'(1);

@@ -382,6 +382,13 @@ module arl_formal_alloc
   // A purge moves a current head to the tail
   always_comb purge_move_c : cover (rst_n && |u_alloc.fifo_recirculate);
 
+  // At most one move is picked at a time
+  always_comb begin
+    move_once_a :
+    (* proof_part = "fifos" *)
+    assert (!rst_n || (u_alloc.move_q & (u_alloc.move_q - SpareLevels'(1))) == '0);
+  end
+
   // Stale retry bound. A pass with a stale answer is cancelled, and the walker runs the same
   // command (same sequence number) again once the allocator is ready. No request of that command
   // is answered stale again. The bound ends with a settle, with a request of another command, or
@@ -439,7 +446,8 @@ module arl_formal_alloc
     retry_ready_a :
     (* proof_part = "retry" *)
     assert (!rst_n || !retry_armed_q || retry_wait_q || (!u_alloc.u_blocks.blocks_waiting
-        && !u_alloc.return_found && u_alloc.draining_q == '0 && u_alloc.purge_q == '0));
+        && !u_alloc.return_found && !u_alloc.return_q && u_alloc.draining_q == '0
+        && u_alloc.purge_q == '0));
   end
 
   // A cancel closed the pass that the walker waits to retry
@@ -473,7 +481,7 @@ module arl_formal_alloc
           entries = entries + PageQueuedWidth'(1);
         end
         for (int level = 0; level < SpareLevels; level++) begin
-          if (fifo_recirculate[level] && block_page(
+          if (fifo_recirculate[level] && !fifo_head_stale[level] && block_page(
                   fifo_head[level].block
               ) == SparePageWidth'(page)) begin
             entries = entries + PageQueuedWidth'(1);
@@ -746,25 +754,30 @@ module arl_formal_alloc
       fifo_distinct_a : (* proof_part = "fifos" *) assert (!rst_n || distinct);
     end
 
-    // A FIFO holds a stale entry exactly while its purge runs. The purge's last entry is still
-    // waiting and stale, and no stale entry lies beyond it.
+    // A FIFO holds a stale entry exactly while its purge runs, apart from the entries that the
+    // return in the cycle before has just made stale (one generation behind), whose purge starts
+    // now. The returned page is no longer owned. The purge's last entry is still waiting and
+    // stale, and no other stale entry lies beyond it.
     logic [FifoCountWidth-1:0] purge_offset;
     recycle_entry_t purge_entry;
-    logic stale_held;
+    logic stale_other;
     logic stale_beyond;
 
     assign purge_offset = u_alloc.purge_last_q[index] - u_alloc.pop_number[index];
     assign purge_entry  = queue[index][purge_offset[FifoPtrWidth-1:0]];
 
     always_comb begin
-      stale_held   = 1'b0;
+      stale_other  = 1'b0;
       stale_beyond = 1'b0;
       for (int position = 0; position < FifoDepth; position++) begin
         if (queue_live[index][position] && queue[index][position].generation
             != u_alloc.page_generation_q[block_page(
                 queue[index][position].block
-            )]) begin
-          stale_held = 1'b1;
+            )] && !(u_alloc.return_q && block_page(
+                queue[index][position].block
+            ) == u_alloc.return_page_q && queue[index][position].generation ==
+                u_alloc.page_generation_q[u_alloc.return_page_q] - GenerationWidth'(1))) begin
+          stale_other = 1'b1;
           if (FifoCountWidth'(position) > purge_offset) begin
             stale_beyond = 1'b1;
           end
@@ -775,11 +788,29 @@ module arl_formal_alloc
     always_comb begin
       purge_a :
       (* proof_part = "fifos" *)
-      assert (!rst_n || (u_alloc.purge_q[index] == stale_held && (!u_alloc.purge_q[index]
+      assert (!rst_n || (u_alloc.purge_q[index] == stale_other
+          && (!u_alloc.return_q || !page_owned_q[u_alloc.return_page_q])
+          && (!u_alloc.purge_q[index]
           || (purge_offset < count && !stale_beyond
           && purge_entry.generation != u_alloc.page_generation_q[block_page(
           purge_entry.block
       )]))));
+    end
+
+    // A picked move waits at the head, under purge and read back correctly, and it is current
+    // unless its page went back to the pool in the cycle of the pick
+    logic [SparePageWidth-1:0] move_page;
+
+    assign move_page = block_page(u_alloc.move_entry_q.block);
+
+    always_comb begin
+      move_a :
+      (* proof_part = "fifos" *)
+      assert (!rst_n || !u_alloc.move_q[index] || (u_alloc.purge_q[index] && head_count != '0
+          && u_alloc.gen_fifo[index].u_fifo.head_q[0].entry == u_alloc.move_entry_q
+          && !u_alloc.gen_fifo[index].u_fifo.head_q[0].error
+          && (u_alloc.move_entry_q.generation == u_alloc.page_generation_q[move_page]
+          || (u_alloc.return_q && move_page == u_alloc.return_page_q))));
     end
 
     for (genvar page = 0; page < SparePages; page++) begin : gen_waiting
@@ -1228,7 +1259,8 @@ module arl_formal_alloc
         && current_valid_q == '0 && !pass_open_q && pass_requests_q == '0
         && pass_frees_q == '0 && grace_groups_q == '0 && request_flight_q == '0
         && !release_d1_q.valid && !release_d2_q.valid && !retry_wait_q
-        && u_alloc.purge_q == '0 && u_alloc.draining_q == '0
+        && u_alloc.purge_q == '0 && u_alloc.draining_q == '0 && !u_alloc.return_q
+        && u_alloc.move_q == '0
         && u_alloc.page_waiting_q == '0 && u_alloc.page_returns_q == '0
         && grant_listed == '0 && free_listed == '0 && grace_listed == '0 && !free_pending
         && !blocks_fifo_push.valid && !u_alloc.u_blocks.lookup_pending_q

@@ -17,15 +17,14 @@
           else purge_keeps++;
         end
       end
-      if (u_alloc.page_return === 1'b1 && u_alloc.page_newest_load[u_alloc.return_page] != '0) begin
+      if (u_alloc.return_q === 1'b1 && u_alloc.purge_newest_load != '0) begin
         return_moves++;
       end
-      if (u_alloc.fifo_recirculate != '0 && int'(u_alloc.fifo_count[u_alloc.move_fifo]) == Blocks)
-      begin
-        full_moves++;
-      end
-      if (u_alloc.fifo_recirculate != '0 && u_alloc.fifo_count[u_alloc.move_fifo] < 4) begin
-        short_moves++;
+      for (int level = 0; level < Levels; level++) begin
+        if (u_alloc.fifo_recirculate[level] === 1'b1) begin
+          if (int'(u_alloc.fifo_count[level]) == Blocks) full_moves++;
+          if (u_alloc.fifo_count[level] < 4) short_moves++;
+        end
       end
     end
   end
