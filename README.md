@@ -221,7 +221,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five tasks) and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived. On the tree with the purge the 7 `spare_alloc` rows, new rows m59 and m60 included, gave 6 killed and m34 proved equivalent | `make mutants`, fresh-clone `.ci/run`, and `dv/mutants/run.sh spare_alloc` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived. On the tree with the purge the 7 `spare_alloc` rows, new rows m59 and m60 included, gave 6 killed and m34 proved equivalent. With the purge's timing fix the line of m60 is gone, because the purge reads the registered page number, so the draw script moved m60 to `dv/mutants/removed.tsv` and drew m61 on `arl_spare_alloc.sv`, and the 7 `spare_alloc` rows gave 6 killed and m34 proved equivalent again | `make mutants`, fresh-clone `.ci/run`, and `dv/mutants/run.sh spare_alloc` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases; pinned to two cores only on an earlier tree, whose run stopped in the test phase (see the known issues) | `.ci/run`, 2026-12-21 |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
@@ -388,10 +388,10 @@ the machine was busy with the whole-block timing until the end of the work on it
 | unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 564.3 ps | 415.4 ps |
 | action address into the 1,854 level 5 action macros | same | -58615.9 ps (unbuffered) | 99.3 ps |
 | spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 899.4 ps | 179.7 ps |
-| allocator decision cycle | `arl_spare_alloc` | 165.5 ps | 375.0 ps |
-| allocator release check, then the state write a cycle later | same | 457.9 ps | 322.3 ps |
-| allocator recycle FIFOs (worst of three) | same | 534.6 ps | 88.5 ps |
-| allocator outputs (ECC event registered) | same | 111.5 ps | 67.8 ps |
+| allocator, worst path between registers (buffered: return page register to purge end register) | `arl_spare_alloc` | 467.8 ps | 335.8 ps |
+| allocator recycle FIFOs (worst of three) | same | 531.7 ps | 245.0 ps |
+| allocator block state and pass lists | same | 377.1 ps | 342.5 ps |
+| allocator output `alloc_hold_taken` (FIFO head, stale check, pop, refill read, scrub read) | same | 0.1 ps | -74.0 ps |
 | spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | 756 ps or more | 1378.8 ps or more |
 | spare action page read (page mux, SECDED, to the level) | same | not reported | 50.7 ps or more |
 | spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | 25.4 ps | 9.3 ps |
@@ -408,6 +408,27 @@ flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of
 registered one-hot select (`arl_spare_page_mux`). The allocator's release check used to write the
 state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
 a cycle later, with a forward for a read of the same block.
+
+The purge of returned pages first missed the clock in the allocator. The return's priority pick
+over the 64 pages also selected each FIFO's newest entry number for the purge, and a move put the
+head's generation compare and the choice of FIFO in front of the ring's write enable. The purge
+now starts one cycle after the return from the registered page number, and a move is picked in
+one cycle and popped and pushed from a register in the next (see `doc/microarchitecture.rst`,
+Spare allocator). The FIFO's refill read also takes the late pop as a select only. Measured by
+`make synth-unit UNIT=arl_spare_alloc`, buffered:
+
+| path | with the purge, before | now |
+|---|---|---|
+| worst path between the allocator's registers | -302.2 ps (`current_page_q` to `page_generation_q`) | 335.8 ps (`return_page_q` to `purge_last_q`) |
+| recycle FIFO head to the allocator's registers | -248.8 ps (to `purge_last_q`) | 388.6 ps (to `alloc_regs_stats`) |
+| recycle FIFO rings | 5.1 ps (FIFO head to a ring macro) | 245.0 ps (`hold_alloc_access` to the scrub port) |
+| block state and pass lists | 119.6 ps | 342.5 ps |
+| inputs to registers | 299.0 ps | 245.0 ps |
+| FIFO head to `alloc_hold_taken` | -385.3 ps | -74.0 ps |
+
+As synthesized, the worst figure went from -195.5 ps (FIFO head to `alloc_hold_taken`) to 0.1 ps
+(the same path). The output path missed by 85.1 ps buffered on the tree before the purge as
+well, and it still misses (see the known issues).
 
 ### Formal
 
@@ -451,9 +472,12 @@ invariants read the ring words, the refill read and the head buffer as one queue
 no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
 one to a page that level does not hold, and that each page's waiting flag and newest entry number
 match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
-For the purges, a FIFO holds a stale entry exactly while its purge runs, and the purge's last
-entry is still in the FIFO, is stale and has no stale entry behind it. A page's return count is
-zero whenever none of its waiting flags is set.
+For the purges, a FIFO holds a stale entry exactly while its purge runs, apart from the entries
+that a return in the cycle before has just made stale, whose purge starts in that cycle. The
+purge's last entry is still in the FIFO, is stale and has no other stale entry behind it. A move picked for
+the next cycle is the FIFO's head, read back correctly and current unless its page has just been
+returned, and at most one move is picked at a time. A page's return count is zero whenever none
+of its waiting flags is set.
 
 The retry bound follows `stale_once_a` of the allocator checker. Once a pass with a stale answer
 is cancelled, no request with the same command sequence number is answered stale again, until a
@@ -462,7 +486,7 @@ commit between two passes, so a release ends the bound as well. In the design th
 a command until the walker's status comes back. The retry needs no new assumption, because the
 harness already holds the walker back after every cancel until `alloc_walker_retry_ready`. An
 invariant says that from then until the pass ends no block is in grace or on its way to a FIFO,
-no page is due back in the pool and no drain or purge runs.
+no page is due back in the pool or just returned and no drain or purge runs.
 
 The harness leaves `regs_pool_size` free until the allocator sees its first request, free, pass
 end or release, and holds it from then on. That is the form in which `arl_alloc_neighbour_checker`
@@ -481,8 +505,9 @@ steps but the last, as the single proof did. The script stops when an assertion 
 so none can be left out.
 
 The cover task, at depth 32, shows a release accepted at step 17, a block leaving grace for its
-FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 24 and a retried
-command granted a block after its stale answer at step 29.
+FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 26 and a retried
+command granted a block after its stale answer at step 30 (steps 24 and 29 before the purge's
+timing fix, which moves a picked head a cycle later).
 
 The allocator's proof times were measured on one core with `/usr/bin/time -v` (before the split,
 around `sby`, and after it, around `make formal FORMAL=<task> FORMAL_JOBS=1`, which also prints
@@ -508,7 +533,12 @@ runs two of them side by side with the other proofs. The whole `make formal`, pi
 of the shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 760 s of
 wall time and 771 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 697 s of that CPU time
 (189 s for the blocks, 178 s for the FIFOs, 80 s for the lists, 50 s for the words, 38 s for the
-retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each. At depth 1 the lists, words and FIFO parts
+retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each.
+After the purge's timing fix, the six allocator tasks passed again, each started on its own with
+`dv/formal/run.sh` (`FORMAL=<task>`, two at a time on the shared machine): `prove_blocks` 154 s
+of wall time and 127 s of CPU, `prove_fifos` 261 s and 149 s, `prove_lists` 47 s and 50 s,
+`prove_words` 31 s and 35 s, `prove_retry` 22 s and 26 s, and `cover` 182 s and 156 s. The
+other proofs of `make formal` were not run on it. At depth 1 the lists, words and FIFO parts
 close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
@@ -678,7 +708,7 @@ weakness found by a probe, a review or by reasoning.
   with no margin.
 - A command that meets a stale head while a long purge runs waits for the whole purge before its
   retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
-  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
+  waits 6,681 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
   gives the longest wait, a later return can extend the purge, and no test measures the update
   rate when commands meet such purges (design review row 28).
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
@@ -727,13 +757,28 @@ weakness found by a probe, a review or by reasoning.
   `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
   `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
   `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
-  the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
-  adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
-  the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
-  Timing are from the tree before it. The harness of `alloc.sby` named the reclaim register,
-  which the purge replaced, in its check that nothing runs before init, and now names the purge
-  there. With that, `alloc_prove` passed by k-induction (479 s) and `alloc_cover` passed on this
-  tree, each run on its own with `sby`. The other proofs of `make formal` were not run on it.
+  the other unit tests, `make coverage` and the other mutant rows were not run on it. The harness
+  of `alloc.sby` named the reclaim register, which the purge replaced, in its check that nothing
+  runs before init, and now names the purge there. With that, `alloc_prove` passed by k-induction
+  (479 s) and `alloc_cover` passed on this tree, each run on its own with `sby`. The other proofs
+  of `make formal` were not run on it.
+- The purge's timing fix (the purge starts a cycle after the return, and a move is picked a cycle
+  before it is made) came after those runs. On the tree with it, the spare_alloc unit test passed
+  seeds 1 to 20 (13 to 20 stale answers in a run, and the retry of case purge full waited 6,681
+  cycles with every seed), and of the top-level tests only `update_parked_page`, `update_churn`,
+  `update_random_skewed`, `update_measure_retries`, `update_pool_empty`, `scrub_alloc_burst`,
+  `scrub_alloc_stats` and `update_stale_release` were run again, with seed 1, and passed. The
+  other 22 top-level tests of the list above, the other unit tests, `make coverage` and the
+  formal proofs other than `alloc.sby` were not run on it. `make lint` and `make elab` passed.
+- `alloc_hold_taken` misses the clock by 74.0 ps buffered in `make synth-unit
+  UNIT=arl_spare_alloc` (it missed by 85.1 ps before the purge and by 385.3 ps with its first
+  form). The path runs from a FIFO head's page number through the generation mux, the stale
+  compare and the pop to the FIFO's refill read, which decides whether the scrub read may take
+  the ring's read port. Two buffer chains take about 440 ps of it, one on the head's page number,
+  which selects 64 generations, and one on the refill read, which enables the ring's macros. An
+  earlier run of nearly the same RTL (the move's pick with its own generation mux for the head, and
+  the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the period on the
+  output, and the path has not been timed inside `arl_top`.
 - The seed sweep covered every unit testbench and the seven random top-level tests. The other
   top-level tests ran with seed 1 only, although every one of them draws its lookups, host
   latency and resolver tables at random.
