@@ -14,13 +14,13 @@ cover
 
 [options]
 prove_blocks: mode prove
-prove_blocks: depth 2
+prove_blocks: depth 1
 prove_fifos: mode prove
-prove_fifos: depth 2
+prove_fifos: depth 1
 prove_lists: mode prove
-prove_lists: depth 2
+prove_lists: depth 1
 prove_words: mode prove
-prove_words: depth 2
+prove_words: depth 1
 prove_retry: mode prove
 prove_retry: depth 2
 cover: mode cover

@@ -442,11 +442,13 @@ module arl_formal_alloc
         && !u_alloc.return_found && u_alloc.draining_q == '0 && u_alloc.purge_q == '0));
   end
 
-  // A cancel closed the pass that the walker waits to retry
+  // A cancel closed the pass that the walker waits to retry, and no release is in flight while a
+  // retry is armed
   always_comb begin
     retry_wait_a :
     (* proof_part = "retry" *)
-    assert (!rst_n || !retry_wait_q || (!pass_open_q && request_flight_q == '0));
+    assert (!rst_n || ((!retry_wait_q || (!pass_open_q && request_flight_q == '0))
+        && (!retry_armed_q || !(release_d1_q.valid || release_d2_q.valid))));
   end
 
   // A retried command granted after its stale answer
@@ -1024,7 +1026,8 @@ module arl_formal_alloc
     assert (!rst_n || (request_flight_q[0] == u_alloc.request_valid_q
         && (!u_alloc.request_valid_q
         || request_tag_q.level == SpareLevelWidth'(u_alloc.request_index_q) + SpareLevelWidth'(1))
-        && (!u_alloc.request_valid_q || pass_open_q)));
+        && (!u_alloc.request_valid_q || pass_open_q)
+        && 32'(u_alloc.request_index_q) < SpareLevels));
   end
   always_comb begin
     for (int entry = 0; entry < ListEntries; entry++) begin
@@ -1092,13 +1095,14 @@ module arl_formal_alloc
   always_comb begin
     push_a :
     (* proof_part = "lists" *)
-    assert (!rst_n || !blocks_fifo_push.valid
+    assert (!rst_n || (!u_alloc.u_blocks.release_write_q.valid || blocks_fifo_push.valid)
+        && (!blocks_fifo_push.valid
         || (blocks_fifo_push.level == tag_q[push_block].level
         && (u_alloc.u_blocks.release_write_q.valid
         ? (u_alloc.u_blocks.release_write_q.block == push_block
         && phase_q[push_block] == PhaseOwned && state_word[push_block].owned
         && tag_q[push_block] == u_alloc.u_blocks.release_write_q.tag)
-        : (phase_q[push_block] == PhaseLeaving && !state_word[push_block].owned))));
+        : (phase_q[push_block] == PhaseLeaving && !state_word[push_block].owned)))));
   end
 
   // Every block is held exactly once: by its phase's list or register, by the state RAM, as a

@@ -425,7 +425,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 2, in five parts |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 1 (the retry part depth 2), in five parts |
 | `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts a retried pass only after `alloc_walker_retry_ready`, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
@@ -480,6 +480,12 @@ The cover task, at depth 32, shows a release accepted at step 17, a block leavin
 FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 24 and a retried
 command granted a block after its stale answer at step 29.
 
+Two invariants close the blocks part at depth 1: a release write always comes with its FIFO push,
+and the registered request names one of the three levels. The blocks, FIFO, lists and words parts
+therefore run at depth 1. The retry part stays at depth 2. At depth 1 its induction starts from a
+FIFO whose head is still being refilled in the cycle in which a retried request is decided, a
+state that only the cycle before it rules out.
+
 The allocator's proof times were measured on one core with `/usr/bin/time -v` (before the split,
 around `sby`, and after it, around `make formal FORMAL=<task> FORMAL_JOBS=1`, which also prints
 the CPU time), pinned with `taskset`, on the shared build machine (load average about 20 on 8
@@ -487,25 +493,25 @@ cores, so the wall times depend on the load):
 
 | task | before: wall time | before: CPU time | after: wall time | after: CPU time |
 |---|---|---|---|---|
-| `alloc_prove` (one task before the split) | 585 s | 386 s | | |
-| `alloc_prove_blocks` | | | 228 s | 184 s |
-| `alloc_prove_fifos` | | | 296 s | 200 s |
-| `alloc_prove_lists` | | | 171 s | 85 s |
-| `alloc_prove_words` | | | 46 s | 45 s |
-| `alloc_prove_retry` | | | 55 s | 37 s |
-| `alloc_cover` | 98 s | 81 s | 240 s | 167 s |
+| `alloc_prove` (one task, depth 2) | 585 s | 386 s | | |
+| `alloc_prove_blocks` (depth 1) | | | 236 s | 100 s |
+| `alloc_prove_fifos` (depth 1) | | | 305 s | 151 s |
+| `alloc_prove_lists` (depth 1) | | | 140 s | 60 s |
+| `alloc_prove_words` (depth 1) | | | 109 s | 39 s |
+| `alloc_prove_retry` (depth 2) | | | 85 s | 33 s |
+| `alloc_cover` (depth 24 before, 32 after) | 98 s | 81 s | 206 s | 126 s |
 
 The before column is the tree without the purge, with the pool size held from reset and four
 parents in owner tags. With the pool size and the owner tags freed, still without the purge, the
-single task had used 14 minutes of CPU without finishing when it was stopped, while the four parts
-took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge, the
-five parts take 551 s of CPU together and at most 200 s each. With two cores, `make formal`
-runs two of them side by side with the other proofs. The whole `make formal`, pinned to six cores
-of the shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 760 s of
-wall time and 771 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 697 s of that CPU time
-(189 s for the blocks, 178 s for the FIFOs, 80 s for the lists, 50 s for the words, 38 s for the
-retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each. At depth 1 the lists, words and FIFO parts
-close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
+single task had used 14 minutes of CPU without finishing when it was stopped, while four parts at
+depth 2 took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge
+and every part at depth 2, the five parts took 551 s of CPU (184, 200, 85, 45 and 37 s). At the
+depths above they take 383 s, at most 151 s each. With two cores, `make formal` runs two of
+them side by side with the other proofs. The whole `make formal`, pinned to six cores of the
+shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 639 s of wall
+time and 584 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 517 s of that CPU time (83 s
+for the blocks, 154 s for the FIFOs, 70 s for the lists, 39 s for the words, 33 s for the retry
+and 138 s for the cover task), and the 15 other tasks 1 to 32 s of wall time each.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
@@ -615,8 +621,8 @@ weakness found by a probe, a review or by reasoning.
   an hour (test phase about 23 minutes, formal about 12, mutants about 30), within the 80-minute
   aim but not measured, and lint, elab and test at about 25 minutes, above the ten-minute aim.
   That formal figure was taken while the allocator's induction was one task of 604 s. Split into
-  parts, the allocator's tasks take 697 s of CPU in all and at most 189 s each, and the whole
-  `make formal` took 771 s of CPU (see Formal), so on two cores it should need about seven
+  parts, the allocator's tasks take 517 s of CPU in all and at most 154 s each, and the whole
+  `make formal` took 584 s of CPU (see Formal), so on two cores it should need about five
   minutes, which was not measured on an idle machine either.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
@@ -631,10 +637,10 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 551 s of CPU
-  over its five parts, at most 200 s each (see Formal). As one task it had taken 2,026 s of wall
-  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). At depth 1
-  `prove_blocks` does not close. The harness assumes four timing rules of the walker that the
+- The allocator's proof (`alloc.sby`, k-induction at depth 1, the retry part at depth 2) needs
+  383 s of CPU over its five parts, at most 151 s each (see Formal). As one task it had taken
+  2,026 s of wall time and 681 s of CPU on the shared build machine (load average near 50 on 8
+  cores). The retry part does not close at depth 1. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
   cover of a parked page was not reached within 26 steps.
