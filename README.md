@@ -228,7 +228,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five tasks) and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent; on the tree with the purge the 7 `spare_alloc` rows, new rows m62 and m63 included, gave 6 killed and m34 proved equivalent | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager`, `dv/mutants/run.sh spare_alloc` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent; with the purge and its timing fix the 7 `spare_alloc` rows, new rows m62 and m64 included, gave 6 killed and m34 proved equivalent (m63, drawn on the purge's first form, is in `dv/mutants/removed.tsv` because its line is gone) | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager`, `dv/mutants/run.sh spare_alloc` |
 | CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases (tree before the stale purge, the walker wait and the unknown RID check). Pinned to two cores (`taskset -c 0,1`) on commit 71c796e of that tree, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases and 68.9 minutes of wall time with the package installs | `.ci/run`, 2026-12-21, 8-core machine |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
@@ -457,10 +457,10 @@ the flow's macro placement has not been tried at that size.
 | unregistered action read of level 5, 1,854 tiles | `arl_fixed_level`, `Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6` | 2ab8b7d or older | 564.3 ps | 415.4 ps |
 | action address into the 1,854 level 5 action macros | same | 2ab8b7d or older | -58615.9 ps (unbuffered) | 99.3 ps |
 | spare walk, storing rule and first-zero encoder | `arl_spare_walk` | 2ab8b7d or older | 899.4 ps | 179.7 ps |
-| allocator decision cycle | `arl_spare_alloc` | e458fcd or older | 165.5 ps | 375.0 ps |
-| allocator release check, then the state write a cycle later | same | e458fcd or older | 457.9 ps | 322.3 ps |
-| allocator recycle FIFOs (worst of three) | same | e458fcd or older | 534.6 ps | 88.5 ps |
-| allocator outputs (ECC event registered) | same | e458fcd or older | 111.5 ps | 67.8 ps |
+| allocator, worst path between registers (buffered: return page register to purge end register) | `arl_spare_alloc` | f2196cf | 467.8 ps | 335.8 ps |
+| allocator recycle FIFOs (worst of three) | same | f2196cf | 531.7 ps | 245.0 ps |
+| allocator block state and pass lists | same | f2196cf | 377.1 ps | 342.5 ps |
+| allocator output `alloc_hold_taken` (FIFO head, stale check, pop, refill read, scrub read) | same | f2196cf | 0.1 ps | -74.0 ps |
 | spare node page read (macro, tile mux, hold, 64-way page mux) | `arl_spare_mem`, hierarchical, area script | e458fcd or older | 756 ps or more | 1378.8 ps or more |
 | spare action page read (page mux, SECDED, to the level) | same | e458fcd or older | not reported | 50.7 ps or more |
 | spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets) | `arl_spare_write_queue` | b3a9aa3 or older | 25.4 ps | 9.3 ps |
@@ -501,6 +501,28 @@ completion request register (-37.2 ps and -121.8 ps). Inside `arl_top` both word
 from `u_regs`'s registers. The whole-block run on 71c796e, where these two paths are the same as
 on 949705d, gives the ring fetch's address 360.2 ps from `u_regs`'s ring size register and every
 endpoint of the completion writer at least 255.4 ps, as synthesized (see Whole block).
+
+The purge of returned pages first missed the clock in the allocator. The return's priority pick
+over the 64 pages also selected each FIFO's newest entry number for the purge, and a move put the
+head's generation compare and the choice of FIFO in front of the ring's write enable. The purge
+now starts one cycle after the return from the registered page number, and a move is picked in
+one cycle and popped and pushed from a register in the next (see `doc/microarchitecture.rst`,
+Spare allocator). The FIFO's refill read also takes the late pop as a select only. Measured by
+`make synth-unit UNIT=arl_spare_alloc`, buffered:
+
+| path | with the purge, before | now |
+|---|---|---|
+| worst path between the allocator's registers | -302.2 ps (`current_page_q` to `page_generation_q`) | 335.8 ps (`return_page_q` to `purge_last_q`) |
+| recycle FIFO head to the allocator's registers | -248.8 ps (to `purge_last_q`) | 388.6 ps (to `alloc_regs_stats`) |
+| recycle FIFO rings | 5.1 ps (FIFO head to a ring macro) | 245.0 ps (`hold_alloc_access` to the scrub port) |
+| block state and pass lists | 119.6 ps | 342.5 ps |
+| inputs to registers | 299.0 ps | 245.0 ps |
+| FIFO head to `alloc_hold_taken` | -385.3 ps | -74.0 ps |
+
+As synthesized, the worst figure went from -195.5 ps (FIFO head to `alloc_hold_taken`) to 0.1 ps
+(the same path). On the tree just before the purge the same target gave 144.9 ps at worst
+inside the allocator and -85.1 ps on the output path, which therefore missed before the purge as
+well. It still misses (see the known issues).
 
 ### Layout
 
@@ -551,7 +573,7 @@ of `arl_sram_1r1w` from flops so that a harness can name each word. It changes n
 | `spare_level.sby` | the same for spare levels 1 and 3, with the spare memory's answers free | k-induction, depth 7 |
 | `resolver.sby` | every lookup gives one result and every table write one done, 9 cycles after the slot entered | k-induction, depth 11 |
 | `result_fifo.sby` | with four credits and a FIFO of four, the slot scheduler's credits never let the result FIFO overflow, results leave in launch order, each once and unchanged, and `req_ready` is low while every credit is out | k-induction, depth 4 |
-| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 2, in five parts |
+| `alloc.sby` | the allocator loses no block, grants none twice, and pushes, releases or grants none while it is tentative, owned or in grace, also while purges drop and move recycle FIFO entries, and a command retried after a stale answer is not answered stale again | k-induction, depth 1 (the retry part depth 2), in five parts |
 | `walker.sby` | the walker head ends every pass exactly VerdictDelay + 1 cycles after the token high slot leaves spare level 3, asks for one token per pass, never settles and cancels together, follows every settle with one grace end, starts no pass after a cancel (a retry or the next command's) until `alloc_walker_retry_ready` has been high in a later cycle, starts a pass 64 or more cycles after a settle and settles 13 or more cycles after a grace end | k-induction, depth 4 |
 | `cmd_exec.sby` | the command executor sends a release only while no walker command is open and no table-write slot is granted and not done, and gives the walker no command in the two cycles after a release | k-induction, depth 4 |
 | `spare_walk.sby` | the walk of spare levels 1 to 3 requests blocks only 7 or 8 cycles after the pass's token high slot entered the level, on its own port, frees only 17 or 18 cycles after it, raises an amendment to the level above only 11 cycles after it and clears it after a start | k-induction, depth 8 |
@@ -573,9 +595,12 @@ invariants read the ring words, the refill read and the head buffer as one queue
 no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
 one to a page that level does not hold, and that each page's waiting flag and newest entry number
 match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
-For the purges, a FIFO holds a stale entry exactly while its purge runs, and the purge's last
-entry is still in the FIFO, is stale and has no stale entry behind it. A page's return count is
-zero whenever none of its waiting flags is set.
+For the purges, a FIFO holds a stale entry exactly while its purge runs, apart from the entries
+that a return in the cycle before has just made stale, whose purge starts in that cycle. The
+purge's last entry is still in the FIFO, is stale and has no other stale entry behind it. A move picked for
+the next cycle is the FIFO's head, read back correctly and current unless its page has just been
+returned, and at most one move is picked at a time. A page's return count is zero whenever none
+of its waiting flags is set.
 
 The retry bound follows `stale_once_a` of the allocator checker. Once a pass with a stale answer
 is cancelled, no request with the same command sequence number is answered stale again, until a
@@ -584,7 +609,7 @@ commit between two passes, so a release ends the bound as well. In the design th
 a command until the walker's status comes back. The retry needs no new assumption, because the
 harness already holds the walker back after every cancel until `alloc_walker_retry_ready`. An
 invariant says that from then until the pass ends no block is in grace or on its way to a FIFO,
-no page is due back in the pool and no drain or purge runs.
+no page is due back in the pool or just returned and no drain or purge runs.
 
 The harness leaves `regs_pool_size` free until the allocator sees its first request, free, pass
 end or release, and holds it from then on. That is the form in which `arl_alloc_neighbour_checker`
@@ -603,8 +628,15 @@ steps but the last, as the single proof did. The script stops when an assertion 
 so none can be left out.
 
 The cover task, at depth 32, shows a release accepted at step 17, a block leaving grace for its
-FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 24 and a retried
-command granted a block after its stale answer at step 29.
+FIFO at step 21, a purge moving a current head to the tail of its FIFO at step 26 and a retried
+command granted a block after its stale answer at step 30 (steps 24 and 29 before the purge's
+timing fix, which moves a picked head a cycle later).
+
+Two invariants close the blocks part at depth 1: a release write always comes with its FIFO push,
+and the registered request names one of the three levels. The blocks, FIFO, lists and words parts
+therefore run at depth 1. The retry part stays at depth 2. At depth 1 its induction starts from a
+FIFO whose head is still being refilled in the cycle in which a retried request is decided, a
+state that only the cycle before it rules out.
 
 The allocator's proof times were measured on one core with `/usr/bin/time -v` (before the split,
 around `sby`, and after it, around `make formal FORMAL=<task> FORMAL_JOBS=1`, which also prints
@@ -613,25 +645,30 @@ cores, so the wall times depend on the load):
 
 | task | before: wall time | before: CPU time | after: wall time | after: CPU time |
 |---|---|---|---|---|
-| `alloc_prove` (one task before the split) | 585 s | 386 s | | |
-| `alloc_prove_blocks` | | | 228 s | 184 s |
-| `alloc_prove_fifos` | | | 296 s | 200 s |
-| `alloc_prove_lists` | | | 171 s | 85 s |
-| `alloc_prove_words` | | | 46 s | 45 s |
-| `alloc_prove_retry` | | | 55 s | 37 s |
-| `alloc_cover` | 98 s | 81 s | 240 s | 167 s |
+| `alloc_prove` (one task, depth 2) | 585 s | 386 s | | |
+| `alloc_prove_blocks` (depth 1) | | | 236 s | 100 s |
+| `alloc_prove_fifos` (depth 1) | | | 305 s | 151 s |
+| `alloc_prove_lists` (depth 1) | | | 140 s | 60 s |
+| `alloc_prove_words` (depth 1) | | | 109 s | 39 s |
+| `alloc_prove_retry` (depth 2) | | | 85 s | 33 s |
+| `alloc_cover` (depth 24 before, 32 after) | 98 s | 81 s | 206 s | 126 s |
 
 The before column is the tree without the purge, with the pool size held from reset and four
 parents in owner tags. With the pool size and the owner tags freed, still without the purge, the
-single task had used 14 minutes of CPU without finishing when it was stopped, while the four parts
-took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge, the
-five parts take 551 s of CPU together and at most 200 s each. With two cores, `make formal`
-runs two of them side by side with the other proofs. The whole `make formal`, pinned to six cores
-of the shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 760 s of
-wall time and 771 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 697 s of that CPU time
-(189 s for the blocks, 178 s for the FIFOs, 80 s for the lists, 50 s for the words, 38 s for the
-retry and 162 s for the cover task), and the 15 other tasks 1 to 25 s of wall time each. At depth 1 the lists, words and FIFO parts
-close as well, but `prove_blocks` fails on `held_once_a`, so every part stays at depth 2.
+single task had used 14 minutes of CPU without finishing when it was stopped, while four parts at
+depth 2 took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge
+and every part at depth 2, the five parts took 551 s of CPU (184, 200, 85, 45 and 37 s). At the
+depths above they take 383 s, at most 151 s each. With two cores, `make formal` runs two of
+them side by side with the other proofs. The whole `make formal`, pinned to six cores of the
+shared machine (`taskset -c 2-7`) with `FORMAL_JOBS=2`, passed all 21 tasks in 639 s of wall
+time and 584 s of CPU (`/usr/bin/time -v`). Its allocator tasks took 517 s of that CPU time (83 s
+for the blocks, 154 s for the FIFOs, 70 s for the lists, 39 s for the words, 33 s for the retry
+and 138 s for the cover task), and the 15 other tasks 1 to 32 s of wall time each.
+After the purge's timing fix, on the tree merged with these depths, the six allocator tasks
+passed again through `dv/formal/run.sh` (`FORMAL=alloc*`, `FORMAL_JOBS=2`, pinned to six cores of
+the shared machine): `prove_blocks` 77 s of wall time and 80 s of CPU, `prove_fifos` 135 s and
+136 s, `prove_lists` 52 s and 52 s, `prove_words` 35 s and 30 s, `prove_retry` 28 s and 25 s,
+and `cover` 133 s and 133 s. The other proofs of `make formal` were not run on it.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The
@@ -788,8 +825,8 @@ weakness found by a probe, a review or by reasoning.
   builds with an empty compiler cache. The two-core run was made with the other six cores of the
   machine busy with other builds, so its figures may be high. The allocator's induction alone
   took 493 s of one core in `make formal` on two cores, as one task. Split into parts and
-  extended to the purge, the allocator's tasks take 697 s of CPU in all and at most 189 s each,
-  and the whole `make formal` took 771 s of CPU (see Formal), which was not measured in a
+  extended to the purge, the allocator's tasks take 517 s of CPU in all and at most 154 s each,
+  and the whole `make formal` took 584 s of CPU (see Formal), which was not measured in a
   two-core run.
 - Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
@@ -804,10 +841,10 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's conservation proof (`alloc.sby`, k-induction at depth 2) needs 551 s of CPU
-  over its five parts, at most 200 s each (see Formal). As one task it had taken 2,026 s of wall
-  time and 681 s of CPU on the shared build machine (load average near 50 on 8 cores). At depth 1
-  `prove_blocks` does not close. The harness assumes four timing rules of the walker that the
+- The allocator's proof (`alloc.sby`, k-induction at depth 1, the retry part at depth 2) needs
+  383 s of CPU over its five parts, at most 151 s each (see Formal). As one task it had taken
+  2,026 s of wall time and 681 s of CPU on the shared build machine (load average near 50 on 8
+  cores). The retry part does not close at depth 1. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
   Without them the bounded run found owned blocks pushed to a FIFO or accepted for release. A
   cover of a parked page was not reached within 26 steps.
@@ -907,14 +944,14 @@ weakness found by a probe, a review or by reasoning.
   that reads back uncorrectable costs one more stale answer.
 - A command that meets a stale head while a long purge runs waits for the whole purge before its
   retry. In the spare_alloc unit test, level 1 gives back all 8,192 blocks and a level 1 command
-  waits 6,679 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
+  waits 6,681 cycles (12.5 µs, about 12 update periods at one update per 533 cycles). No document
   gives the longest wait, a later return can extend the purge, and no test measures the update
   rate when commands meet such purges (design review row 32).
 - A block request of one level in the one cycle between another level's last push of a page and
   that page's return to the pool sees no pool page, so with nothing in grace it is answered
   rebuild needed although the page returns in the next cycle. This predates the purge. With the
   walker's timing we believe it cannot be reached from the command ring, and no test reaches it.
-- The purge was added after the last measurements of coverage, timing and formal. On the tree
+- The purge was added after the last measurements of coverage and timing. On the tree
   with it, the spare_alloc unit test passed seeds 1 to 20, and 30 top-level tests passed with
   seed 1: `update_parked_page`, `update_pool_empty`, `scrub_alloc_burst`, `update_churn`,
   `update_random_skewed`, `update_random_uniform`, `update_measure_retries`, `scrub_alloc_stats`,
@@ -924,29 +961,28 @@ weakness found by a probe, a review or by reasoning.
   `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
   `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
   `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
-  the other unit tests, `make coverage` and the other mutant rows were not run on it. The purge
-  adds a priority pick and a head mux in front of the FIFO push and a 14-bit compare per FIFO after
-  the page return, and `arl_spare_alloc` was not synthesized again, so the allocator slacks in
-  Timing are from the tree before it. The harness of `alloc.sby` named the reclaim register,
-  which the purge replaced, in its check that nothing runs before init, and now names the purge
-  there. With that, `alloc_prove` passed by k-induction (479 s) and `alloc_cover` passed on this
-  tree, each run on its own with `sby`. The other proofs of `make formal` were not run on it.
-- The purge misses the 1876 ps clock. `make synth-unit UNIT=arl_spare_alloc` on the tree with the
-  purge gives, buffered, -302.2 ps inside the allocator (`current_page_q` through the page return
-  to `page_generation_q`), -248.8 ps from a FIFO head to `purge_last_q` and -385.3 ps from a FIFO
-  head to `alloc_hold_taken`. The same run on the tree just before the purge gave 144.9 ps at
-  worst inside and -85.1 ps on the same output path, so that output missed before as well, by
-  less. The return page now also selects the newest numbers of the purge, which loads its
-  priority pick, the end number's compare sees the head's generation compare through a move in
-  the cycle of the return, and a move puts the head's generation compare and the pick of the
-  moving FIFO in front of the ring's write enable, which the scrub port reads. Starting the purge
-  one cycle after the return from registered values, and pushing a moved entry from a register
-  one cycle after its pop, are the fixes we expect to need. Neither is made.
-- The seed sweeps covered every unit testbench and, on the tree before the purge, every top-level
-  test with seeds 1 to 4, then `ecc_correctable` with seeds 1 to 20 and `ecc_uncorrectable` with
-  seeds 1 to 5 after the fix of their checks. On the tree with the purge, the top-level tests other
-  than `update_measure_returns` ran with seed 1 only, although every one of them draws its lookups,
-  host latency and resolver tables at random.
+  the other unit tests, `make coverage` and the other mutant rows were not run on it. `make formal`,
+  with the allocator proof extended to the purge, passed all 21 tasks on it (see Formal).
+- The purge's timing fix (the purge starts a cycle after the return, and a move is picked a cycle
+  before it is made) came after those runs. On the tree with it, the spare_alloc unit test passed
+  seeds 1 to 20 (13 to 20 stale answers in a run, and the retry of case purge full waited 6,681
+  cycles with every seed), and of the top-level tests only `update_parked_page`, `update_churn`,
+  `update_random_skewed`, `update_measure_retries`, `update_pool_empty`, `scrub_alloc_burst`,
+  `scrub_alloc_stats` and `update_stale_release` were run again, with seed 1, and passed. The
+  other 22 top-level tests of the list above, the other unit tests, `make coverage` and the
+  formal proofs other than `alloc.sby` were not run on it. `make lint` and `make elab` passed.
+- `alloc_hold_taken` misses the clock by 74.0 ps buffered in `make synth-unit
+  UNIT=arl_spare_alloc` (it missed by 85.1 ps before the purge and by 385.3 ps with its first
+  form). The path runs from a FIFO head's page number through the generation mux, the stale
+  compare and the pop to the FIFO's refill read, which decides whether the scrub read may take
+  the ring's read port. Two buffer chains take about 440 ps of it, one on the head's page number,
+  which selects 64 generations, and one on the refill read, which enables the ring's macros. An
+  earlier run of nearly the same RTL (the move's pick with its own generation mux for the head, and
+  the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the period on the
+  output, and the path has not been timed inside `arl_top`.
+- The seed sweep covered every unit testbench and the seven random top-level tests. The other
+  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
+  latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
