@@ -40,6 +40,10 @@ module arl_cmd_proc_checker
     input logic [RingIndexWidth-1:0] list_limit,
     input logic                      release_restart,
     input logic [RingIndexWidth-1:0] release_limit,
+    input logic                      list_restart_q,
+    input logic [RingIndexWidth-1:0] list_limit_q,
+    input logic                      release_restart_q,
+    input logic [RingIndexWidth-1:0] release_limit_q,
 
     // Walker, release list and allocator
     input logic                                               cp_walker_valid,
@@ -168,6 +172,32 @@ module arl_cmd_proc_checker
   assert property (list_opened_q || list_restart || (list_limit == '0));
   release_opens_with_restart :
   assert property (release_opened_q || release_restart || (release_limit == '0));
+
+  // The same at the list and release queues, which see the executor's windows a cycle later
+  logic list_queue_opened_q;
+  logic release_queue_opened_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_queue_opened_q    <= 1'b0;
+      release_queue_opened_q <= 1'b0;
+    end else begin
+      if (list_restart_q) list_queue_opened_q <= 1'b1;
+      if (release_restart_q) release_queue_opened_q <= 1'b1;
+    end
+  end
+
+  list_queue_opens_with_restart :
+  assert property (list_queue_opened_q || list_restart_q || (list_limit_q == '0));
+  release_queue_opens_with_restart :
+  assert property (release_queue_opened_q || release_restart_q || (release_limit_q == '0));
+
+  // A window that opens in the stage belongs to a running command, so STATUS.idle and
+  // STATUS.quiet are clear while its first fetch is still to come
+  window_opening_busy :
+  assert property ((list_restart_q && (list_limit_q != '0))
+                   || (release_restart_q && (release_limit_q != '0))
+                   |-> !cp_regs_status.idle && !cp_regs_status.quiet);
 
   // An update starts with room for its completion and its reports, and owns the slots until its
   // verdict

@@ -69,6 +69,8 @@ bind arl_cmd_proc arl_cmd_proc_checker #(
     .ListDepth(ListDepth)
 ) u_cmd_proc_checker (.*);
 
+bind arl_cmd_fetch arl_cmd_fetch_checker #(.Depth(Depth)) u_cmd_fetch_checker (.*);
+
 bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),

@@ -1,6 +1,7 @@
 -f rtl/arl_top.f
 +incdir+dv/tb
 dv/checkers/arl_axi_manager_checker.sv
+dv/checkers/arl_cmd_fetch_checker.sv
 dv/checkers/arl_cmd_proc_checker.sv
 dv/checkers/arl_fifo_checker.sv
 dv/checkers/arl_fixed_level_checker.sv

@@ -406,6 +406,15 @@ module arl_tb_cmd_proc;
     end
   end
 
+  // Window restarts that meet one still waiting in the list and release stage
+  int unsigned list_reopened = 0;
+  int unsigned release_behind_list = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.list_restart_q && u_dut.u_cmd_exec.list_start) list_reopened++;
+    if (rst_n && u_dut.list_restart_q && u_dut.u_cmd_exec.release_start) release_behind_list++;
+  end
+
   // Resolver: done reports in grant order, 50..60 cycles after the grant
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -1691,6 +1700,27 @@ module arl_tb_cmd_proc;
     wait_drained("release checks");
     if (releases_seen == 0 || refusals_seen == 0) fail("no release or refusal seen");
 
+    // Windows back to back: each command starts in the cycle after the one before it ends, while
+    // the stop of the previous list window is still in its stage. Lists of one entry and of a
+    // full queue, and commits with a release list right behind a bulk load.
+    begin
+      int unsigned reopened;
+      int unsigned crossed;
+      reopened = list_reopened;
+      crossed  = release_behind_list;
+      for (int n = 0; n < 6; n++) begin
+        bulk(1, -1, 1'b1);
+        bulk(6, -1, 1'b1);
+        commit_releasing(1 + $urandom % 8, $urandom % 2);
+        simple(OpFence, CplDone, 1'b1);
+        bulk(12, -1, 1'b1);
+        commit_releasing(1 + $urandom % 8, 0, -1, 1'b0);
+      end
+      wait_drained("windows back to back");
+      if (list_reopened == reopened) fail("no list window reopened behind a stop in its stage");
+      if (release_behind_list == crossed) fail("no release window opened behind a list stop");
+    end
+
     // The longest list, and a list with more refusals than the completion queue can report
     commit_releasing(MaxReleaseEntries, 9);
     wait_drained("longest release list");
@@ -2085,6 +2115,8 @@ module arl_tb_cmd_proc;
              completions_checked);
     $display("%0d updates, %0d releases (%0d refused), %0d reports checked", updates_seen,
              releases_seen, refusals_seen, reports_checked);
+    $display("list window reopened behind a stop %0d times, release window behind one %0d times",
+             list_reopened, release_behind_list);
     if (failures == 0) begin
       $display("TEST PASSED cmd_proc");
       $finish;
@@ -2106,6 +2138,8 @@ bind arl_cmd_proc arl_cmd_proc_checker #(
     .RingDepth(RingDepth),
     .ListDepth(ListDepth)
 ) u_checker (.*);
+
+bind arl_cmd_fetch arl_cmd_fetch_checker #(.Depth(Depth)) u_checker (.*);
 
 bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),

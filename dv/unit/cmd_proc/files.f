@@ -19,6 +19,7 @@ rtl/arl_cmd_proc.sv
 rtl/arl_error_log.sv
 rtl/arl_regs.sv
 dv/checkers/arl_axi_manager_checker.sv
+dv/checkers/arl_cmd_fetch_checker.sv
 dv/checkers/arl_cmd_proc_checker.sv
 dv/unit/axi_manager/arl_tb_host_memory.sv
 dv/unit/cmd_proc/arl_tb_cmd_proc.sv
