@@ -8,7 +8,9 @@ models in ``model/``, and their counterexamples are rows f to h. Rows 11 to
 18 come from a later review of the update path, the allocator, the scrubber
 and the statistics, done the same way on their design, and rows 19 to 25
 from the same kind of review of the fixes of rows 11 to 18. Row 26 comes
-from a review of the fixes of rows 18 to 25. Each row gives the
+from a review of the fixes of rows 18 to 25, and rows 27 and 28 from a
+review of the register stage in front of the list and release queues of
+the command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -192,3 +194,13 @@ yet.
      - low
      - The interface and the microarchitecture now give four scrub slots for each word of tables 0x90 to 0xA1 whenever scrub slots come more often than one in two cycles, the pass of the shipped build as 14,626,816 slots (27 ms at 533 MHz) with every slot given to the scrubber, and the pass count up to about 130 cycles after the last launch. The 32 credits still cover the round trip at that rate. Keeping the old pass length would need ports that take a read in every second cycle with room for two corrected words, which costs more than the 0.6 % it saves.
      - Top-level test scrub_rate: scrub slots per word of the held tables with every slot a scrub slot.
+   * - 27
+     - The equivalence proof of mutant m24 assumes that a prefetch queue sees a restart before its limit leaves zero. Since the window stage, the list and release queues take their restart and limit from ``list_restart_q``, ``list_limit_q``, ``release_restart_q`` and ``release_limit_q``, but the checker still asserted the rule on the executor's signals a cycle earlier. The rule holds because the stage is a plain delay that resets to zero. A copy with ``list_limit_q`` reset to 1 requests a list entry at address 0 before any restart, and the old assertions cannot see it.
+     - low
+     - The checker asserts the rule on the staged restart and limit as well. It also asserts that STATUS.idle and STATUS.quiet are clear whenever a window with a non-zero limit opens in the stage, because a start moves the executor out of its idle state in the same cycle.
+     - The cmd_proc unit test and the top-level tests through the bound checker. The copy above fails the new assertion right after reset.
+   * - 28
+     - Each prefetch queue now requests the size it registered in the cycle before (``chunk_q``). That is safe only if the registered size never exceeds what the window and the free space allow in the cycle of the request, and no assertion checked it. For example, a list queue that holds six free places and a full window at restart R would, without the restart term of ``chunk_valid_q``, request six entries of a new list of one entry at R + 1. No such fault was found, and the unit test had no case in which a command starts while the stop of the window before it still waits in the stage.
+     - low
+     - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
+     - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.

@@ -753,7 +753,9 @@ shows no entry while its restart waits in that stage, and it clears itself at th
 cycle. Inside each queue the size of the next read request is registered too (``chunk_q``). It is
 not used in the cycle after a request, a restart or a cycle in which the queue was stopped,
 because only those can shrink the free space or the window. These two registers keep the
-executor's decode and the window compare out of the cycle that loads the fetch address.
+executor's decode and the window compare out of the cycle that loads the fetch address. The
+checker bound to each queue asserts that a request never takes more entries than the window and
+the free space allow in its own cycle.
 
 The first read request of a list or release window is therefore loaded three cycles after the
 executor's restart (one cycle for the stage, one for the queue's own restart and one for the

@@ -393,3 +393,19 @@ Row 26
    table of a walk looks up to 64 slots short. A whole run has 0.01, which
    covers the 130 cycles of the pass count. ``req_valid`` must stay low
    throughout.
+
+Row 27
+   The bound arl_cmd_proc_checker asserts the restart rule on the restart and
+   limit that the list and release queues see after the register stage, and
+   that STATUS.idle and STATUS.quiet are clear while a window opens in that
+   stage. It runs in the cmd_proc unit test and in every top-level test.
+
+Row 28
+   The bound arl_cmd_fetch_checker asserts on every prefetch queue that a
+   request never takes more entries than the window and the free space allow
+   in its own cycle, and that no request is loaded in the cycle after a
+   restart. The cmd_proc unit test publishes bulk loads of 1, 6 and 12
+   entries, commits with and without targets and fences together, so each
+   starts in the cycle after the one before it ends. It fails unless a list
+   window reopens behind a stop that still waits in the stage and a release
+   window opens behind one.

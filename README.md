@@ -540,8 +540,9 @@ The m12 proof covers `arl_cmd_proc` in two parts. The requests of the prefetch q
 the AXI manager, so queues that agree wherever a request is valid and a manager that ignores a
 request while its valid is low give the same command processor. The m24 proof assumes the rule
 that a prefetch queue sees a restart after reset before it may fetch, which
-`arl_cmd_proc_checker` asserts in every unit and top-level test (see `doc/microarchitecture.rst`,
-Command side). The proof does not read the executor, so the rule itself is not proved.
+`arl_cmd_proc_checker` asserts in every unit and top-level test, on the executor's windows and on
+the staged ones that the list and release queues see (see `doc/microarchitecture.rst`, Command
+side). The proof does not read the executor, so the rule itself is not proved.
 
 Run times of the proofs, as SymbiYosys reports its process time for one job (`sby -j 1`), were
 measured on the build machine while other runs shared it (load about 30 on 8 cores):
