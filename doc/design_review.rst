@@ -12,7 +12,8 @@ from a review of the fixes of rows 18 to 25, and rows 27 to 30 from a review
 of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
-row 31. Each row gives the
+row 31. Rows 33 and 34 come from a review of the register stage in front
+of the list and release queues of the command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -226,3 +227,13 @@ yet.
      - low
      - Open. The wait costs no lookup slot, and the drain that the purge replaces cost a whole pass for each run of stale entries. The longest wait still has to be stated, together with whether one update every 533 cycles can be kept up when commands meet long purges.
      - The spare_alloc unit test, case purge full: one stale answer for the command, and the wait is printed. No limit on the wait is checked.
+   * - 33
+     - The equivalence proof of mutant m24 assumes that a prefetch queue sees a restart before its limit leaves zero. Since the window stage, the list and release queues take their restart and limit from ``list_restart_q``, ``list_limit_q``, ``release_restart_q`` and ``release_limit_q``, but the checker still asserted the rule on the executor's signals a cycle earlier. The rule holds because the stage is a plain delay that resets to zero. A copy with ``list_limit_q`` reset to 1 requests a list entry at address 0 before any restart, and the old assertions cannot see it.
+     - low
+     - The checker asserts the rule on the staged restart and limit as well. It also asserts that STATUS.idle and STATUS.quiet are clear whenever a window with a non-zero limit opens in the stage, because a start moves the executor out of its idle state in the same cycle.
+     - The cmd_proc unit test and the top-level tests through the bound checker. The copy above fails the new assertion right after reset.
+   * - 34
+     - Each prefetch queue now requests the size it registered in the cycle before (``chunk_q``). That is safe only if the registered size never exceeds what the window and the free space allow in the cycle of the request, and no assertion checked it. For example, a list queue that holds six free places and a full window at restart R would, without the restart term of ``chunk_valid_q``, request six entries of a new list of one entry at R + 1. No such fault was found, and the unit test had no case in which a command starts while the stop of the window before it still waits in the stage.
+     - low
+     - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
+     - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
