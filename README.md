@@ -272,7 +272,7 @@ the allocator's stale drain, all now fixed, after which each unit passed seeds 1
 
 With the purge of returned pages in the RTL, `spare_alloc` ran seeds 1 to 20 again from one build,
 one seed at a time on the shared machine, and passed all 20, seed 4 included, with 13 to 24 stale
-answers in a run. The purge cases added to it afterwards (test plan rows 27 and 28) ran with seeds
+answers in a run. The purge cases added to it afterwards (test plan rows 31 and 32) ran with seeds
 1 to 9 and passed. `cmd_proc` passed all 20 seeds with its starvation check, which now lets a cycle
 that waits on host read latency end a run (seed 3 saw the six-entry list queue drain while all of it
 was requested). Every top-level test draws its lookups, host latency and resolver tables at random.
