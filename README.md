@@ -104,7 +104,7 @@ Plain `make test` is the faster form for daily work.
 | `make test COVERAGE=1` | the same runs and tally on builds with Verilator's line and user coverage counters, in `build/coverage`, each run writing its own data file |
 | `make coverage` | the report of the `make test COVERAGE=1` runs, which it makes first unless a complete set of them was run with the same seed on the same files of `rtl/`, `dv/` and `sw/` and the same Makefile; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails or left no data (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see Formal below) |
-| `make mutants` | the 61 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
+| `make mutants` | the 63 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor that an equivalence proof in `dv/mutants/proofs/` settles counts as proved |
 | `make unit U=<unit>` | one unit testbench |
 | `make model` | the Murphi models of the update protocol (needs the `rumur` package), outside CI |
 | `make sizing` | the SRAM sizing run, outside CI |
@@ -226,10 +226,10 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
 | clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`). The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. The buffered whole-block run ran out of memory (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
-| coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (778 of 783) and 98.9 % of branch points (1,319 of 1,333) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 18 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
-| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five tasks) and 7 proof tasks of the allocator's neighbours and the grace rule pass by k-induction | `make formal` |
-| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 51 killed and 7 proved equivalent of the first 58 rows on the tree before the purge, none waived; of m59 to m61, drawn later on the AXI manager's R ID check, `dv/mutants/run.sh axi_manager` killed two and proved one equivalent; with the purge and its timing fix the 7 `spare_alloc` rows, new rows m62 and m64 included, gave 6 killed and m34 proved equivalent (m63, drawn on the purge's first form, is in `dv/mutants/removed.tsv` because its line is gone) | `make mutants`, fresh-clone `.ci/run`; `dv/mutants/run.sh axi_manager`, `dv/mutants/run.sh spare_alloc` |
-| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, idle 8-core machine: lint 36 s, elab 74 s, test on the coverage builds 449 s (9.3 minutes for the three), coverage report 7 s, formal 604 s, mutants 453 s, 27.1 minutes for the phases (tree before the stale purge, the walker wait and the unknown RID check). Pinned to two cores (`taskset -c 0,1`) on commit 71c796e of that tree, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases and 68.9 minutes of wall time with the package installs | `.ci/run`, 2026-12-21, 8-core machine |
+| coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (790 of 795) and 98.9 % of branch points (1,356 of 1,371) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 19 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
+| formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction | `make formal`, fresh-clone `.ci/run` |
+| mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 55 killed and 8 proved equivalent of 63 rows, none waived (m63, drawn on the first form of the purge, is in `dv/mutants/removed.tsv` because its line is gone) | `make mutants`, fresh-clone `.ci/run` |
+| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, otherwise idle 8-core machine, on this tree: lint 21 s, elab 40 s, test on the coverage builds 237 s (5.0 minutes for the three), coverage report 4 s, formal 146 s, mutants 324 s, 12.9 minutes for the phases. Pinned to two cores (`taskset -c 0,1`) on commit 71c796e, before the stale purge, the walker wait, the unknown RID check and the split of the allocator proof, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases | `.ci/run`, 2026-12-21, 8-core machine |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -820,18 +820,18 @@ weakness found by a probe, a review or by reasoning.
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- Lint, elab and test take 37.2 minutes on two cores (see the CI time row of Measured results),
-  far above the ten-minute aim, and 9.3 minutes on eight. Most of the two-core test phase is the
-  top-level build (about 5 minutes), the 58 top-level tests on the coverage build and the 20 unit
-  builds with an empty compiler cache. The two-core run was made with the other six cores of the
-  machine busy with other builds, so its figures may be high. The allocator's induction alone
-  took 493 s of one core in `make formal` on two cores, as one task. Split into parts and
-  extended to the purge, the allocator's tasks take 517 s of CPU in all and at most 154 s each,
-  and the whole `make formal` took 584 s of CPU (see Formal), which was not measured in a
-  two-core run.
-- Coverage misses 19 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
+- Lint, elab and test took 37.2 minutes on two cores on commit 71c796e (see the CI time row of
+  Measured results), far above the ten-minute aim, and take 5.0 minutes on eight on this tree.
+  Most of the two-core test phase is the top-level build (about 5 minutes), the top-level tests
+  on the coverage build and the unit builds with an empty compiler cache. That two-core run was
+  made with the other six cores of the machine busy with other builds, so its figures may be
+  high, and it ran before the allocator proof was split into parts (formal took 146 s on eight
+  cores on this tree against 604 s before).
+- Coverage misses 20 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
-  clamp, a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
+  clamp, a commit's first target post waiting for a table-write slot (no longer reached since the
+  list and release windows pass through a register stage, which gives the budget two more cycles
+  to free up), a completion request still waiting after its last data beat, TW_BUDGET written with 0 or
   above its maximum, saturated ECC counters, an error-log clear in the cycle of a new event, a
   grant in the cycle a block of the same page is pushed, a software owner write meeting an
   allocator owner change, a software node write routed to a level that owns its page, and a scrub
@@ -952,26 +952,6 @@ weakness found by a probe, a review or by reasoning.
   that page's return to the pool sees no pool page, so with nothing in grace it is answered
   rebuild needed although the page returns in the next cycle. This predates the purge. With the
   walker's timing we believe it cannot be reached from the command ring, and no test reaches it.
-- The purge was added after the last measurements of coverage and timing. On the tree
-  with it, the spare_alloc unit test passed seeds 1 to 20, and 30 top-level tests passed with
-  seed 1: `update_parked_page`, `update_pool_empty`, `scrub_alloc_burst`, `update_churn`,
-  `update_random_skewed`, `update_random_uniform`, `update_measure_retries`, `scrub_alloc_stats`,
-  `update_stale_release`, `update_block_reuse`, `update_release_regrant`, `update_free_grace`,
-  `commit_fail_release`, `update_software_parent_release`, `update_software_spare_page`,
-  `pool_size_before_enable`, `scrub_dead_words`, `ecc_uncorrectable`, `update_pair_forward`,
-  `update_skipped_commit`, `reset_mid_traffic`, `reset_alone_quiet`, `update_counter_zero`,
-  `update_owner_order`, `update_failed_skip`, `update_ecc_abort`, `scrub_updates`,
-  `update_equal_bound`, `add_delete_skip` and `update_slot_nesting`. The other top-level tests,
-  the other unit tests, `make coverage` and the other mutant rows were not run on it. `make formal`,
-  with the allocator proof extended to the purge, passed all 21 tasks on it (see Formal).
-- The purge's timing fix (the purge starts a cycle after the return, and a move is picked a cycle
-  before it is made) came after those runs. On the tree with it, the spare_alloc unit test passed
-  seeds 1 to 20 (13 to 20 stale answers in a run, and the retry of case purge full waited 6,681
-  cycles with every seed), and of the top-level tests only `update_parked_page`, `update_churn`,
-  `update_random_skewed`, `update_measure_retries`, `update_pool_empty`, `scrub_alloc_burst`,
-  `scrub_alloc_stats` and `update_stale_release` were run again, with seed 1, and passed. The
-  other 22 top-level tests of the list above, the other unit tests, `make coverage` and the
-  formal proofs other than `alloc.sby` were not run on it. `make lint` and `make elab` passed.
 - `alloc_hold_taken` misses the clock by 74.0 ps buffered in `make synth-unit
   UNIT=arl_spare_alloc` (it missed by 85.1 ps before the purge and by 385.3 ps with its first
   form). The path runs from a FIFO head's page number through the generation mux, the stale
