@@ -788,13 +788,8 @@ weakness found by a probe, a review or by reasoning.
   fetch request size, after which `arl_cmd_proc` alone meets 1876 ps on every path from a
   register, as synthesized and buffered (`make synth-unit`). The whole block was not synthesized
   on that tree, so the fix is not confirmed inside `arl_top`. The change adds two cycles to each
-  read of a list (see `doc/microarchitecture.rst`, Command side). On 949705d the `cmd_proc` unit
-  test passed with seeds 1 to 10, and its 12 mutant rows (10 killed, 2 proved equivalent) and 13
-  top-level tests passed with seed 1: `bulk_load_stop_skip`, `commit_subtree`, `commit_root`, `commit_fail_release`,
-  `reset_mid_bulk_load`, `bad_command`, `axi_error_commit_list`, `update_stale_release`,
-  `update_release_regrant`, `update_software_parent_release`, `reset_alone_quiet`,
-  `update_measure` (0.9925 results per cycle, 130.0 cycles per command, latency 61) and
-  `lookup_skewed`. The rest of `make test` was not run on it.
+  read of a list (see `doc/microarchitecture.rst`, Command side). The `cmd_proc` unit test passed
+  with seeds 1 to 10 on 949705d, and the whole fresh-clone `.ci/run` passed on this tree.
 - The spare memory, synthesized alone at full size with hierarchy and the area script
   (`ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem`, 40 minutes), met
   1876 ps on its page read paths but not on its write paths: a write slot's request port to a
@@ -842,8 +837,9 @@ weakness found by a probe, a review or by reasoning.
   (`scrubs_page` in `arl_spare_mem.sv`) read zero, although `update_software_spare_page` writes
   page 2's owner entry before its nodes and so takes that arm of `write_level` (see
   `doc/test_plan.rst`, Points). Both functions keep their early `return`.
-- The allocator's proof (`alloc.sby`, k-induction at depth 1, the retry part at depth 2) needs
-  383 s of CPU over its five parts, at most 151 s each (see Formal). As one task it had taken
+- The allocator's proof (`alloc.sby`, k-induction at depth 1, the retry part at depth 2) took
+  338 s of CPU over its five parts in the fresh-clone `.ci/run` on this tree, at most 134 s each,
+  and its cover task 146 s (see Formal). As one task it had taken
   2,026 s of wall time and 681 s of CPU on the shared build machine (load average near 50 on 8
   cores). The retry part does not close at depth 1. The harness assumes four timing rules of the walker that the
   allocator itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator).
@@ -873,8 +869,8 @@ weakness found by a probe, a review or by reasoning.
   `update_walker` unit test, whose failed-pass case fails on that walker. After a failed pass the
   next add or delete reaches the walker only after a resume at STATUS.idle and a new ring fetch,
   by which time the returned grants are long back in their FIFOs. The wait matters only when a
-  reclaim of a parked page that the failed pass started still runs then, and no top-level test
-  builds that case.
+  purge or drain that the failed pass's stale answer or cancel started still runs then, and no
+  top-level test builds that case.
 - `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
   time, a freed block can be granted again only in a later command's pass, whose first request
   comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
@@ -961,9 +957,11 @@ weakness found by a probe, a review or by reasoning.
   earlier run of nearly the same RTL (the move's pick with its own generation mux for the head, and
   the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the period on the
   output, and the path has not been timed inside `arl_top`.
-- The seed sweep covered every unit testbench and the seven random top-level tests. The other
-  top-level tests ran with seed 1 only, although every one of them draws its lookups, host
-  latency and resolver tables at random.
+- The seed sweeps covered every unit testbench and, on the tree before the purge, every top-level
+  test with seeds 1 to 4, then `ecc_correctable` with seeds 1 to 20 and `ecc_uncorrectable` with
+  seeds 1 to 5 after the fix of their checks. On this tree, the top-level tests other than
+  `update_measure_returns` ran with seed 1 only, although every one of them draws its lookups,
+  host latency and resolver tables at random.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
