@@ -183,9 +183,11 @@ def main():
     resources = read_resources(os.path.join(work, "synth_resources.txt"))
     times = module_times(work, manifest)
     areas = macro_areas(libs)
-    timings = [("Timing as synthesized (OpenSTA)", "top_timing.txt", ["Constraint check passed"]),
-               ("Timing with the macro nets buffered by gain, no placement (OpenROAD)",
-                "top_timing_buffered.txt", ["Constraint check passed", "Buffered before timing"])]
+    timings = [("Timing as synthesized (OpenSTA)", "top_timing.txt", ["Constraint check passed"],
+                None),
+               ("Timing with the macro nets buffered by gain, no placement (OpenROAD buffers, "
+                "OpenSTA times)", "top_timing_buffered.txt", ["Constraint check passed"],
+                ("buffer_netlist.log", ["Buffered before timing", "Buffered netlist written"]))]
 
     macro_count = 0
     macro_area = 0.0
@@ -225,8 +227,14 @@ def main():
     # Each timing run is printed if it is complete. One that is not fails the report after the
     # others are printed, so a buffered run that died still leaves the figures as synthesized.
     failed = []
-    for title, name, needed in timings:
+    for title, name, needed, buffering in timings:
         try:
+            if buffering:
+                with open(os.path.join(work, buffering[0])) as log:
+                    log_lines = log.read().splitlines()
+                for marker in buffering[1]:
+                    if not any(line.startswith(marker) for line in log_lines):
+                        raise ReportError(f"{buffering[0]}: no line starting with '{marker}'")
             header, rows = read_timing(os.path.join(work, name), needed)
         except (ReportError, OSError) as error:
             print(f"{title}: not available ({error})")

@@ -90,10 +90,19 @@ export ARL_LIBS=$libs ARL_NETLIST=$netlist ARL_SDC="$root/syn/constraint.sdc" AR
 ARL_DETAIL="$work/top_paths.rpt" \
   sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/top_timing.txt" 2>&1 ||
   { echo "timing as synthesized failed" >&2; exit 1; }
+# OpenROAD buffers the macro nets and writes the netlist, and a fresh OpenSTA times it, because
+# buffering and timing in one OpenROAD process ran out of memory at 17.4 GB.
 buffered=0
-ARL_DETAIL="$work/top_paths_buffered.rpt" ARL_LEFS=$lefs ARL_BUFFER_GAIN=4 \
-  openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
-  >"$work/top_timing_buffered.txt" 2>&1 || { echo "buffered timing failed" >&2; buffered=1; }
+if ARL_LEFS=$lefs ARL_BUFFER_GAIN=4 ARL_BUFFERED="$work/arl_top_buffered.v" \
+  openroad -no_init -no_splash -exit "$root/syn/buffer_netlist.tcl" \
+  >"$work/buffer_netlist.log" 2>&1; then
+  ARL_DETAIL="$work/top_paths_buffered.rpt" ARL_NETLIST="$work/arl_top_buffered.v" \
+    sta -no_init -no_splash -exit "$root/syn/top_timing.tcl" \
+    >"$work/top_timing_buffered.txt" 2>&1 || { echo "buffered timing failed" >&2; buffered=1; }
+else
+  echo "buffering failed, see $work/buffer_netlist.log" >&2
+  buffered=1
+fi
 
 # The report prints whatever finished and fails on a timing run that did not
 python3 "$root/syn/synth_report.py" "$work" | tee "$work/report.txt"

@@ -229,7 +229,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (790 of 795) and 98.9 % of branch points (1,356 of 1,371) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 19 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction | `make formal`, fresh-clone `.ci/run` |
 | mutants | every one of the table's rows killed, or proved equivalent, with at most two waived | 55 killed and 8 proved equivalent of 63 rows, none waived (m63, drawn on the first form of the purge, is in `dv/mutants/removed.tsv` because its line is gone) | `make mutants`, fresh-clone `.ci/run` |
-| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, otherwise idle 8-core machine, on this tree: lint 21 s, elab 40 s, test on the coverage builds 237 s (5.0 minutes for the three), coverage report 4 s, formal 146 s, mutants 324 s, 12.9 minutes for the phases. Pinned to two cores (`taskset -c 0,1`) on commit 71c796e, before the stale purge, the walker wait, the unknown RID check and the split of the allocator proof, fresh clone, empty HOME and compiler cache, with the other six cores busy: lint 23 s, elab 42 s, test 2,168 s (37.2 minutes for the three), coverage 4 s, formal 493 s, mutants 1,402 s, 68.9 minutes for the phases | `.ci/run`, 2026-12-21, 8-core machine |
+| CI time | lint, elab and test within ten minutes, the whole run within half an hour | fresh clone with an empty HOME and an empty compiler cache, on this tree. Otherwise idle 8-core machine: lint 21 s, elab 40 s, test on the coverage builds 237 s (5.0 minutes for the three), coverage report 4 s, formal 146 s, mutants 324 s, 12.9 minutes for the phases. Pinned to two cores (`taskset -c 0,1`) with the other six idle: lint 16 s, elab 33 s, test 798 s (14.1 minutes for the three), coverage 4 s, formal 313 s, mutants 966 s, 35.5 minutes for the phases | `.ci/run`, 2026-12-21, 8-core machine |
 | protocol models | no error, no deadlock | all three models pass: `messages_ring` (2,205,711 states, 4,489,049 rules fired, 94 s), `messages_page` (772,871 states, 1,544,548 rules fired, 32 s) and `pipeline` (1,060,926 states, 6,153,912 rules fired, 42 s), and all nine rule-off runs fail as they must; Rumur 2025.02.02 with two threads, on the build machine shared with other runs (load average about 8 on 8 cores). An earlier run on the same models under a load near 40 stopped `messages_ring` at the five-minute limit | `make model` |
 
 The top-level tests compare every result with a brute-force reference model in the testbench,
@@ -815,13 +815,12 @@ weakness found by a probe, a review or by reasoning.
   `syn/config.mk` raises.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate. The leaves' spare pointers are the first candidate to shrink.
-- Lint, elab and test took 37.2 minutes on two cores on commit 71c796e (see the CI time row of
-  Measured results), far above the ten-minute aim, and take 5.0 minutes on eight on this tree.
-  Most of the two-core test phase is the top-level build (about 5 minutes), the top-level tests
-  on the coverage build and the unit builds with an empty compiler cache. That two-core run was
-  made with the other six cores of the machine busy with other builds, so its figures may be
-  high, and it ran before the allocator proof was split into parts (formal took 146 s on eight
-  cores on this tree against 604 s before).
+- Lint, elab and test take 14.1 minutes on two cores (see the CI time row of Measured results),
+  above the ten-minute aim, and 5.0 minutes on eight. Most of the two-core test phase is the
+  top-level build (about 5 minutes), the top-level tests on the coverage build and the unit
+  builds with an empty compiler cache. An earlier two-core run on commit 71c796e, made while the
+  other six cores ran other builds, took 37.2 minutes for the three and 68.9 minutes in all, so
+  the two-core figures depend much on what else the machine is doing.
 - Coverage misses 20 points (listed in `build/coverage/uncovered.txt` by `make coverage`): a
   table write naming a memory that its unit does not have, the executor's own table-write budget
   clamp, a commit's first target post waiting for a table-write slot (no longer reached since the
