@@ -409,11 +409,23 @@ size, so on that tree the paths of the last two items end at the new window regi
 request size register instead. Those paths are timed only with `arl_cmd_proc` alone (see Units
 alone). The whole block was not synthesized again on that tree.
 
-The buffered run of the same netlist (`openroad`, `repair_design`) did not finish. Its
-`repair_design` completed after about 23 minutes and inserted 564,152 buffers on 1,018,370 nets,
-and the process was then killed by the kernel for want of memory at 17.4 GB resident, during the
-first timing queries, on a machine of 24 GB shared with other jobs. `make synth` ended with
-status 2. There are no buffered whole-block figures, so the spare pages' write paths from the
+The buffered run of the same netlist in one OpenROAD process (`repair_design`, then timing) did
+not finish. Its `repair_design` completed after about 23 minutes and inserted 564,152 buffers on
+1,018,370 nets, and the process was then killed by the kernel for want of memory at 17.4 GB
+resident, during the first timing queries, on a machine of 24 GB shared with other jobs, so
+`make synth` ended with status 2. The step now buffers in OpenROAD, writes the buffered netlist
+and times it in a fresh OpenSTA (`syn/buffer_netlist.tcl`). Those two steps were run by hand on
+the module netlists of the 71c796e run, with the environment that `syn/synth_top.sh` gives them,
+on an otherwise idle machine: buffering 17.9 minutes and 14.7 GB, timing 13.1 minutes and 14.8
+GB, and `syn/synth_report.py` then passed on the build. `make synth` has not run end to end with
+them. Buffered, 23 of 110 groups fail on 71c796e. The worst is inside `u_cmd_proc` (-710.7 ps,
+the ring fetch's read pointer into the release fetch's address register, which commit 949705d
+reworked), then `u_spare_mem` (-470.8 ps, a write queue FIFO's read pointer through the node
+scrub port's write-back decision into a page macro), level 5 (-127.2 ps, the walk's slot count
+into the chip enable of action tile 1,507, an address fan-out over 1,854 tiles with no wires
+yet) and `u_spare_alloc` (-24.9 ps). Between units the RAM clear and init done flags reach
+`u_cmd_proc`'s release fetch address register with -249.5 ps, and a spare level's slot register
+reaches the page macros' enables with -205.8 ps. There are no buffered whole-block figures, so the spare pages' write paths from the
 write queue's page one-hots to the page macros (-701.6 ps at the spare memory's ports before the
 look-ahead decode) are not timed buffered inside `arl_top` either. Timed alone from the module
 netlists of this run (`syn/time_instance.sh`, the script of `make time-instance`), with 40 % of the
@@ -748,13 +760,13 @@ weakness found by a probe, a review or by reasoning.
   slow corner with an ideal clock and no wire load, and leaves out hold, the reset's recovery and
   removal checks and the fast corner. On 71c796e the elaboration and module runs took 95.6
   minutes with three runs side by side and the timing as synthesized about 17 minutes and
-  12.8 GB. The whole-block timing with the macro nets buffered (`openroad` step of
-  `make synth`) has not finished in either run. On 71c796e it buffered 1,018,370 nets and was
-  then killed for want of memory at 17.4 GB, so whole-block slack is known only as synthesized,
-  and `make synth` ends with an error. The step needs less memory before it can run on this
-  machine, for example by buffering in one process and timing in another, or by buffering each
-  distinct module on its own as synthesis does. `make place-level` has not been
-  run on real netlists.
+  12.8 GB. In that run the whole-block timing with the macro nets buffered (one `openroad`
+  process) was killed for want of memory at 17.4 GB. Split into buffering in OpenROAD and timing
+  in a fresh OpenSTA, and run by hand on the same netlists, it finished (14.8 GB at most): 23 of
+  110 groups fail buffered on 71c796e, worst -710.7 ps in `u_cmd_proc` (reworked since), -470.8
+  ps in `u_spare_mem`, -127.2 ps at level 5 and -249.5 ps between units (see Timing). The new
+  form has not run inside a whole `make synth`, and the whole block has not been synthesized on
+  the current tree. `make place-level` has not been run on real netlists, so no path has wires.
 - `make pnr` has signed off only `scrubber` and `update_walker` (see `doc/layout.rst`). The other
   units, most of them well over 10,000 cells even at the layout size, were not routed within this
   work, on an 8-core machine shared with other runs. `result_fifo` (33,758), `spare_alloc` (23,661),
