@@ -224,7 +224,7 @@ measure are `measure` (lookups only), `update_measure` (lookups with adds and de
 | the same, with retries | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one stale retry in the window (see the known issues) | `make test` (`update_measure_retries`) |
 | the same, with pages returning to the pool | at least 528 M/s | 0.99250 results per cycle (529.0 M/s) over 50 updates in 26,650 cycles, with 16 pool returns that left 2,048 entries stale, 200 slots taken from lookups and no stale answer or retried pass, the same with seeds 2 and 3 (see the known issues). The former test, with 34 updates and a stale retry behind each return, measured 0.99073 on the allocator before the background purge | `update_measure_returns`, seeds 1 to 3, the binary run with the arguments of `dv/tb/run_top.sh` (53 to 56 s of CPU) |
 | command rate | adds and deletes without spare allocation at one per 133 cycles or better, lookups at full rate | 130 cycles per add or delete from the ring | `make test` (`update_measure`) |
-| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`). The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. The buffered whole-block run ran out of memory (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
+| clock | 533 MHz at the ASAP7 slow corner | unit by unit, every read path meets 1876 ps after buffering (least slack 50.7 ps, spare action page read); the spare memory's write paths missed by up to 701.6 ps at its unit ports before the write decode moved ahead of the slot, and the write queue now meets it (9.3 ps buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`). The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps on logic depth. After 949705d the command processor alone meets 1876 ps on every path from a register (372.5 ps buffered); the whole block was not synthesized on that tree. Buffered (OpenROAD buffering, then OpenSTA, run by hand on the 71c796e netlists), 23 of 110 groups fail, worst -710.7 ps in the command processor, -470.8 ps in the spare memory and -127.2 ps at level 5's action address fan-out (see Timing and the known issues) | `make synth-unit`, `make synth`, see Timing |
 | held-table scrub rate | four scrub slots per word of tables 0x90 to 0xA1 with every slot a scrub slot, two for the other tables | 4.0009 slots per word over the 40,960 held words up to the pass count (163,876 cycles), 3.991 to 4.000 per held table, 2.0000 for tables 0x80 to 0x84, the same with SCRUB_INTERVAL at 1 | `TESTS=scrub_rate dv/tb/run_top.sh`, seed 1 |
 | coverage | 90 % of the RTL's lines and branches, every test-plan cover point | 99.4 % of line points (790 of 795) and 98.9 % of branch points (1,356 of 1,371) of `rtl/*.sv`, with 28 points excluded as unreachable, and all 19 cover points hit | `make coverage` (after `make test COVERAGE=1`), fresh-clone `.ci/run` |
 | formal | ordering, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction | `make formal`, fresh-clone `.ci/run` |
