@@ -181,50 +181,20 @@ module arl_tb_header;
   endfunction
 
   // AXI4-Lite accesses: drive at the falling edge, sample ready just before the rising edge
+  `include "arl_tb_axil_tasks.svh"
+
+  // Header offsets are 32-bit values, so each is checked against the port's width before use
   task automatic reg_write(input logic [31:0] addr, input logic [31:0] data,
                            input logic [3:0] strobe = 4'hF);
     /*verilator no_inline_task*/
     if (addr >= 32'(1 << RegAddrWidth)) fail($sformatf("write offset %h past the port", addr));
-    @(negedge clk);
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr  = 16'(addr);
-    s_axil_wvalid  = 1'b1;
-    s_axil_wdata   = data;
-    s_axil_wstrb   = strobe;
-    #4;
-    while (!(s_axil_awready && s_axil_wready)) begin
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = 1'b1;
-    while (!s_axil_bvalid) @(negedge clk);
-    if (s_axil_bresp != AxiRespOkay) fail($sformatf("write to %h answered %0d", addr, s_axil_bresp));
-    @(negedge clk);
-    s_axil_bready = 1'b0;
+    axil_write(16'(addr), data, strobe);
   endtask
 
   task automatic reg_read(input logic [31:0] addr, output logic [31:0] data);
     /*verilator no_inline_task*/
     if (addr >= 32'(1 << RegAddrWidth)) fail($sformatf("read offset %h past the port", addr));
-    @(negedge clk);
-    s_axil_arvalid = 1'b1;
-    s_axil_araddr  = 16'(addr);
-    #4;
-    while (!s_axil_arready) begin
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_axil_arvalid = 1'b0;
-    s_axil_rready  = 1'b1;
-    while (!s_axil_rvalid) @(negedge clk);
-    data = s_axil_rdata;
-    if (s_axil_rresp != AxiRespOkay) fail($sformatf("read of %h answered %0d", addr, s_axil_rresp));
-    @(negedge clk);
-    s_axil_rready = 1'b0;
+    axil_read(16'(addr), data);
   endtask
 
   task automatic expect_read(input string register, input logic [31:0] expected);

@@ -7,4 +7,5 @@ rtl/arl_stats_pkg.sv
 rtl/arl_error_log.sv
 rtl/arl_regs.sv
 dv/checkers/arl_regs_checker.sv
++incdir+dv/unit/regs
 dv/unit/header/arl_tb_header.sv

@@ -105,62 +105,13 @@ module arl_tb_regs;
   endtask
 
   // AXI4-Lite accesses: drive at the falling edge, sample ready just before the rising edge
-  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
-                           input logic [3:0] strobe = 4'hF);
-    /*verilator no_inline_task*/
-    @(negedge clk);
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr  = addr;
-    s_axil_wvalid  = 1'b1;
-    s_axil_wdata   = data;
-    s_axil_wstrb   = strobe;
-    #4;
-    while (!(s_axil_awready && s_axil_wready)) begin
-      if (s_axil_awready != s_axil_wready) fail("address and data ready differ");
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = ($urandom % 2) == 0;
-    while (!s_axil_bvalid || !s_axil_bready) begin
-      @(negedge clk);
-      s_axil_bready = ($urandom % 2) == 0;
-    end
-    if (s_axil_bresp != 2'b00) fail($sformatf("write to %h answered %0d", addr, s_axil_bresp));
-    @(negedge clk);
-    s_axil_bready = 1'b0;
-  endtask
-
-  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
-    /*verilator no_inline_task*/
-    @(negedge clk);
-    s_axil_arvalid = 1'b1;
-    s_axil_araddr  = addr;
-    #4;
-    while (!s_axil_arready) begin
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_axil_arvalid = 1'b0;
-    s_axil_rready  = ($urandom % 2) == 0;
-    while (!s_axil_rvalid || !s_axil_rready) begin
-      @(negedge clk);
-      s_axil_rready = ($urandom % 2) == 0;
-    end
-    data = s_axil_rdata;
-    if (s_axil_rresp != 2'b00) fail($sformatf("read of %h answered %0d", addr, s_axil_rresp));
-    @(negedge clk);
-    s_axil_rready = 1'b0;
-  endtask
+  `include "arl_tb_axil_tasks.svh"
 
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
                              input string what);
     /*verilator no_inline_task*/
     logic [31:0] value;
-    reg_read(addr, value);
+    axil_read(addr, value);
     if (value !== expected) fail($sformatf("%s: read %h, expected %h", what, value, expected));
   endtask
 
@@ -308,8 +259,8 @@ module arl_tb_regs;
     expect_read(RegErrorLogStatus, {23'd0, log_overflow_model, 4'd0, 4'(log_model.size())},
                 {what, " ELOG_STATUS"});
     for (int n = 0; n < ErrorLogEntries; n++) begin
-      reg_read(RegErrorLogFirst + 16'(8 * n), info);
-      reg_read(RegErrorLogFirst + 16'(8 * n + 4), addr);
+      axil_read(RegErrorLogFirst + 16'(8 * n), info);
+      axil_read(RegErrorLogFirst + 16'(8 * n + 4), addr);
       expected = (n < log_model.size()) ? log_model[n] : '0;
       if (info !== {(n < log_model.size()), 15'd0, 8'(expected.table_id), 2'd0, 2'(expected.source),
                     3'd0, expected.uncorrectable}
@@ -405,7 +356,7 @@ module arl_tb_regs;
       index  = $urandom % plain.size();
       data   = $urandom;
       strobe = 4'($urandom);
-      reg_write(plain[index].addr, data, strobe);
+      axil_write(plain[index].addr, data, strobe);
       plain[index].value = merge(plain[index].value, data, strobe, plain[index].mask);
       index = $urandom % plain.size();
       expect_read(plain[index].addr, plain[index].value, $sformatf("register %h", plain[index].addr
@@ -423,46 +374,46 @@ module arl_tb_regs;
     if (regs_fe_scrub_interval != plain[9].value[7:0]) fail("scrub interval output");
 
     // Budget: 1..4, zero reads as one
-    reg_write(RegTwBudget, 0);
+    axil_write(RegTwBudget, 0);
     expect_read(RegTwBudget, 1, "budget 0");
     if (regs_cp_config.tw_budget != 3'd1) fail("budget output 0");
-    reg_write(RegTwBudget, 3);
+    axil_write(RegTwBudget, 3);
     expect_read(RegTwBudget, 3, "budget 3");
     if (regs_cp_config.tw_budget != 3'd3) fail("budget output 3");
-    reg_write(RegTwBudget, 7);
+    axil_write(RegTwBudget, 7);
     expect_read(RegTwBudget, 4, "budget 7");
 
     // Enable and resume. Resume is one pulse and reads back as zero.
-    reg_write(RegCtrl, 32'h1);
+    axil_write(RegCtrl, 32'h1);
     expect_read(RegCtrl, 32'h1, "CTRL enable");
     if (!regs_cp_config.enable) fail("enable output");
     resume_pulses = 0;
-    reg_write(RegCtrl, 32'h3);
+    axil_write(RegCtrl, 32'h3);
     expect_read(RegCtrl, 32'h1, "CTRL after resume");
     if (resume_pulses != 1) fail($sformatf("%0d resume pulses", resume_pulses));
-    reg_write(RegCtrl, 32'h0);
+    axil_write(RegCtrl, 32'h0);
     if (regs_cp_config.enable) fail("enable output cleared");
 
     // Spare pool size during init: reset 64, clamped to 64, low byte strobe needed, and the value
     // in effect follows the written size, with the block enabled or not
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE reset");
     if (pool_size != 7'd64) fail("pool size output after reset");
-    reg_write(RegCtrl, 32'h1);
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0009);
+    axil_write(RegCtrl, 32'h1);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0009);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0009_0009,
                 "SPARE_POOL_SIZE enabled during init");
     if (pool_size != 7'd9) fail("pool size output enabled during init");
-    reg_write(RegCtrl, 32'h0);
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0041);
+    axil_write(RegCtrl, 32'h0);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0041);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE above 64");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0003, 4'hE);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0003, 4'hE);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE without strobe");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'hFFFF_FF82);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'hFFFF_FF82);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0002_0002, "SPARE_POOL_SIZE 2 during init");
     if (pool_size != 7'd2) fail("pool size output during init");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000, "SPARE_POOL_SIZE 0 during init");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0005);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0005);
 
     // Read-only registers ignore writes and show the inputs
     @(negedge clk);
@@ -471,9 +422,9 @@ module arl_tb_regs;
     cp_regs_status.halted = 1'b1;
     cp_regs_status.idle = 1'b1;
     all_init_done = 1'b1;
-    reg_write(RegCmdCons, 0);
-    reg_write(RegCplProd, 0);
-    reg_write(RegId, 0);
+    axil_write(RegCmdCons, 0);
+    axil_write(RegCplProd, 0);
+    axil_write(RegId, 0);
     expect_read(RegCmdCons, 32'h1234_5678, "CMD_CONS");
     expect_read(RegCplProd, 32'h9ABC_DEF0, "CPL_PROD");
     expect_read(RegId, 32'h41524C01, "ID after write");
@@ -488,40 +439,40 @@ module arl_tb_regs;
 
     // After init and before the first enable the value in effect still follows the size
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0005, "SPARE_POOL_SIZE at init end");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0030_0030, "SPARE_POOL_SIZE before enable");
     if (pool_size != 7'd48) fail("pool size output before enable");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040,
                 "SPARE_POOL_SIZE 80 before enable");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_003E);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_003E);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_003E, "SPARE_POOL_SIZE 62 before enable");
 
     // The first enable after init fixes the pool: later writes change the size only, also with
     // the block disabled again, until reset
-    reg_write(RegCtrl, 32'h1);
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
+    axil_write(RegCtrl, 32'h1);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0030, "SPARE_POOL_SIZE after enable");
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0040, "SPARE_POOL_SIZE 80 after enable");
-    reg_write(RegCtrl, 32'h0);
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0007);
+    axil_write(RegCtrl, 32'h0);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0007);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0007,
                 "SPARE_POOL_SIZE after the block is disabled again");
     if (pool_size != 7'd62) fail("pool size output moved after the first enable");
 
     // Interrupt causes, enable and write-1-to-clear
-    reg_write(RegIrqEnable, 0);
+    axil_write(RegIrqEnable, 0);
     pulse_status(1'b1, 1'b0, '0, '0, '0);
     repeat (3) @(negedge clk);
     expect_read(RegIrqStatus, 32'h1, "completion cause");
     if (irq) fail("irq raised while disabled");
-    reg_write(RegIrqEnable, 32'h1);
+    axil_write(RegIrqEnable, 32'h1);
     repeat (3) @(negedge clk);
     if (!irq) fail("irq not raised for completion");
-    reg_write(RegIrqStatus, 32'h6);
+    axil_write(RegIrqStatus, 32'h6);
     expect_read(RegIrqStatus, 32'h1, "clear of other bits");
-    reg_write(RegIrqStatus, 32'h1);
+    axil_write(RegIrqStatus, 32'h1);
     expect_read(RegIrqStatus, 32'h0, "completion cleared");
     repeat (3) @(negedge clk);
     if (irq) fail("irq still high after clear");
@@ -532,16 +483,16 @@ module arl_tb_regs;
     expect_read(RegErrAddrLo, 32'hCDEF_0120, "ERR_ADDR_LO");
     expect_read(RegErrAddrHi, 32'h0000_00AB, "ERR_ADDR_HI");
     if (irq) fail("irq for a disabled cause");
-    reg_write(RegIrqEnable, 32'h2);
+    axil_write(RegIrqEnable, 32'h2);
     repeat (3) @(negedge clk);
     if (!irq) fail("irq not raised for error");
     pulse_status(1'b0, 1'b1, 3'b100, 2'b10, 64'h40);
     expect_read(RegErrStatus, 32'h206, "ERR_STATUS two sources");
-    reg_write(RegErrStatus, 32'h002);
+    axil_write(RegErrStatus, 32'h002);
     expect_read(RegErrStatus, 32'h204, "ERR_STATUS one cleared");
-    reg_write(RegErrStatus, 32'h304);
+    axil_write(RegErrStatus, 32'h304);
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared");
-    reg_write(RegIrqStatus, 32'h7);
+    axil_write(RegIrqStatus, 32'h7);
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared");
 
     // Dropped R beat: its own bit and the error cause, leaving resp and ERR_ADDR alone, and a
@@ -551,44 +502,44 @@ module arl_tb_regs;
     expect_read(RegErrAddrLo, 32'h40, "ERR_ADDR_LO after unknown RID");
     expect_read(RegIrqStatus, 32'h2, "IRQ_STATUS after unknown RID");
     if (!irq) fail("irq not raised for an unknown RID");
-    reg_write(RegIrqStatus, 32'h2);
+    axil_write(RegIrqStatus, 32'h2);
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared after unknown RID");
     repeat (3) @(negedge clk);
     if (irq) fail("irq still high after the unknown RID cause was cleared");
-    reg_write(RegErrStatus, 32'h307);
+    axil_write(RegErrStatus, 32'h307);
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID kept by a clear of the others");
     fork
-      reg_write(RegErrStatus, 32'h8);
+      axil_write(RegErrStatus, 32'h8);
       pulse_unknown_rid();
     join
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID set and cleared in one cycle");
-    reg_write(RegErrStatus, 32'h8, 4'hE);
+    axil_write(RegErrStatus, 32'h8, 4'hE);
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS unknown RID kept by a clear without its strobe");
-    reg_write(RegErrStatus, 32'h8);
+    axil_write(RegErrStatus, 32'h8);
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS unknown RID cleared");
 
     // A clear that meets a new error is ignored for the source bits and resp but still clears
     // unknown_rid, and one that meets an unknown RID report still clears the others
     pulse_unknown_rid();
     fork
-      reg_write(RegErrStatus, 32'h30F);
+      axil_write(RegErrStatus, 32'h30F);
       pulse_status(1'b0, 1'b1, 3'b001, 2'b10, 64'h80);
     join
     expect_read(RegErrStatus, 32'h201, "ERR_STATUS after a clear that met a ring fetch error");
     pulse_unknown_rid();
     expect_read(RegErrStatus, 32'h209, "ERR_STATUS ring fetch and unknown RID");
     fork
-      reg_write(RegErrStatus, 32'h30F);
+      axil_write(RegErrStatus, 32'h30F);
       pulse_unknown_rid();
     join
     expect_read(RegErrStatus, 32'h8, "ERR_STATUS after a clear that met an unknown RID report");
-    reg_write(RegErrStatus, 32'h8);
-    reg_write(RegIrqStatus, 32'h7);
+    axil_write(RegErrStatus, 32'h8);
+    axil_write(RegIrqStatus, 32'h7);
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared after the meeting cases");
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared after the meeting cases");
 
     // ECC counters against the event model
-    reg_write(RegIrqEnable, 32'h4);
+    axil_write(RegIrqEnable, 32'h4);
     drive_ecc = 1'b1;
     repeat (300) @(negedge clk);
     drive_ecc = 1'b0;
@@ -597,10 +548,10 @@ module arl_tb_regs;
     expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE");
     expect_read(RegIrqStatus, 32'h4, "ECC cause");
     if (!irq) fail("irq not raised for ECC");
-    reg_write(RegEccCorrected, 0);
+    axil_write(RegEccCorrected, 0);
     expect_read(RegEccCorrected, 0, "ECC_CORRECTED cleared");
     expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE kept");
-    reg_write(RegEccUncorrectable, 0);
+    axil_write(RegEccUncorrectable, 0);
     expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
 
     // Statistics: a write starts one snapshot, and the four halves are latched together
@@ -614,7 +565,7 @@ module arl_tb_regs;
       vrf = 12'($urandom);
       clear = ($urandom % 2) == 0;
       requests_before = stats_requests;
-      reg_write(arl_stats_pkg::RegStatsCtrl,
+      axil_write(arl_stats_pkg::RegStatsCtrl,
                 {$urandom} & 32'h7FFE_E000 | {15'd0, clear, 4'd0, vrf});
       if (stats_requests != requests_before + 1) fail("STATS_CTRL write gave no single request");
       if (stats_last_request.vrf != vrf || stats_last_request.clear != clear) begin
@@ -629,7 +580,7 @@ module arl_tb_regs;
       if (stats_waiting && stats_delay > 4) begin
         expect_read(arl_stats_pkg::RegStatsCtrl, {1'b1, 14'd0, clear, 4'd0, vrf}, "busy");
         if (stats_waiting && stats_delay > 4) begin
-          reg_write(arl_stats_pkg::RegStatsCtrl, 32'h0001_0ABC);
+          axil_write(arl_stats_pkg::RegStatsCtrl, 32'h0001_0ABC);
           if (stats_requests != requests_before + 1) fail("write while busy started a request");
         end
       end
@@ -646,7 +597,7 @@ module arl_tb_regs;
       expect_read(arl_stats_pkg::RegStatsDefaultHitsHi, stats_answer.counters.default_hits[63:32],
                   "STATS_DEFAULT_HITS_HI");
     end
-    reg_write(arl_stats_pkg::RegStatsLookupsLo, 32'hFFFF_FFFF);
+    axil_write(arl_stats_pkg::RegStatsLookupsLo, 32'hFFFF_FFFF);
     expect_read(arl_stats_pkg::RegStatsLookupsLo, stats_answer.counters.lookups[31:0],
                 "STATS_LOOKUPS_LO is read-only");
 
@@ -665,7 +616,7 @@ module arl_tb_regs;
                       2'd0, 14'(level_mark[level]), 2'd0, 14'(level_now[level])}, $sformatf(
                       "SPARE_LEVEL%0d", level + 1));
           if ($urandom % 4 == 0) begin
-            reg_write(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), $urandom);
+            axil_write(arl_stats_pkg::RegSpareLevel1 + 16'(4 * level), $urandom);
             level_mark[level] = level_now[level];
           end
         end
@@ -673,7 +624,7 @@ module arl_tb_regs;
           expect_read(arl_stats_pkg::RegSpareTotal, {2'd0, 14'(total_mark), 2'd0, 14'(total_now)},
                       "SPARE_TOTAL");
           if ($urandom % 4 == 0) begin
-            reg_write(arl_stats_pkg::RegSpareTotal, $urandom);
+            axil_write(arl_stats_pkg::RegSpareTotal, $urandom);
             total_mark = total_now;
           end
         end
@@ -687,7 +638,7 @@ module arl_tb_regs;
     expect_read(arl_stats_pkg::RegSpareTotal, {2'd0, 14'(total_mark), 2'd0, 14'(total_now)},
                 "final total mark");
     // Error log: a clear, a few events one at a time, then bursts that overflow it
-    reg_write(RegErrorLogStatus, 0);
+    axil_write(RegErrorLogStatus, 0);
     log_model.delete();
     log_overflow_model = 1'b0;
     check_log("cleared log");
@@ -710,20 +661,20 @@ module arl_tb_regs;
     repeat (4) @(negedge clk);
     check_log("bursts");
     if (!log_overflow_model || log_multi_cycles == 0) fail("error log stimulus never overflowed");
-    reg_write(RegErrorLogStatus, 0);
+    axil_write(RegErrorLogStatus, 0);
     log_model.delete();
     log_overflow_model = 1'b0;
     check_log("cleared again");
 
     // Scrub idle bit, pass count, position and seek
-    reg_write(RegScrubInterval, 32'h100, 4'h2);
+    axil_write(RegScrubInterval, 32'h100, 4'h2);
     repeat (2) @(negedge clk);
     if (scrub_idle !== 1'b1) fail("idle scrubbing not enabled by SCRUB_INTERVAL[8]");
     scrub_status = '{passes: 32'h0001_2345, position: '{table_id: table_id_t'(8'h63), addr: 24'h03_0201}};
     expect_read(RegScrubPasses, 32'h0001_2345, "SCRUB_PASSES");
     expect_read(RegScrubPosition, 32'h6303_0201, "SCRUB_POSITION");
     fork
-      reg_write(RegScrubPosition, 32'h8200_FFF0, 4'hB);
+      axil_write(RegScrubPosition, 32'h8200_FFF0, 4'hB);
       begin
         int unsigned waited = 0;
         do begin
@@ -747,9 +698,9 @@ module arl_tb_regs;
     rst_n = 1'b1;
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE after a reset");
     all_init_done = 1'b1;
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0011);
-    reg_write(RegCtrl, 32'h1);
-    reg_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0002);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0011);
+    axil_write(RegCtrl, 32'h1);
+    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0002);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0011_0002,
                 "SPARE_POOL_SIZE fixed again after the reset");
     if (pool_size != 7'd17) fail("pool size output after the second fix");
