@@ -622,7 +622,8 @@ module arl_spare_alloc
   assign init_done = blocks_init_done && (&fifo_init_done);
 
   // Retry once nothing is in grace or on its way to a FIFO, no page is due back in the pool or
-  // about to start its purge, and no drain or purge runs. A retry then meets no stale entry that reads back correctly.
+  // about to start its purge, and no drain or purge runs. A retry then meets no stale entry
+  // that reads back correctly.
   assign alloc_walker_retry_ready = !blocks_waiting && !return_found && !return_q
       && !(|draining_q) && !(|purge_q);
 
