@@ -102,6 +102,12 @@ def module_times(work, manifest):
     return times
 
 
+def reused_modules(work, manifest):
+    """Modules whose netlist came from an earlier build with the same RTLIL."""
+    return [entry["module"] for entry in manifest
+            if os.path.exists(os.path.join(work, "modules", entry["module"], "reused_from"))]
+
+
 def read_timing(path, needed):
     """Table rows of a timing run as (label, slack or None, line)."""
     with open(path) as timing:
@@ -218,8 +224,13 @@ def main():
           f"{area - macro_area:,.0f} um^2 standard cells)")
     for key, value in resources.items():
         print(f"Synthesis {key + ':':20s}{value}")
+    reused = reused_modules(work, manifest)
+    if reused:
+        print(f"Reused:         {len(reused)} module netlists taken from an earlier build whose "
+              f"RTLIL was the same (their run times are from that build)")
     print("Longest module runs: " +
-          ", ".join(f"{module} {seconds / 60:.1f} min" for module, seconds in slowest))
+          ", ".join(f"{module} {seconds / 60:.1f} min{' (reused)' if module in reused else ''}"
+                    for module, seconds in slowest))
     print()
     print("Macros:")
     print("\n".join(macro_lines))

@@ -3,6 +3,8 @@
 # usage: syn/synth_top.sh <build dir>
 # ARL_SYNTH_JOBS sets the parallel module runs (4), ARL_SYNTH_TIMEOUT the minutes allowed to one
 # module (90), and ARL_SYNTH_SKIP=1 reuses the module netlists already in the build directory.
+# ARL_SYNTH_REUSE names an earlier build directory: a module whose elaborated RTLIL is the same,
+# byte for byte, as in that build takes that build's netlist instead of a new run.
 set -euo pipefail
 
 if [ $# -ne 1 ]; then
@@ -40,6 +42,16 @@ synth_module() {
   results=$(flow UNIT="$module" WORK_HOME="$home" -s print-RESULTS_DIR |
     sed -n 's/^RESULTS_DIR: //p')
   rm -rf "$home"
+  local earlier="${reuse_dir:+$reuse_dir/modules/$module}"
+  if [ -n "$earlier" ] &&
+    cmp -s "$work/split/$module.rtlil" "${results/#$home/$earlier}/1_1_yosys_canonicalize.rtlil" &&
+    [ -f "${results/#$home/$earlier}/1_2_yosys.v" ]; then
+    cp -a "$earlier" "$home"
+    echo "$earlier" >"$home/reused_from"
+    rm "$work/split/$module.rtlil"
+    echo "$module reused"
+    return 0
+  fi
   mkdir -p "$results"
   mv "$work/split/$module.rtlil" "$results/1_1_yosys_canonicalize.rtlil"
   if timeout "${timeout_minutes}m" \
@@ -52,7 +64,15 @@ synth_module() {
   fi
 }
 export -f synth_module flow
-export work root timeout_minutes
+reuse_dir=""
+if [ -n "${ARL_SYNTH_REUSE:-}" ]; then
+  reuse_dir=$(realpath "$ARL_SYNTH_REUSE")
+  if [ "$reuse_dir" = "$work" ]; then
+    echo "ARL_SYNTH_REUSE must name another build directory" >&2
+    exit 1
+  fi
+fi
+export work root timeout_minutes reuse_dir
 
 if [ "${ARL_SYNTH_SKIP:-0}" != 1 ]; then
   rm -rf "$work/split" "$work/modules"
