@@ -46,6 +46,7 @@ synth_module() {
   if [ -n "$earlier" ] &&
     cmp -s "$work/split/$module.rtlil" "${results/#$home/$earlier}/1_1_yosys_canonicalize.rtlil" &&
     [ -f "${results/#$home/$earlier}/1_2_yosys.v" ]; then
+    mkdir -p "$work/modules"
     cp -a "$earlier" "$home"
     echo "$earlier" >"$home/reused_from"
     rm "$work/split/$module.rtlil"
