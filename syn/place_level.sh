@@ -28,11 +28,12 @@ echo "level $level memory: $module, $(wc -w <<<"$modules") modules"
 
 # The floorplan's timing repair only sizes cells, which cannot mend nets into thousands of macro
 # pins before they are buffered, and at about eight passes a minute over 437,000 failing endpoints
-# it would not finish, so the yosys buffers are removed instead. Placement is not timing driven
-# for the same reason.
+# it would not finish. Removing the netlist's buffers instead merges nets one pin at a time and
+# had not finished after 25 minutes, so the setup margin is set far below any slack, which leaves
+# the repair nothing to do. Placement is not timing driven for the same reason.
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$module"
   WORK_HOME="$work" NUM_CORES=${ARL_PLACE_CORES:-2} SYNTH_NETLIST_FILES="$work/netlist.v"
-  REMOVE_ABC_BUFFERS=1 GPL_TIMING_DRIVEN=0)
+  SETUP_SLACK_MARGIN=-1000000 GPL_TIMING_DRIVEN=0)
 results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 
 # The flow takes the netlist as its synthesis result, places the macros and then the cells, and
