@@ -104,16 +104,18 @@ module arl_cmd_fetch
 
   // The size is registered before a request uses it, which keeps the limit compare out of the
   // address update. Between restarts the limit only moves forward and a pop only adds space, so
-  // only a request or a restart can make the registered size too large, and both drop it for a
-  // cycle. A size taken while the queue was stopped is dropped as well, so a queue still makes no
-  // request before its first restart as long as its run input is low or its limit is zero.
+  // only a request or a restart can make the registered size too large. A restart drops it for a
+  // cycle. A request holds req_valid_q high in the next cycle, which blocks a second request until
+  // the size has been taken again. A size taken while the queue was stopped is dropped as well, so
+  // a queue still makes no request before its first restart as long as its run input is low or its
+  // limit is zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_q       <= '0;
       chunk_valid_q <= 1'b0;
     end else begin
       chunk_q       <= chunk;
-      chunk_valid_q <= run && !restart && !request_load;
+      chunk_valid_q <= run && !restart;
     end
   end
 
