@@ -406,7 +406,8 @@ Bits  Field     Meaning
                 skipped. 0 at reset.
 [3]   idle      CMD_PROD equals CMD_CONS and no command or completion is in flight. 1 at reset.
 [4]   quiet     CTRL.enable is 0, no command is executing or waiting for its completion write,
-                and no AXI4 read or write is outstanding or partly sent. 1 at reset.
+                no AXI4 read or write is outstanding or partly sent, and the AXI4 manager has
+                no read fault (see `Host protocol errors`_). 1 at reset.
 ===== ========= ===================================================================================
 
 IRQ_STATUS and IRQ_ENABLE
@@ -416,8 +417,9 @@ IRQ_STATUS and IRQ_ENABLE
 Bits  Field      Set when
 ===== ========== ========================================================================
 [0]   completion A completion entry has been written and CPL_PROD advanced
-[1]   error      The command processor halted on an AXI error response, or a read beat with an
-                 unknown RID was dropped (ERR_STATUS.unknown_rid)
+[1]   error      The command processor halted on an AXI error response, or a read beat or write
+                 response that fits none of the block's bursts was dropped
+                 (ERR_STATUS.unknown_rid)
 [2]   ecc        An uncorrectable ECC event occurred on any read
 ===== ========== ========================================================================
 
@@ -468,7 +470,7 @@ Bits   Field       Meaning
 [0]    ring_fetch  An error response to a command ring read
 [1]    list_fetch  An error response to a table-write, target or release list read
 [2]    cpl_write   An error response to a completion write
-[3]    unknown_rid A read beat whose RID names none of the block's reads was dropped
+[3]    unknown_rid A read beat or write response that fits none of the block's bursts was dropped
 [9:8]  resp        The AXI response code (2 SLVERR, 3 DECERR)
 ====== =========== ======================================================
 
@@ -478,19 +480,10 @@ logged and the write leaves the source bits and resp as they were, but it still 
 unknown_rid. ERR_ADDR holds the address of the read beat that carried the error
 response, or the start address of the write burst whose response was an error.
 
-The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
-takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no
-burst, and later beats of the block's own reads are used as usual. Such a beat sets unknown_rid,
-and IRQ_STATUS.error, and leaves resp, ERR_ADDR and the halt alone. ERR_STATUS shows the bit from the
-second cycle after the beat, and a clearing write that takes effect in the beat's cycle or in the
-next one leaves it set. A clearing write of the other
-bits that meets the report still clears them.
-
-If the beat was meant for one of the block's reads, that read never completes. The command
-processor waits for it without halting, and software learns of the case from the error interrupt
-and ERR_STATUS. The open read also keeps STATUS.quiet
-clear, so the block cannot be reset alone (see `AXI ports at reset`_). Software resets it together
-with the interconnect.
+A beat or response that sets unknown_rid also sets IRQ_STATUS.error and leaves resp, ERR_ADDR and
+the halt alone (see `Host protocol errors`_). ERR_STATUS shows the bit from the second cycle after
+the beat, and a clearing write that takes effect in the beat's cycle or in the next one leaves it
+set. A clearing write of the other bits that meets the report still clears them.
 
 ECC counters
 ------------
@@ -1428,7 +1421,7 @@ rises. A reset clears every piece of control state:
 * the command processor forgets every command and completion in flight, and the registers take
   their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
 * a bulk load in progress is abandoned, and its entries not yet written are never written;
-* the halted and skipping states and the error log are cleared;
+* the halted and skipping states, the AXI4 manager's read fault and the error log are cleared;
 * the page owner table is cleared, so no spare page has an owner;
 * the allocator holds no block and every pool page is back in the pool, once init has cleared its
   RAMs, and the occupancy registers and their high-water marks restart from 0;
@@ -1524,3 +1517,62 @@ set, and lookups continue as before. Writing CTRL.resume clears the halt, and th
 fetches the command at CMD_CONS again, or retries the completion write. Software should clear
 ERR_STATUS before it resumes. A halt leaves STATUS.idle clear, so a resume written while halted
 never clears the skipping state (see `Skipping rule`_).
+
+Host protocol errors
+--------------------
+
+The block checks every read beat and write response against the bursts it has issued. A read beat
+fits when its RID is that of one of the block's reads (0 to 2), the host has accepted the address
+of a burst of that read whose last beat has not yet come, and RLAST is set exactly on the beat
+that the burst's ``arlen`` makes the last one. A write response fits when its BID is 0 and the
+last write beat of a burst still waiting for its response has transferred. A beat or response
+that does not fit breaks AXI4. The block still takes it, because RREADY and BREADY stay high so
+that the bus keeps moving, but it gives it to no unit and changes no burst count. It sets
+ERR_STATUS.unknown_rid and IRQ_STATUS.error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Host error
+     - Beat or response
+   * - Read beat with RID 3 to 15
+     - Dropped and reported
+   * - Read beat for a read with no burst open, for example one after the RLAST of its last burst
+     - Dropped and reported
+   * - RLAST before the last beat of the burst
+     - That beat is dropped and reported, and the burst stays open
+   * - No RLAST on the last beat of the burst
+     - That beat is dropped and reported, and the burst stays open
+   * - Write response with a BID other than 0, or before the last write beat of its burst
+     - Dropped and reported
+
+A read beat that does not fit may still have been one of the block's own beats, sent with a
+damaged ID or cut from its burst. Every later beat of that read would then land one place off,
+and a list entry put together from them could write a wrong word into a table. So a read beat
+that does not fit, taken while any read burst of the block is open, puts the AXI4 manager into a
+read fault, which only a reset clears. From then on the manager takes no read data from the host,
+and every beat is dropped and reported. It sends no further read address. Instead it ends every
+read burst that it has issued, and every one it is asked for later, with beats of its own at the
+addresses those beats would have had, with SLVERR and zero data. The command processor then halts
+at the first ring, list or release entry that holds one of them, as on an SLVERR response (see
+`AXI error responses`_). ERR_STATUS shows ring_fetch or list_fetch with resp 2 next to unknown_rid,
+and ERR_ADDR holds the address of the first such beat of that entry. Entries that were complete
+before the fault came only from beats that fitted, so a bulk load keeps and writes them as usual.
+A read beat that does not fit while no read burst is open leaves the reads alone, and they go on
+as usual.
+
+Software that sees unknown_rid must reset the block together with the interconnect (see
+`AXI ports at reset`_), because the host has broken AXI4 and the block cannot tell which beat or
+response was lost. STATUS.quiet stays clear during a read fault, because the host may still hold
+beats of the block's reads, so the block cannot be reset alone. Writing CTRL.resume after
+the halt fetches again, but every read then ends the same way, so the command processor halts
+again at the first entry.
+
+Two cases are not caught. A beat with the RID of another of the block's reads, sent while that
+read has a burst open and with RLAST where that burst expects it, fits that read and is taken as
+its data. And a write response that does not fit leaves the writes alone, so if it was the
+response of one of the block's writes, sent with a damaged BID, that write never completes. The
+completion writer then waits for it without halting, CPL_PROD does not advance past its entries,
+STATUS.quiet stays clear, and software learns of it only from unknown_rid and the error
+interrupt. A read or write that the host never answers is waited for without limit.

@@ -808,11 +808,26 @@ and add and delete commands use the ring only. A queue makes no request while a 
 the stage, so the quiet argument above still holds: once the executor is idle, its windows are
 closed at the queues as well.
 
-Each read client of the manager has its own RID (0 ring, 1 list, 2 release list), so its beats
-come back in order and take their addresses from its own burst records. A beat with RID 3 or above
-names no client. The manager takes it, gives it to no client, ignores its RLAST and forces its
-client index to 0, so that no record is read past the end. One cycle later
-``axi_regs_unknown_rid`` pulses and sets ERR_STATUS.unknown_rid and IRQ_STATUS.error.
+Each read client of the manager has its own RID (0 ring, 1 list, 2 release list), so its beats come
+back in order and take their addresses from its own burst records. Each record also keeps its
+burst's length. Per client, ``rd_count_q`` counts bursts from their load into the address register,
+which bounds the records in use, and ``rd_open_q`` counts them only from the address handshake to
+the last beat, which is what the host may answer. A beat fits when its RID names a client with
+``rd_open_q`` above zero and RLAST agrees with the client's beat offset against the length of its
+oldest record. Both compares use registers only, and the RID then selects one result of each. A
+beat that does not fit is taken and given to no client, and it moves no pointer or count. Its
+client index is forced to 0 when its RID names no client, so that no record is read past the end.
+One cycle later ``axi_regs_unknown_rid`` pulses and sets ERR_STATUS.unknown_rid and
+IRQ_STATUS.error. Write responses are checked the same way against ``b_due_q``, which counts bursts
+whose last W beat has transferred and whose response has not.
+
+A read beat that does not fit, taken while any ``rd_open_q`` is above zero, sets ``rd_fault_q``.
+From then on the manager takes no host beat and loads no address onto the AR channel (one already
+there stays until accepted, as AXI4 requires). In every cycle it gives the lowest client with a
+record one beat of that client's oldest burst, with SLVERR and zero data, through the same beat
+register, offset and pop logic as a host beat. The clients see a read that ends in error beats and halt the executor through the
+error path they already have, so nothing else of the command processor changes. Quiet stays low
+while the fault is set.
 
 A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
 after reset before it fetches. The ring's restart is held while the ring is not running, and the

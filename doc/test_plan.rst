@@ -449,11 +449,21 @@ Row 27
    command must then start two cycles after its handover with ready low.
 
 Row 28
-   After its random traffic, the axi_manager unit test reads four beats for
-   client 0 and the host returns the last one with RID 4. Exactly one unknown
-   RID report must follow, client 0 must get the first three beats, and quiet
-   must stay clear for the 300 cycles that follow, as the quiet model of row 21
-   checks in every cycle.
+   In its random traffic the axi_manager host model sends stray R beats with
+   any RID, but only while no read burst is open, and each must be reported in
+   the next cycle and change nothing else. Directed cases follow, each of
+   which fails on the manager that predates the read fault. A beat with the
+   ID of an idle client, two beats after the RLAST of the only burst, a write
+   response with no write open and one before the last write beat must each
+   be reported once, reach no client and leave the next read or write clean.
+   A six-beat read cut by RLAST on its third beat, a four-beat read with no
+   RLAST on its last beat and a fifth beat behind it, and a four-beat read
+   whose last beat comes back with RID 4 must each be reported, give the
+   client the beats before the break as sent and the rest as SLVERR beats of
+   the manager's own, and keep quiet clear until a reset of manager and host
+   together. A read asked for after the fault must end in SLVERR beats
+   without an address on the bus. A write response with BID 2 must be
+   reported and give no outcome. ``+case=<name>`` runs one case alone.
 
 Row 31
    The spare_alloc unit test builds the worst order in each level: all of page

@@ -2,9 +2,10 @@
 // Each read client hands over requests of up to 256 beats, which we cut into INCR bursts of at most
 // MaxBurstBeats that never cross a 4 KB page, with up to MaxOutstanding bursts in flight per client.
 // A client uses its own read ID, so its beats come back in order and are returned to it with the
-// address of every beat and the response. An R beat whose ID names no client is taken and dropped,
-// and we report it to the registers. The one write client streams its data after its request.
+// address of every beat and the response. The one write client streams its data after its request.
 // We cut it the same way and report one outcome per request once every burst response is back.
+// A beat or response that fits no open burst is dropped and reported, and after such a read beat
+// we end every read ourselves with SLVERR beats.
 
 module arl_axi_manager
   import arl_ctrl_pkg::*;
@@ -36,7 +37,7 @@ module arl_axi_manager
     // No request waiting and no burst outstanding or partly sent
     output logic axi_client_quiet,
 
-    // Registers: an R beat whose ID names no client was dropped
+    // Registers: an R beat or B response that fits no open burst was dropped
     output logic axi_regs_unknown_rid,
 
     // AXI4 write address
@@ -83,6 +84,7 @@ module arl_axi_manager
   localparam int unsigned SlotWidth = $clog2(MaxOutstanding);
   localparam int unsigned CountWidth = $clog2(MaxOutstanding + 1);
   localparam int unsigned PageBeatWidth = HostPageShift - HostBeatShift;
+  localparam int unsigned LenWidth = (MaxBurstBeats > 1) ? $clog2(MaxBurstBeats) : 1;
   localparam logic [RequestBeatsWidth-1:0] BurstLimit = RequestBeatsWidth'(MaxBurstBeats);
   localparam logic [CountWidth-1:0] OutstandingLimit = CountWidth'(MaxOutstanding);
 
@@ -122,15 +124,23 @@ module arl_axi_manager
   logic [   ReadClients-1:0]                        rd_candidate;
   logic [   ReadClients-1:0]                        rd_issue;
 
-  // Outstanding bursts per client, oldest first
+  // Outstanding bursts per client, oldest first. rd_count_q counts a burst from its load into
+  // the address register, rd_open_q only once the host has accepted its address.
   logic [   ReadClients-1:0][       CountWidth-1:0] rd_count_q;
+  logic [   ReadClients-1:0][       CountWidth-1:0] rd_open_q;
   logic [   ReadClients-1:0][        SlotWidth-1:0] rd_push_ptr_q;
   logic [   ReadClients-1:0][        SlotWidth-1:0] rd_pop_ptr_q;
   logic [MaxOutstanding-1:0][    HostAddrWidth-1:0] rd_burst_addr_q  [ReadClients];
+  logic [MaxOutstanding-1:0][         LenWidth-1:0] rd_burst_len_q   [ReadClients];
   logic [   ReadClients-1:0][    PageBeatWidth-1:0] rd_beat_offset_q;
+  logic [   ReadClients-1:0]                        rd_open;
+  logic [   ReadClients-1:0]                        rd_at_last;
   logic [   ReadClients-1:0]                        rd_pop;
+  logic [   ReadClients-1:0]                        rd_close;
+  logic                                             rd_fault_q;
 
   logic                                             ar_load;
+  logic                                             ar_done;
   logic                                             ar_valid_q;
   logic [   ClientWidth-1:0]                        ar_client_q;
   logic [ HostAddrWidth-1:0]                        ar_addr_q;
@@ -163,6 +173,7 @@ module arl_axi_manager
   end
 
   assign ar_load = ar_pick_valid && (!ar_valid_q || m_axi_arready);
+  assign ar_done = ar_valid_q && m_axi_arready;
 
   always_comb begin
     rd_issue = '0;
@@ -191,7 +202,8 @@ module arl_axi_manager
     end
   end
 
-  // Read address channel register
+  // Read address channel register. After a read fault a burst is still loaded and recorded, but
+  // its address never goes out, because its beats are made here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q  <= 1'b0;
@@ -201,7 +213,7 @@ module arl_axi_manager
       rr_next_q   <= '0;
     end else begin
       if (ar_load) begin
-        ar_valid_q  <= 1'b1;
+        ar_valid_q  <= !rd_fault_q;
         ar_client_q <= ar_pick;
         ar_addr_q   <= rd_addr_q[ar_pick];
         ar_len_q    <= 8'(rd_burst_beats[ar_pick] - 1'b1);
@@ -225,36 +237,91 @@ module arl_axi_manager
   // Every client reserves room before it asks, so read data is always taken.
   assign m_axi_rready = 1'b1;
 
-  // A beat whose ID names no client breaks AXI4. We take it so that the bus keeps moving, pass it
-  // to no client and let its RLAST close no burst. Its client index is forced to 0 so that no
-  // record is read past the end.
+  // Oldest open burst of each client, and whether its next beat is the last one
+  always_comb begin
+    for (int c = 0; c < ReadClients; c++) begin
+      rd_open[c] = (rd_open_q[c] != '0);
+      rd_at_last[c] = (rd_beat_offset_q[c] == PageBeatWidth'(rd_burst_len_q[c][rd_pop_ptr_q[c]]));
+    end
+  end
+
+  // A beat fits when its ID names a client with an open burst and its RLAST falls where that
+  // burst's length puts it. Any other beat breaks AXI4. We take it so that the bus keeps moving,
+  // pass it to no client, leave every count alone and report it. Its client index is forced to 0
+  // so that no record is read past the end.
   logic [ClientWidth-1:0] r_client;
   logic                   r_known;
   logic                   r_unknown;
+  logic                   r_fits;
+  logic                   r_take;
+  logic                   r_misfit;
+  logic                   r_stray;
   logic                   unknown_rid_q;
 
   assign r_known   = (int'(m_axi_rid) < ReadClients);
   assign r_unknown = m_axi_rvalid && !r_known;
   assign r_client  = r_known ? m_axi_rid[ClientWidth-1:0] : '0;
+  assign r_fits    = r_known && rd_open[r_client] && (m_axi_rlast == rd_at_last[r_client]);
+  assign r_take    = m_axi_rvalid && r_fits && !rd_fault_q;
+  assign r_misfit  = m_axi_rvalid && r_known && !r_take;
+  assign r_stray   = r_unknown || r_misfit;
+
+  // A stray beat taken while a read is open may have been one of its beats, and every later beat
+  // of that ID would then land one place off. We take no more read data from the host until reset
+  // and end every burst already asked for with SLVERR beats of our own, so each client gets its
+  // full count and the command processor halts on the first entry that holds one.
+  logic [ClientWidth-1:0] fill_client;
+  logic                   fill_valid;
+  logic                   beat_take;
+  logic [ClientWidth-1:0] beat_client;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fault_q <= 1'b0;
+    end else if (r_stray && (|rd_open)) begin
+      rd_fault_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    fill_client = '0;
+    fill_valid  = 1'b0;
+    for (int c = ReadClients - 1; c >= 0; c--) begin
+      if (rd_count_q[c] != '0) begin
+        fill_client = ClientWidth'(c);
+        fill_valid  = rd_fault_q;
+      end
+    end
+  end
+
+  assign beat_take   = r_take || fill_valid;
+  assign beat_client = rd_fault_q ? fill_client : r_client;
+
+  // Write responses that fit no burst are reported here as well
+  logic b_stray;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unknown_rid_q <= 1'b0;
     end else begin
-      unknown_rid_q <= r_unknown;
+      unknown_rid_q <= r_stray || b_stray;
     end
   end
 
   assign axi_regs_unknown_rid = unknown_rid_q;
 
+  // A taken beat fits its burst, so the burst's own length tells where it ends
   always_comb begin
-    rd_pop = '0;
-    if (m_axi_rvalid && r_known && m_axi_rlast) rd_pop[r_client] = 1'b1;
+    rd_pop   = '0;
+    rd_close = '0;
+    if (beat_take && rd_at_last[beat_client]) rd_pop[beat_client] = 1'b1;
+    if (r_take && m_axi_rlast) rd_close[r_client] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_count_q       <= '0;
+      rd_open_q        <= '0;
       rd_push_ptr_q    <= '0;
       rd_pop_ptr_q     <= '0;
       rd_beat_offset_q <= '0;
@@ -267,47 +334,61 @@ module arl_axi_manager
           2'b01:   rd_count_q[c] <= rd_count_q[c] - 1'b1;
           default: rd_count_q[c] <= rd_count_q[c];
         endcase
+        case ({
+          ar_done && (ar_client_q == ClientWidth'(c)), rd_close[c]
+        })
+          2'b10:   rd_open_q[c] <= rd_open_q[c] + 1'b1;
+          2'b01:   rd_open_q[c] <= rd_open_q[c] - 1'b1;
+          default: rd_open_q[c] <= rd_open_q[c];
+        endcase
         if (rd_issue[c]) rd_push_ptr_q[c] <= rd_push_ptr_q[c] + 1'b1;
         if (rd_pop[c]) rd_pop_ptr_q[c] <= rd_pop_ptr_q[c] + 1'b1;
-        if (m_axi_rvalid && r_known && (r_client == ClientWidth'(c))) begin
-          rd_beat_offset_q[c] <= m_axi_rlast ? '0 : rd_beat_offset_q[c] + 1'b1;
+        if (beat_take && (beat_client == ClientWidth'(c))) begin
+          rd_beat_offset_q[c] <= rd_at_last[c] ? '0 : rd_beat_offset_q[c] + 1'b1;
         end
       end
     end
   end
 
-  // Burst addresses are data only, the pointers above are reset
+  // Burst addresses and lengths are data only, the pointers above are reset
   always_ff @(posedge clk) begin
     for (int c = 0; c < ReadClients; c++) begin
-      if (rd_issue[c]) rd_burst_addr_q[c][rd_push_ptr_q[c]] <= rd_addr_q[c];
+      if (rd_issue[c]) begin
+        rd_burst_addr_q[c][rd_push_ptr_q[c]] <= rd_addr_q[c];
+        rd_burst_len_q[c][rd_push_ptr_q[c]]  <= LenWidth'(rd_burst_beats[c] - 1'b1);
+      end
     end
   end
 
   // Beat register towards the clients
   logic            [              ReadClients-1:0] beat_valid_q;
   host_read_beat_t                                 beat_q;
-  logic            [HostAddrWidth-1:HostBeatShift] r_burst_addr;
+  logic            [HostAddrWidth-1:HostBeatShift] beat_burst_addr;
 
-  assign r_burst_addr =
-      rd_burst_addr_q[r_client][rd_pop_ptr_q[r_client]][HostAddrWidth-1:HostBeatShift];
+  assign beat_burst_addr =
+      rd_burst_addr_q[beat_client][rd_pop_ptr_q[beat_client]][HostAddrWidth-1:HostBeatShift];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= '0;
     end else begin
       beat_valid_q <= '0;
-      if (m_axi_rvalid && r_known) beat_valid_q[r_client] <= 1'b1;
+      if (beat_take) beat_valid_q[beat_client] <= 1'b1;
     end
   end
 
+  // Beats of our own carry zero data
   always_ff @(posedge clk) begin
     if (m_axi_rvalid && r_known) begin
       beat_q.data <= m_axi_rdata;
-      beat_q.error <= m_axi_rresp[1];
-      beat_q.resp <= m_axi_rresp;
+    end
+    if (fill_valid) beat_q.data <= '0;
+    if (beat_take) begin
+      beat_q.error <= fill_valid || m_axi_rresp[1];
+      beat_q.resp <= fill_valid ? AxiRespSlvErr : m_axi_rresp;
       beat_q.addr <= {
-        r_burst_addr[HostAddrWidth-1:HostPageShift],
-        r_burst_addr[HostPageShift-1:HostBeatShift] + rd_beat_offset_q[r_client],
+        beat_burst_addr[HostAddrWidth-1:HostPageShift],
+        beat_burst_addr[HostPageShift-1:HostBeatShift] + rd_beat_offset_q[beat_client],
         {HostBeatShift{1'b0}}
       };
     end
@@ -340,6 +421,8 @@ module arl_axi_manager
   logic          [        SlotWidth-1:0] w_pop_ptr_q;
   logic          [                  7:0] w_len_q        [MaxOutstanding];
   logic          [                  7:0] w_beat_q;
+  logic          [       CountWidth-1:0] b_due_q;
+  logic                                  b_fits;
   logic                                  b_pop;
 
   assign axi_client_wr_req_ready = !wr_active_q;
@@ -437,8 +520,11 @@ module arl_axi_manager
   // ---------------------------------------------------------------------------------------------
   // Write responses, merged per request
 
+  // A response fits only a burst whose last W beat has gone out, and only with our write ID
   assign m_axi_bready = 1'b1;
-  assign b_pop = m_axi_bvalid;
+  assign b_fits = (m_axi_bid == '0) && (b_due_q != '0);
+  assign b_pop = m_axi_bvalid && b_fits;
+  assign b_stray = m_axi_bvalid && !b_fits;
 
   logic             done_valid_q;
   host_write_done_t done_q;
@@ -457,6 +543,7 @@ module arl_axi_manager
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_count_q    <= '0;
+      b_due_q      <= '0;
       b_push_ptr_q <= '0;
       b_pop_ptr_q  <= '0;
       done_valid_q <= 1'b0;
@@ -469,6 +556,13 @@ module arl_axi_manager
         2'b10:   b_count_q <= b_count_q + 1'b1;
         2'b01:   b_count_q <= b_count_q - 1'b1;
         default: b_count_q <= b_count_q;
+      endcase
+      case ({
+        w_valid_q && w_last_q && m_axi_wready, b_pop
+      })
+        2'b10:   b_due_q <= b_due_q + 1'b1;
+        2'b01:   b_due_q <= b_due_q - 1'b1;
+        default: b_due_q <= b_due_q;
       endcase
       if (aw_load) b_push_ptr_q <= b_push_ptr_q + 1'b1;
       if (b_pop) b_pop_ptr_q <= b_pop_ptr_q + 1'b1;
@@ -497,6 +591,7 @@ module arl_axi_manager
   // Quiet: a client request already offered counts, because it becomes a burst without any
   // further command. A burst whose address is still valid, or whose last W beat has not left the
   // register, counts until its response. b_count_q covers a write from its AW load to its B.
+  // After a read fault the host may still hold beats of ours, so we never report quiet.
   logic [ReadClients-1:0] rd_client_quiet;
 
   always_comb begin
@@ -506,9 +601,7 @@ module arl_axi_manager
   end
 
   assign axi_client_quiet = (&rd_client_quiet) && !ar_valid_q && !client_axi_wr_req_valid
-      && !wr_active_q && !aw_valid_q && (b_count_q == '0) && (w_count_q == '0) && !w_valid_q;
-
-  logic unused_ok;
-  assign unused_ok = ^{m_axi_bid, m_axi_rid};
+      && !wr_active_q && !aw_valid_q && (b_count_q == '0) && (w_count_q == '0) && !w_valid_q
+      && !rd_fault_q;
 
 endmodule

@@ -1,6 +1,7 @@
 // Protocol checks on the AXI4 manager's host port and client handshakes
-// With StrayReads set, the host may return R beats whose ID names no client, and the read checks
-// below skip them.
+// With StrayReads set, the host may return R beats that fit none of the block's bursts, and with
+// StrayResponses set, B responses that fit no write. The host checks below then skip them, and the
+// manager's handling of them is checked instead.
 
 module arl_axi_manager_checker
   import arl_ctrl_pkg::*;
@@ -8,23 +9,26 @@ module arl_axi_manager_checker
     parameter int unsigned ReadClients    = 2,
     parameter int unsigned MaxBurstBeats  = 16,
     parameter int unsigned MaxOutstanding = 8,
-    parameter bit          StrayReads     = 1'b0
+    parameter bit          StrayReads     = 1'b0,
+    parameter bit          StrayResponses = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic          [  ReadClients-1:0] client_axi_rd_req_valid,
-    input logic          [  ReadClients-1:0] axi_client_rd_req_ready,
-    input host_request_t [  ReadClients-1:0] client_axi_rd_req,
-    input logic                              client_axi_wr_req_valid,
-    input logic                              axi_client_wr_req_ready,
-    input host_request_t                     client_axi_wr_req,
-    input logic                              client_axi_wr_data_valid,
-    input logic                              axi_client_wr_data_ready,
-    input logic          [HostDataWidth-1:0] client_axi_wr_data,
-    input logic                              axi_client_quiet,
-    input logic          [  ReadClients-1:0] axi_client_rd_beat_valid,
-    input logic                              axi_regs_unknown_rid,
+    input logic            [  ReadClients-1:0] client_axi_rd_req_valid,
+    input logic            [  ReadClients-1:0] axi_client_rd_req_ready,
+    input host_request_t   [  ReadClients-1:0] client_axi_rd_req,
+    input logic                                client_axi_wr_req_valid,
+    input logic                                axi_client_wr_req_ready,
+    input host_request_t                       client_axi_wr_req,
+    input logic                                client_axi_wr_data_valid,
+    input logic                                axi_client_wr_data_ready,
+    input logic            [HostDataWidth-1:0] client_axi_wr_data,
+    input logic                                axi_client_quiet,
+    input logic            [  ReadClients-1:0] axi_client_rd_beat_valid,
+    input host_read_beat_t                     axi_client_rd_beat,
+    input logic                                axi_client_wr_done_valid,
+    input logic                                axi_regs_unknown_rid,
 
     input logic [              3:0] m_axi_awid,
     input logic [HostAddrWidth-1:0] m_axi_awaddr,
@@ -38,6 +42,7 @@ module arl_axi_manager_checker
     input logic                     m_axi_wlast,
     input logic                     m_axi_wvalid,
     input logic                     m_axi_wready,
+    input logic [              3:0] m_axi_bid,
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
     input logic [              3:0] m_axi_arid,
@@ -89,6 +94,7 @@ module arl_axi_manager_checker
   logic [7:0] aw_len_queue[$];
   int unsigned w_beat;
   int unsigned writes_open;
+  int unsigned writes_due;
   logic [7:0] ar_len_queue[16][$];
   int unsigned r_beat[16];
 
@@ -98,6 +104,7 @@ module arl_axi_manager_checker
   logic w_have_burst  /*verilator public_flat_rd*/;
   logic r_expect_last  /*verilator public_flat_rd*/;
   logic r_known_id  /*verilator public_flat_rd*/;
+  logic r_reads_open  /*verilator public_flat_rd*/;
   logic ar_id_two_open  /*verilator public_flat_rd*/;
 
   always_comb begin
@@ -106,14 +113,37 @@ module arl_axi_manager_checker
     r_expect_last = (ar_len_queue[m_axi_rid].size() != 0)
         && (r_beat[m_axi_rid] == int'(ar_len_queue[m_axi_rid][0]));
     r_known_id = ar_len_queue[m_axi_rid].size() != 0;
+    r_reads_open = 1'b0;
+    for (int id = 0; id < ReadClients; id++) begin
+      if (ar_len_queue[id].size() != 0) r_reads_open = 1'b1;
+    end
     ar_id_two_open = ar_len_queue[m_axi_arid].size() >= 2;
   end
+
+  // A beat fits when its ID names a client with a burst open and its RLAST falls where that
+  // burst's length puts it. After a stray beat taken while a read was open, the manager takes no
+  // host beat at all.
+  logic r_fault;
+  logic r_fits;
+  logic r_stray;
+  logic r_checked;
+  logic b_fits;
+  logic b_stray;
+
+  assign r_fits = m_axi_rvalid && (int'(m_axi_rid) < ReadClients) && r_known_id
+      && (m_axi_rlast == r_expect_last) && !r_fault;
+  assign r_stray = m_axi_rvalid && !r_fits;
+  assign r_checked = m_axi_rvalid && !StrayReads;
+  assign b_fits = m_axi_bvalid && (m_axi_bid == '0) && (writes_due != 0);
+  assign b_stray = m_axi_bvalid && !b_fits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_len_queue.delete();
       w_beat <= 0;
       writes_open <= 0;
+      writes_due <= 0;
+      r_fault <= 1'b0;
       for (int id = 0; id < 16; id++) begin
         ar_len_queue[id].delete();
         r_beat[id] <= 0;
@@ -129,8 +159,10 @@ module arl_axi_manager_checker
       end
       if (m_axi_awvalid && m_axi_awready) aw_len_queue.push_back(m_axi_awlen);
       writes_open <= writes_open + ((m_axi_awvalid && m_axi_awready) ? 1 : 0)
-          - ((m_axi_bvalid && m_axi_bready) ? 1 : 0);
-      if (m_axi_rvalid && m_axi_rready && ar_len_queue[m_axi_rid].size() != 0) begin
+          - ((m_axi_bvalid && m_axi_bready && (!StrayResponses || b_fits)) ? 1 : 0);
+      writes_due <= writes_due + ((m_axi_wvalid && m_axi_wready && m_axi_wlast) ? 1 : 0)
+          - ((b_fits && m_axi_bready) ? 1 : 0);
+      if (m_axi_rready && (r_fits || (r_checked && r_known_id))) begin
         if (m_axi_rlast) begin
           void'(ar_len_queue[m_axi_rid].pop_front());
           r_beat[m_axi_rid] <= 0;
@@ -139,6 +171,7 @@ module arl_axi_manager_checker
         end
       end
       if (m_axi_arvalid && m_axi_arready) ar_len_queue[m_axi_arid].push_back(m_axi_arlen);
+      if (StrayReads && r_stray && r_reads_open) r_fault <= 1'b1;
     end
   end
 
@@ -147,29 +180,46 @@ module arl_axi_manager_checker
   w_last :
   assert property (m_axi_wvalid |-> m_axi_wlast == w_expect_last);
   b_after_w :
-  assert property (m_axi_bvalid |-> writes_open != 0);
+  assert property (m_axi_bvalid && !StrayResponses |-> writes_due != 0 && m_axi_bid == '0);
 
-  // A beat whose ID names no client
-  logic r_stray;
-  logic r_checked;
-
-  assign r_stray   = m_axi_rvalid && (int'(m_axi_rid) >= ReadClients);
-  assign r_checked = m_axi_rvalid && !(StrayReads && r_stray);
-
+  // The host returns only beats that fit, unless the test sends strays on purpose
   r_known :
   assert property (r_checked |-> r_known_id);
   r_last :
   assert property (r_checked |-> m_axi_rlast == r_expect_last);
 
-  // Such a beat is taken, given to no client and reported once
+  // A beat or response that fits nothing is taken, given to no client and reported once
   stray_taken :
   assert property (r_stray |-> m_axi_rready);
   stray_dropped :
-  assert property (r_stray |=> axi_client_rd_beat_valid == '0);
+  assert property (r_stray && !r_fault |=> axi_client_rd_beat_valid == '0);
   stray_reported :
-  assert property (r_stray |=> axi_regs_unknown_rid);
+  assert property (r_stray || b_stray |=> axi_regs_unknown_rid);
   stray_report_only :
-  assert property (!r_stray |=> !axi_regs_unknown_rid);
+  assert property (!r_stray && !b_stray |=> !axi_regs_unknown_rid);
+  response_stray_taken :
+  assert property (b_stray |-> m_axi_bready);
+
+  // A stray response leaves the write outcomes alone. With no fitting response in a cycle, the
+  // next cycle reports no outcome.
+  response_stray_dropped :
+  assert property (!b_fits |=> !axi_client_wr_done_valid);
+
+  // Before a read fault, every beat to a client is a fitting host beat of that client's ID from the
+  // cycle before. After one, every beat to a client is an error beat of the manager's own.
+  for (genvar c = 0; c < ReadClients; c++) begin : g_beat
+    beat_from_host :
+    assert property (!r_fault ##1 axi_client_rd_beat_valid[c] |-> $past(
+        r_fits && (int'(m_axi_rid) == c)
+    ));
+  end
+  beat_one_client :
+  assert property ($onehot0(axi_client_rd_beat_valid));
+  fault_beat_error :
+  assert property (r_fault |=> axi_client_rd_beat_valid == '0
+                   || (axi_client_rd_beat.error && axi_client_rd_beat.resp == AxiRespSlvErr));
+  fault_address_held :
+  assert property (r_fault |=> !m_axi_arvalid || $past(m_axi_arvalid));
 
   // Quiet: no client request offered, every burst answered and every W beat sent
   int unsigned reads_open;
@@ -179,7 +229,7 @@ module arl_axi_manager_checker
       reads_open <= 0;
     end else begin
       reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready)
-          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && r_known_id);
+          - int'(m_axi_rready && m_axi_rlast && (r_fits || (r_checked && r_known_id)));
     end
   end
 
@@ -190,6 +240,8 @@ module arl_axi_manager_checker
   assert property (axi_client_quiet |-> !(|client_axi_rd_req_valid) && !client_axi_wr_req_valid);
   quiet_stays_silent :
   assert property (axi_client_quiet |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  quiet_not_after_fault :
+  assert property (r_fault |-> !axi_client_quiet);
 
   // Client handshakes hold their payload
   for (genvar c = 0; c < ReadClients; c++) begin : g_client

@@ -328,7 +328,10 @@ module arl_manager_pair
       assume (`SAME(beat_q));
       assume (`SAME(w_data_q));
       for (int i = 0; i < MaxOutstanding; i++) begin
-        for (int c = 0; c < ReadClients; c++) assume (`SAME(rd_burst_addr_q[c][i]));
+        for (int c = 0; c < ReadClients; c++) begin
+          assume (`SAME(rd_burst_addr_q[c][i]));
+          assume (`SAME(rd_burst_len_q[c][i]));
+        end
         assume (`SAME(b_record_q[i]));
         assume (`SAME(w_len_q[i]));
       end
@@ -342,6 +345,8 @@ module arl_manager_pair
     assert (`SAME(rd_addr_q));
     assert (`SAME(rd_beats_q));
     assert (`SAME(rd_count_q));
+    assert (`SAME(rd_open_q));
+    assert (`SAME(rd_fault_q));
     assert (`SAME(rd_push_ptr_q));
     assert (`SAME(rd_pop_ptr_q));
     assert (`SAME(rd_beat_offset_q));
@@ -360,6 +365,7 @@ module arl_manager_pair
     assert (`SAME(aw_addr_q));
     assert (`SAME(aw_len_q));
     assert (`SAME(b_count_q));
+    assert (`SAME(b_due_q));
     assert (`SAME(b_push_ptr_q));
     assert (`SAME(b_pop_ptr_q));
     assert (`SAME(w_count_q));
@@ -373,7 +379,10 @@ module arl_manager_pair
     assert (`SAME(done_q));
     assert (`SAME(outcome_q));
     for (int i = 0; i < MaxOutstanding; i++) begin
-      for (int c = 0; c < ReadClients; c++) assert (`SAME(rd_burst_addr_q[c][i]));
+      for (int c = 0; c < ReadClients; c++) begin
+        assert (`SAME(rd_burst_addr_q[c][i]));
+        assert (`SAME(rd_burst_len_q[c][i]));
+      end
       assert (`SAME(b_record_q[i]));
       assert (`SAME(w_len_q[i]));
     end

@@ -1,5 +1,6 @@
 // AXI4 manager unit test: three read clients and the write client against the host memory model,
-// which now and then returns a stray R beat whose ID names no client
+// which now and then returns a stray R beat while no read is open, then one directed case for each
+// way in which a host can break AXI4 towards the manager
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -18,8 +19,8 @@ module arl_tb_axi_manager;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned ReadRequests = 120;
   localparam int unsigned WriteRequests = 60;
-  localparam int unsigned LostBurstBeats = 4;
-  localparam int unsigned LostBurstWait = 300;
+  localparam int unsigned CaseWait = 300;
+  localparam longint unsigned CaseArea = 64'h0000_0001_0000_0000;
   localparam longint unsigned WriteArea = 64'h0000_0008_0000_0000;
   localparam int unsigned WatchdogCycles = 400000;
 
@@ -184,6 +185,8 @@ module arl_tb_axi_manager;
   int unsigned write_errors = 0;
   int unsigned write_requests_sent = 0;
   int unsigned outcomes_seen = 0;
+  // +case=<name> runs that directed case alone, without the random traffic
+  string only_case = "";
 
   task automatic fail(input string why);
     /*verilator no_inline_task*/
@@ -208,6 +211,8 @@ module arl_tb_axi_manager;
   int unsigned quiet_low_reads_only = 0;
   int unsigned quiet_low_responses_only = 0;
   logic quiet_before = 1'b1;
+  // Set by a directed case once the manager is to have a read fault, which keeps quiet low
+  logic fault_expected = 1'b0;
 
   initial begin
     // Writes alone first
@@ -245,7 +250,7 @@ module arl_tb_axi_manager;
       write_request = client_axi_wr_req_valid;
       expected = !read_request && !write_request && (read_beats_accepted == read_beats_returned)
           && (write_beats_accepted == write_beats_sent)
-          && (write_bursts_accepted == write_bursts_answered);
+          && (write_bursts_accepted == write_bursts_answered) && !fault_expected;
       if (axi_client_quiet !== expected) begin
         fail($sformatf(
              "quiet %0b, expected %0b (read beats %0d of %0d, write beats %0d of %0d, bursts %0d of %0d)",
@@ -272,29 +277,40 @@ module arl_tb_axi_manager;
           read_beats_accepted += client_axi_rd_req[c].beats;
         end
       end
-      if (m_axi_rvalid && m_axi_rready && m_axi_rid < ReadClients) read_beats_returned++;
+      if (m_axi_rvalid && m_axi_rready && !u_host.stray_q) read_beats_returned++;
       if (client_axi_wr_req_valid && axi_client_wr_req_ready) begin
         write_beats_accepted += client_axi_wr_req.beats;
       end
       if (m_axi_wvalid && m_axi_wready) write_beats_sent++;
       if (m_axi_awvalid && m_axi_awready) write_bursts_accepted++;
-      if (m_axi_bvalid && m_axi_bready) write_bursts_answered++;
+      if (m_axi_bvalid && m_axi_bready && !u_host.b_stray_q && m_axi_bid == '0) begin
+        write_bursts_answered++;
+      end
       @(negedge clk);
     end
   end
 
-  // Stray beats: each is reported in the next cycle and in no other
+  // Stray beats and responses that the host model marks as such: each is reported in the next
+  // cycle and in no other. Cases whose host breaks a burst turn this off and count the reports.
   logic stray_taken_before = 1'b0;
+  logic reports_exact = 1'b1;
   int unsigned unknown_rid_reports = 0;
+  int unsigned stray_client_ids = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (axi_regs_unknown_rid !== stray_taken_before) begin
+      if (reports_exact && axi_regs_unknown_rid !== stray_taken_before) begin
         fail($sformatf("unknown RID report %b, expected %b", axi_regs_unknown_rid,
                        stray_taken_before));
       end
       if (axi_regs_unknown_rid) unknown_rid_reports++;
-      stray_taken_before = m_axi_rvalid && m_axi_rready && (m_axi_rid >= ReadClients);
+      stray_taken_before = (m_axi_rvalid && m_axi_rready && u_host.stray_q)
+          || (m_axi_bvalid && m_axi_bready && u_host.b_stray_q);
+      if (m_axi_rvalid && m_axi_rready && u_host.stray_q && m_axi_rid < ReadClients) begin
+        stray_client_ids++;
+      end
+    end else begin
+      stray_taken_before = 1'b0;
     end
   end
 
@@ -323,7 +339,7 @@ module arl_tb_axi_manager;
       client_axi_rd_req[c] = '0;
       read_requests_done[c] = 0;
       wait (rst_n);
-      for (int n = 0; n < ReadRequests; n++) begin
+      for (int n = 0; n < ReadRequests && only_case == ""; n++) begin
         longint unsigned addr;
         int unsigned beats;
         addr  = pick_read_addr(c);
@@ -387,7 +403,7 @@ module arl_tb_axi_manager;
     client_axi_wr_req_valid = 1'b0;
     client_axi_wr_req = '0;
     wait (rst_n);
-    for (int n = 0; n < WriteRequests; n++) begin
+    for (int n = 0; n < WriteRequests && only_case == ""; n++) begin
       longint unsigned addr;
       int unsigned beats;
       int unsigned done_beats;
@@ -487,15 +503,291 @@ module arl_tb_axi_manager;
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases. Each starts from a quiet manager. A case whose host leaves the manager with a
+  // read fault or a write that never ends resets the manager and the host together at its end.
+
+  function automatic longint unsigned case_addr(int unsigned client, int unsigned offset);
+    return CaseArea * (client + 1) + 64'h1000 + 64'(offset);
+  endfunction
+
+  // Beats from error_from on are the manager's own SLVERR beats, whose data is not checked
+  function automatic void expect_read(int unsigned client, longint unsigned addr,
+                                      int unsigned beats, int unsigned error_from);
+    for (int b = 0; b < beats; b++) begin
+      beat_t beat;
+      beat.addr = addr + 16 * b;
+      beat.data = u_host.peek(beat.addr);
+      beat.resp = (b >= error_from) ? 2'b10 : u_host.resp_at(beat.addr);
+      expected_beats[client].push_back(beat);
+    end
+  endfunction
+
+  task automatic read_request(input int unsigned client, input longint unsigned addr,
+                              input int unsigned beats);
+    /*verilator no_inline_task*/
+    client_axi_rd_req_valid[client] = 1'b1;
+    client_axi_rd_req[client].addr  = addr;
+    client_axi_rd_req[client].beats = RequestBeatsWidth'(beats);
+    while (!axi_client_rd_req_ready[client]) @(negedge clk);
+    @(negedge clk);
+    client_axi_rd_req_valid[client] = 1'b0;
+    client_axi_rd_req[client] = '0;
+  endtask
+
+  task automatic write_request(input longint unsigned addr, input int unsigned beats);
+    /*verilator no_inline_task*/
+    for (int b = 0; b < beats; b++) begin
+      write_data_queue.push_back({$urandom, $urandom, $urandom, $urandom});
+    end
+    expected_outcomes.push_back('{error: 1'b0, resp: 2'b00, addr: 0});
+    client_axi_wr_req_valid = 1'b1;
+    client_axi_wr_req.addr  = addr;
+    client_axi_wr_req.beats = RequestBeatsWidth'(beats);
+    while (!axi_client_wr_req_ready) @(negedge clk);
+    @(negedge clk);
+    client_axi_wr_req_valid = 1'b0;
+    client_axi_wr_req = '0;
+    write_requests_sent++;
+  endtask
+
+  // Waits for every expected beat, then a while longer for beats that should not come
+  task automatic wait_reads(input string name);
+    /*verilator no_inline_task*/
+    int unsigned cycles;
+    logic open;
+    cycles = 0;
+    open   = 1'b1;
+    while (open && cycles < CaseWait) begin
+      open = 1'b0;
+      for (int c = 0; c < ReadClients; c++) if (expected_beats[c].size() != 0) open = 1'b1;
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (50) @(negedge clk);
+    for (int c = 0; c < ReadClients; c++) begin
+      if (expected_beats[c].size() != 0) begin
+        fail($sformatf("%s: client %0d still expects %0d beats", name, c,
+                       expected_beats[c].size()));
+      end
+    end
+  endtask
+
+  task automatic wait_outcomes(input string name, input int unsigned count);
+    /*verilator no_inline_task*/
+    int unsigned cycles;
+    cycles = 0;
+    while (outcomes_seen < count && cycles < CaseWait) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (50) @(negedge clk);
+    if (outcomes_seen != count) begin
+      fail($sformatf("%s: %0d write outcomes, expected %0d", name, outcomes_seen, count));
+    end
+  endtask
+
+  task automatic check_reports(input string name, input int unsigned reports_before,
+                               input int unsigned count);
+    /*verilator no_inline_task*/
+    if (unknown_rid_reports != reports_before + count) begin
+      fail($sformatf("%s: %0d unknown RID reports, expected %0d", name,
+                     unknown_rid_reports - reports_before, count));
+    end
+  endtask
+
+  // Resets the manager and the host memory together, as software must after a fault
+  task automatic reset_all();
+    /*verilator no_inline_task*/
+    rst_n = 1'b0;
+    fault_expected = 1'b0;
+    read_beats_accepted = 0;
+    read_beats_returned = 0;
+    write_beats_accepted = 0;
+    write_beats_sent = 0;
+    write_bursts_accepted = 0;
+    write_bursts_answered = 0;
+    for (int c = 0; c < ReadClients; c++) expected_beats[c].delete();
+    expected_outcomes.delete();
+    outcomes_seen = write_requests_sent;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    reports_exact = 1'b1;
+  endtask
+
+  // A beat with the ID of a client that has no burst open, once with RLAST and once without
+  task automatic case_no_burst();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    addr = case_addr(1, 'h100);
+    u_host.inject_ids.push_back(1);
+    u_host.inject_lasts.push_back(1'b1);
+    u_host.inject_ids.push_back(1);
+    u_host.inject_lasts.push_back(1'b0);
+    repeat (20) @(negedge clk);
+    check_reports("no burst", reports_before, 2);
+    expect_read(1, addr, 3, 3);
+    read_request(1, addr, 3);
+    wait_reads("no burst");
+    $display("two beats with the ID of an idle client dropped and reported, its next read clean");
+  endtask
+
+  // Two more beats with the ID of the last burst, after its RLAST
+  task automatic case_after_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    addr = case_addr(0, 'h200);
+    u_host.beats_after_last = 2;
+    expect_read(0, addr, 2, 2);
+    read_request(0, addr, 2);
+    wait_reads("after last");
+    check_reports("after last", reports_before, 2);
+    expect_read(0, addr + 'h40, 3, 3);
+    read_request(0, addr + 'h40, 3);
+    wait_reads("after last");
+    $display("two beats after the RLAST of the only burst dropped and reported, next read clean");
+  endtask
+
+  // A B response with no write outstanding
+  task automatic case_stray_response();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    reports_before  = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    u_host.inject_bids.push_back(0);
+    repeat (20) @(negedge clk);
+    check_reports("stray response", reports_before, 1);
+    if (outcomes_seen != outcomes_before) fail("stray response: it gave a write outcome");
+    write_request(WriteArea + 64'h1100, 3);
+    wait_outcomes("stray response", outcomes_before + 1);
+    $display("a B response with no write open dropped and reported, the next write answered");
+  endtask
+
+  // A B response after the write address but before the last write beat
+  task automatic case_early_response();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned cycles;
+    reports_before  = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before   = u_host.write_bursts;
+    u_host.hold_wready = 1'b1;
+    write_request(WriteArea + 64'h1200, 3);
+    cycles = 0;
+    while (u_host.write_bursts == bursts_before && cycles < CaseWait) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (u_host.write_bursts == bursts_before) fail("early response: write address not accepted");
+    u_host.inject_bids.push_back(0);
+    repeat (20) @(negedge clk);
+    check_reports("early response", reports_before, 1);
+    if (outcomes_seen != outcomes_before) fail("early response: outcome before the write data");
+    u_host.hold_wready = 1'b0;
+    wait_outcomes("early response", outcomes_before + 1);
+    $display("a B response before the last write beat dropped and reported, then the write done");
+  endtask
+
+  // RLAST on the third beat of a six-beat burst. The manager reports the beat, takes no more host
+  // data and gives client 0 the last four beats as SLVERR. A later read never reaches the host.
+  task automatic case_early_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned bursts_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(0, 'h300);
+    u_host.cut_next_burst = 3;
+    expect_read(0, addr, 6, 2);
+    read_request(0, addr, 6);
+    fault_expected = 1'b1;
+    wait_reads("early last");
+    check_reports("early last", reports_before, 1);
+    bursts_before = u_host.read_bursts;
+    expect_read(1, case_addr(1, 'h300), 2, 0);
+    read_request(1, case_addr(1, 'h300), 2);
+    wait_reads("early last");
+    if (u_host.read_bursts != bursts_before) fail("early last: a read went out after the fault");
+    reset_all();
+    $display("RLAST on beat 3 of 6: reported, beats 3 to 6 and the next read ended with SLVERR");
+  endtask
+
+  // No RLAST on the last of four beats, then a fifth beat with it
+  task automatic case_late_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(2, 'h100);
+    u_host.late_last = 1'b1;
+    expect_read(2, addr, 4, 3);
+    read_request(2, addr, 4);
+    fault_expected = 1'b1;
+    wait_reads("late last");
+    check_reports("late last", reports_before, 2);
+    reset_all();
+    $display("no RLAST on beat 4 of 4: beats 4 and 5 reported, beat 4 ended with SLVERR");
+  endtask
+
+  // The last of four beats comes back with RID 4, whose client bits name client 0
+  task automatic case_lost_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(0, 'h400);
+    u_host.last_id_flip = 4;
+    expect_read(0, addr, 4, 3);
+    read_request(0, addr, 4);
+    fault_expected = 1'b1;
+    wait_reads("lost last");
+    if (u_host.last_id_flip != 0) fail("lost last: no last beat was sent");
+    check_reports("lost last", reports_before, 1);
+    repeat (CaseWait) @(negedge clk);
+    reset_all();
+    $display("beat 4 of 4 returned with RID 4: reported, ended with SLVERR, quiet low %0d cycles",
+             CaseWait);
+  endtask
+
+  // The only write response comes back with BID 2. The write stays open.
+  task automatic case_wrong_bid();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    reports_before  = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    reports_exact = 1'b0;
+    u_host.bid_flip = 2;
+    write_request(WriteArea + 64'h1300, 2);
+    repeat (CaseWait) @(negedge clk);
+    check_reports("wrong BID", reports_before, 1);
+    if (outcomes_seen != outcomes_before) fail("wrong BID: the response gave a write outcome");
+    if (u_host.bid_flip != 0) fail("wrong BID: no response was sent");
+    reset_all();
+    $display("the response of a write returned with BID 2: reported, no outcome, quiet low");
+  endtask
+
   // Sequence, watchdog and verdict
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("case=%s", only_case));
     u_host.stall_percent = 30;
     u_host.min_latency   = 1;
     u_host.max_latency   = 60;
-    u_host.stray_percent = 2;
-    u_host.stray_first_id = ReadClients;
+    u_host.stray_percent = (only_case == "") ? 8 : 0;
+    u_host.stray_first_id = 0;
     // Error regions: one small range in each read area and two in the write area
     for (int c = 0; c < ReadClients; c++) begin
       for (int page = 0; page < 64; page += 9) begin
@@ -518,6 +810,7 @@ module arl_tb_axi_manager;
     int unsigned cycles;
     cycles = 0;
     wait (rst_n);
+    if (only_case != "") cycles = WatchdogCycles + 1;
     while (cycles < WatchdogCycles) begin
       @(posedge clk);
       cycles++;
@@ -536,80 +829,54 @@ module arl_tb_axi_manager;
       end
     end
     repeat (10) @(posedge clk);
-    if (cycles >= WatchdogCycles) fail("watchdog: traffic did not finish");
-    foreach (expected_memory[addr]) begin
-      if (u_host.peek(addr) != expected_memory[addr]) begin
-        fail($sformatf("memory at %h not written as expected", addr));
+    // Random traffic
+    if (only_case == "") begin
+      if (cycles >= WatchdogCycles) fail("watchdog: traffic did not finish");
+      foreach (expected_memory[addr]) begin
+        if (u_host.peek(addr) != expected_memory[addr]) begin
+          fail($sformatf("memory at %h not written as expected", addr));
+        end
       end
+      if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
+      if (u_host.max_reads_outstanding < 4) begin
+        fail($sformatf("only %0d reads outstanding at most", u_host.max_reads_outstanding));
+      end
+      if (u_host.read_bursts <= 2 * ReadRequests) fail("requests were not split into bursts");
+      if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
+      if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
+      if (unknown_rid_reports != u_host.stray_beats) begin
+        fail($sformatf("%0d unknown RID reports for %0d stray beats", unknown_rid_reports,
+                       u_host.stray_beats));
+      end
+      if (u_host.stray_beats < 50 || u_host.stray_last_beats < 20 || stray_client_ids < 20) begin
+        fail($sformatf("too few stray beats: %0d, %0d with RLAST, %0d with the ID of a client",
+                       u_host.stray_beats, u_host.stray_last_beats, stray_client_ids));
+      end
+      if (!axi_client_quiet) fail("manager not quiet after the traffic");
+      if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
+        fail($sformatf(
+             "quiet rose %0d times, low with only reads open %0d, with only write responses due %0d cycles",
+             quiet_rises, quiet_low_reads_only, quiet_low_responses_only));
+      end
+      $display("quiet checked in %0d cycles, rose %0d times, low with only reads open %0d cycles, with only write responses due %0d cycles",
+               quiet_checks, quiet_rises, quiet_low_reads_only, quiet_low_responses_only);
+      $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
+               u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
+      $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d with a client's ID",
+               u_host.stray_beats, u_host.stray_last_beats, stray_client_ids);
     end
-    if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
-    if (u_host.max_reads_outstanding < 4) begin
-      fail($sformatf("only %0d reads outstanding at most", u_host.max_reads_outstanding));
-    end
-    if (u_host.read_bursts <= 2 * ReadRequests) fail("requests were not split into bursts");
-    if (read_error_beats == 0 || write_errors == 0) fail("error responses were not exercised");
-    if (outcomes_seen != WriteRequests) fail("write outcome count wrong");
-    if (unknown_rid_reports != u_host.stray_beats) begin
-      fail($sformatf("%0d unknown RID reports for %0d stray beats", unknown_rid_reports,
-                     u_host.stray_beats));
-    end
-    if (u_host.stray_beats < 50 || u_host.stray_last_beats < 20
-        || u_host.stray_inside_bursts < 20) begin
-      fail($sformatf("too few stray beats: %0d, %0d with RLAST, %0d inside a burst",
-                     u_host.stray_beats, u_host.stray_last_beats, u_host.stray_inside_bursts));
-    end
-    if (!axi_client_quiet) fail("manager not quiet after the traffic");
-    if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
-      fail($sformatf(
-           "quiet rose %0d times, low with only reads open %0d, with only write responses due %0d cycles",
-           quiet_rises, quiet_low_reads_only, quiet_low_responses_only));
-    end
-    $display("quiet checked in %0d cycles, rose %0d times, low with only reads open %0d cycles, with only write responses due %0d cycles",
-             quiet_checks, quiet_rises, quiet_low_reads_only, quiet_low_responses_only);
-    $display("%0d read bursts, %0d write bursts, at most %0d reads outstanding",
-             u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
-    $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d inside a burst",
-             u_host.stray_beats, u_host.stray_last_beats, u_host.stray_inside_bursts);
 
-    // A last beat that comes back with RID 4, whose client bits name client 0. It is dropped and
-    // reported once, client 0 gets the beats before it, and the burst stays open, so the manager
-    // never goes quiet again.
-    begin
-      longint unsigned addr;
-      int unsigned reports_before;
-      u_host.stray_percent = 0;
-      repeat (20) @(negedge clk);
-      reports_before = unknown_rid_reports;
-      addr = 64'h0000_0001_0000_0000;
-      for (int b = 0; b < LostBurstBeats - 1; b++) begin
-        beat_t beat;
-        beat.addr = addr + 16 * b;
-        beat.data = u_host.peek(beat.addr);
-        beat.resp = u_host.resp_at(beat.addr);
-        expected_beats[0].push_back(beat);
-      end
-      u_host.last_id_flip = 4;
-      client_axi_rd_req_valid[0] = 1'b1;
-      client_axi_rd_req[0].addr = addr;
-      client_axi_rd_req[0].beats = RequestBeatsWidth'(LostBurstBeats);
-      while (!axi_client_rd_req_ready[0]) @(negedge clk);
-      @(negedge clk);
-      client_axi_rd_req_valid[0] = 1'b0;
-      client_axi_rd_req[0] = '0;
-      repeat (LostBurstWait) @(negedge clk);
-      if (u_host.last_id_flip != 0) fail("lost beat case: no last beat was sent");
-      if (unknown_rid_reports != reports_before + 1) begin
-        fail($sformatf("lost beat case: %0d unknown RID reports, expected 1",
-                       unknown_rid_reports - reports_before));
-      end
-      if (expected_beats[0].size() != 0) begin
-        fail($sformatf("lost beat case: client 0 still expects %0d beats",
-                       expected_beats[0].size()));
-      end
-      if (axi_client_quiet) fail("lost beat case: quiet with the burst of the lost beat open");
-      $display("beat %0d of a %0d-beat read returned with RID 4: dropped, reported once, quiet low for %0d cycles",
-               LostBurstBeats, LostBurstBeats, LostBurstWait);
-    end
+    // Directed cases, each from a quiet manager with no random strays
+    u_host.stray_percent = 0;
+    repeat (20) @(negedge clk);
+    if (only_case inside {"", "no_burst"}) case_no_burst();
+    if (only_case inside {"", "after_last"}) case_after_last();
+    if (only_case inside {"", "stray_response"}) case_stray_response();
+    if (only_case inside {"", "early_response"}) case_early_response();
+    if (only_case inside {"", "early_last"}) case_early_last();
+    if (only_case inside {"", "late_last"}) case_late_last();
+    if (only_case inside {"", "lost_last"}) case_lost_last();
+    if (only_case inside {"", "wrong_bid"}) case_wrong_bid();
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;
@@ -625,5 +892,6 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding),
-    .StrayReads    (1'b1)
+    .StrayReads    (1'b1),
+    .StrayResponses(1'b1)
 ) u_checker (.*);

@@ -1,5 +1,6 @@
 // Host memory behind an AXI4 subordinate with random latency, ready stalls and error regions, and
-// now and then a stray R beat whose ID names no read
+// knobs that break AXI4 on purpose: stray R beats and B responses, and bursts cut short, run long
+// or returned with a wrong ID
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -46,7 +47,8 @@ module arl_tb_host_memory (
     input  logic         rready
 );
 
-  // Knobs, set by the testbench
+  // Knobs, set by the testbench. Stray R beats come only while no read burst is open, with an ID
+  // from stray_first_id up.
   int unsigned stall_percent = 30;
   int unsigned min_latency = 1;
   int unsigned max_latency = 40;
@@ -54,6 +56,21 @@ module arl_tb_host_memory (
   int unsigned stray_first_id = 16;
   // When nonzero, the next last beat of a burst goes out with its RID XORed with this value
   int unsigned last_id_flip = 0;
+  // When nonzero, the next burst that starts ends after this many beats, RLAST on the last of them
+  int unsigned cut_next_burst = 0;
+  // When set, the next burst that starts sends its last beat without RLAST, then one more with it
+  logic late_last = 1'b0;
+  // Stray beats with the ID of the next burst that ends, sent right after its last beat
+  int unsigned beats_after_last = 0;
+  // Stray beats sent as soon as the R channel is free, each an ID and an RLAST
+  int unsigned inject_ids[$];
+  logic inject_lasts[$];
+  // Stray B responses sent as soon as the B channel is free, each an ID
+  int unsigned inject_bids[$];
+  // When nonzero, the next B response goes out with its BID XORed with this value
+  int unsigned bid_flip = 0;
+  // Holds WREADY low
+  logic hold_wready = 1'b0;
 
   // Observations
   int unsigned protocol_errors = 0;
@@ -63,7 +80,6 @@ module arl_tb_host_memory (
   int unsigned max_reads_outstanding = 0;
   int unsigned stray_beats = 0;
   int unsigned stray_last_beats = 0;
-  int unsigned stray_inside_bursts = 0;
 
   typedef struct {
     longint unsigned addr;
@@ -153,10 +169,12 @@ module arl_tb_host_memory (
     end
   endfunction
 
-  // Read address
+  // Read address. A reset is also the interconnect's, so every burst in flight is forgotten.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arready <= 1'b0;
+      for (int id = 0; id < 16; id++) read_queue[id].delete();
+      reads_outstanding = 0;
     end else begin
       if (arvalid && arready) begin
         burst_t burst;
@@ -174,12 +192,15 @@ module arl_tb_host_memory (
     end
   end
 
-  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back,
-  // except for stray beats, which may come between any two beats and change nothing of the bursts.
+  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back.
+  // Stray beats change nothing of the bursts.
   logic active_q;
   int unsigned active_id_q;
   int unsigned beat_q;
   logic stray_q;
+  int unsigned reads_open;
+  int unsigned after_last_left;
+  int unsigned after_last_id;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,17 +212,26 @@ module arl_tb_host_memory (
       rdata    <= '0;
       rresp    <= '0;
       rlast    <= 1'b0;
+      reads_open = 0;
+      after_last_left = 0;
     end else begin
       logic busy;
       logic real_taken;
       busy = rvalid && !rready;
       real_taken = rvalid && rready && !stray_q;
+      if (arvalid && arready) reads_open++;
       if (real_taken) begin
         if (rlast) begin
           void'(read_queue[active_id_q].pop_front());
           active_q <= 1'b0;
           reads_outstanding--;
+          reads_open--;
           beat_q <= 0;
+          if (beats_after_last != 0) begin
+            after_last_left = beats_after_last;
+            after_last_id = active_id_q;
+            beats_after_last = 0;
+          end
         end else begin
           beat_q <= beat_q + 1;
         end
@@ -209,8 +239,25 @@ module arl_tb_host_memory (
       if (!busy) begin
         rvalid  <= 1'b0;
         stray_q <= 1'b0;
-        if (stray_first_id < 16 && ($urandom % 100) < stray_percent) begin
-          // Any ID that names no read, the first of them most often, with random payload and RLAST
+        if (after_last_left != 0) begin
+          rvalid  <= 1'b1;
+          stray_q <= 1'b1;
+          rid     <= 4'(after_last_id);
+          rdata   <= '0;
+          rresp   <= 2'b00;
+          rlast   <= (after_last_left == 1);
+          after_last_left--;
+        end else if (inject_ids.size() != 0 && !(active_q && !(real_taken && rlast))) begin
+          rvalid  <= 1'b1;
+          stray_q <= 1'b1;
+          rid     <= 4'(inject_ids.pop_front());
+          rdata   <= '0;
+          rresp   <= 2'b00;
+          rlast   <= inject_lasts.pop_front();
+        end else if (stray_first_id < 16 && reads_open == 0
+                     && ($urandom % 100) < stray_percent) begin
+          // Any ID from stray_first_id up, the first of them most often, with random payload and
+          // RLAST
           rvalid  <= 1'b1;
           stray_q <= 1'b1;
           rid <= 4'(($urandom % 2) ? stray_first_id
@@ -244,6 +291,14 @@ module arl_tb_host_memory (
           end
           if (found) begin
             longint unsigned addr;
+            if (beat == 0 && cut_next_burst != 0 && cut_next_burst < read_queue[id][0].beats) begin
+              read_queue[id][0].beats = cut_next_burst;
+              cut_next_burst = 0;
+            end
+            if (beat == 0 && late_last) begin
+              read_queue[id][0].beats++;
+              late_last = 1'b0;
+            end
             addr = read_queue[id][0].addr + 16 * beat;
             active_q <= 1'b1;
             active_id_q <= id;
@@ -267,7 +322,6 @@ module arl_tb_host_memory (
     if (rst_n && rvalid && rready && stray_q) begin
       stray_beats++;
       if (rlast) stray_last_beats++;
-      if (active_q) stray_inside_bursts++;
     end
   end
 
@@ -282,6 +336,8 @@ module arl_tb_host_memory (
       wready <= 1'b0;
       write_beat_q <= 0;
       write_resp_q <= 2'b00;
+      write_queue.delete();
+      pending_writes.delete();
     end else begin
       if (awvalid && awready) begin
         burst_t burst;
@@ -336,27 +392,38 @@ module arl_tb_host_memory (
         end
       end
       awready <= !stall();
-      wready  <= !stall() && (write_queue.size() != 0 || (awvalid && awready));
+      wready  <= !hold_wready && !stall() && (write_queue.size() != 0 || (awvalid && awready));
     end
   end
 
-  // Write response
+  // Write response, or a stray one
+  logic b_stray_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bvalid <= 1'b0;
       bid <= '0;
       bresp <= '0;
+      b_stray_q <= 1'b0;
+      response_queue.delete();
     end else begin
-      if (bvalid && bready) begin
+      if (bvalid && bready && !b_stray_q) begin
         void'(response_queue.pop_front());
       end
       if (!(bvalid && !bready)) begin
         bvalid <= 1'b0;
-        if ((response_queue.size() != 0) && !stall()) begin
+        b_stray_q <= 1'b0;
+        if (inject_bids.size() != 0) begin
+          bvalid <= 1'b1;
+          b_stray_q <= 1'b1;
+          bid <= 4'(inject_bids.pop_front());
+          bresp <= 2'b00;
+        end else if ((response_queue.size() != 0) && !stall()) begin
           if (response_queue[0].ready_cycle <= cycle) begin
             bvalid <= 1'b1;
-            bid <= 4'(response_queue[0].id);
+            bid <= 4'(response_queue[0].id ^ bid_flip);
             bresp <= response_queue[0].resp;
+            bid_flip = 0;
           end
         end
       end
