@@ -127,7 +127,30 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 
 Both units are signed off. ``key_front_end`` and ``regs`` stopped in clock tree synthesis, where
 the hold repair of their input paths ran out of buffers, and every other unit is still to be
-routed. Their states are listed in the README's known issues.
+routed. Only units below 10,000 cells have been through place and route so far. The table gives
+the state of every unit, with its cells after synthesis as the flow's synthesis report
+(``synth_stat.txt``) counts them at the layout size, macros included. The README's known issues
+give the figures of the two units that stopped.
+
+======================================= ============================ ==========================
+Unit                                    Cells after synthesis        Laid out
+======================================= ============================ ==========================
+``scrubber``                            763                          yes, signed off
+``update_walker``                       3,942                        yes, signed off
+``regs``                                7,038                        stopped in clock tree
+                                                                     synthesis on hold
+``key_front_end``                       7,918, with 8 macros         stopped in clock tree
+                                                                     synthesis on hold
+``result_fifo``                         33,758                       no
+``spare_alloc``                         23,661                       no
+``spare_level``                         44,814                       no
+``vrf_stats``                           49,044, with 16 macros       no
+``nh_resolver``                         75,192                       no
+``cmd_proc``                            81,373                       no
+``fixed_level0``, ``fixed_level1``      83,302 and 83,742            no
+``fixed_level2`` to ``fixed_level5``    not synthesized              no
+``spare_mem``                           166,745                      no
+======================================= ============================ ==========================
 
 Reset check of the netlists
 ===========================

@@ -1,0 +1,468 @@
+=================
+Annecy-LPM timing
+=================
+
+Timing at full size comes from synthesis only: ASAP7 at the slow corner, a 1876 ps clock (533 MHz), and the
+RAM wrappers built from fakeram7 and fakeregfile macros (``ARL_ASAP7_MACROS``), which synthesis
+keeps as black boxes. OpenSTA times data pins only, because the resets are not buffered before
+placement. Each figure is given twice. "As synthesized" is the netlist as it leaves Yosys, where
+the nets into the macros are unbuffered because ABC cannot see a macro pin's load, so a tile
+address net shows a single stage of up to tens of ns. "Buffered" is the same netlist after
+OpenROAD's ``repair_design -pre_placement``, with no wire load. In a unit run the unit's ports
+carry 40 % of the period as input or output delay, which is pessimistic for ports inside
+``arl_top``. The layout units are timed after routing at both corners, at a reduced size, and
+``doc/layout.rst`` gives those results.
+
+Where the clock stands
+======================
+
+Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps) on the
+spare action page read. The spare memory's write paths missed by up to 701.6 ps at its unit ports
+before the write decode moved ahead of the slot. The write queue now meets the clock (9.3 ps
+buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps
+buffered, ``make time-instance``).
+
+The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on
+unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps
+on logic depth. Buffered (OpenROAD buffering, then OpenSTA, run by hand on the 71c796e netlists),
+23 of 110 groups fail, worst -710.7 ps in the command processor, -470.8 ps in the spare memory and
+-127.2 ps at level 5's action address fan-out. After 949705d the command processor alone meets
+1876 ps on every path from a register (372.5 ps buffered), and the whole block was not
+synthesized on that tree. The fast corner was not run at full size.
+
+Whole block
+===========
+
+``make synth`` elaborates ``arl_top`` with the flow's slang front end, which makes a module of each
+of the 608 instances. ``syn/unique_modules.py`` compares them, after renumbering the internal names
+that the front end numbers across the whole design, and keeps the 216 distinct modules. One spare
+page port and its two RAM wrappers stand for all 64 pages, for example, while the six fixed
+levels keep their own memories, engines and scrub ports because their parameters differ. Each
+distinct module goes once through the flow's synthesis with the speed script, with its children
+as black boxes. The netlists are concatenated into one hierarchical netlist of ``arl_top``, which
+OpenSTA and OpenROAD link and time. Because each module is mapped on its own,
+nothing is optimized across a module boundary, so a constant on a unit port is not propagated
+into the unit.
+
+Every figure in this part was measured by ``make synth`` on commit 71c796e, which has neither the
+command processor change of 949705d nor the flow changes after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - distinct modules
+     - 216, for 608 instances
+   * - cells
+     - 2,782,460, of which 2,771,037 standard cells and 11,423 macros
+   * - macros
+     - 10,591 ``fakeram7_2048x39``, 512 ``fakeram7_256x256`` and 320 ``fakeregfile_128x64``, 882.1 Mbit
+   * - area
+     - 37.34 mm², of which 37.02 mm² macros and 0.32 mm² standard cells
+   * - run time
+     - 95.6 minutes for elaboration and module synthesis with three module runs side by side (``ARL_SYNTH_JOBS=3``, cores 2 to 7 of an 8-core machine shared with other jobs, load average near 22), then about 17 minutes for the timing as synthesized
+   * - longest module
+     - level 5's node RAM wrapper (``arl_sram_sp``, 279 tiles), 67.3 minutes, 1.3 GB
+   * - memory of the timing as synthesized
+     - 12.8 GB resident (OpenSTA), read from the process list during the run
+
+The cell counts and areas are those of each distinct module times its number of instances.
+Yosys needs over 12 GB to read the linked netlist back, so the script adds up the modules'
+statistics instead of counting the netlist whole.
+Macros hold more bits than the tables (788 Mbit with SECDED, see the SRAM sizes in the README) because every RAM
+wrapper rounds its width up to whole 39-bit macro columns and its depth up to whole 2,048-word
+tiles (``arl_sram_sp``).
+
+Endpoints are grouped by the unit they sit in. For every unit we also time the paths that start
+in it and end in another unit, searching from the unit's own registers and macros, which covers
+every path between units. Inside ``arl_top`` only the block's own ports carry the 40 % budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst endpoint, as synthesized
+     - Worst path to another unit, as synthesized
+   * - ``g_fixed[0].u_fixed_level``
+     - 390.3 ps
+     - -224.2 ps
+   * - ``g_fixed[1].u_fixed_level``
+     - 390.3 ps
+     - -168.1 ps
+   * - ``g_fixed[2].u_fixed_level``
+     - 413.0 ps
+     - -954.3 ps
+   * - ``g_fixed[3].u_fixed_level``
+     - -1096.8 ps
+     - -6363.0 ps
+   * - ``g_fixed[4].u_fixed_level``
+     - -8422.7 ps
+     - -123949.4 ps
+   * - ``g_fixed[5].u_fixed_level``
+     - -123949.4 ps
+     - -390.1 ps
+   * - ``g_spare[0].u_spare_level``
+     - 641.4 ps
+     - -321.1 ps
+   * - ``g_spare[1].u_spare_level``
+     - 641.4 ps
+     - -374.1 ps
+   * - ``g_spare[2].u_spare_level``
+     - 635.3 ps
+     - 18.2 ps
+   * - ``u_cmd_proc``
+     - -604.6 ps
+     - -2621.5 ps
+   * - ``u_key_front_end``
+     - 600.8 ps
+     - -149.9 ps
+   * - ``u_nh_resolver``
+     - -3315.7 ps
+     - -172.2 ps
+   * - ``u_regs``
+     - 512.3 ps
+     - -114.7 ps
+   * - ``u_reset_sync``
+     - 1737.3 ps
+     - no path
+   * - ``u_result_fifo``
+     - 673.4 ps
+     - 1560.8 ps
+   * - ``u_scrub_hold``
+     - 135.5 ps
+     - -2754.8 ps
+   * - ``u_scrubber``
+     - 418.6 ps
+     - 1322.3 ps
+   * - ``u_spare_alloc``
+     - -3184.1 ps
+     - -227.1 ps
+   * - ``u_spare_mem``
+     - -559.0 ps
+     - -174.2 ps
+   * - ``u_update_walker``
+     - 778.5 ps
+     - -123729.0 ps
+   * - ``u_vrf_stats``
+     - 375.4 ps
+     - -198.1 ps
+
+The block's inputs reach registers with 418.6 ps to spare and its outputs with 223.9 ps. The
+script prints 111 groups (a unit, its paths to other units, its paths from its macros, each of
+its sub-instances, the inputs and the outputs), 110 of them with a path, and 36 fail as
+synthesized. In 25 of those the worst path has a stage above 200 ps, an address, data or enable
+net into several macros that leaves synthesis unbuffered. The worst, level 4's slot register into
+level 5's node macros, has one 124.7 ns stage with 3,906 loads. These include:
+
+- In ``u_spare_mem``, the head of a spare write queue's pending FIFO reaches a page's node macro
+  address through the node scrub port's write-back decision, the page select and the page port in
+  43 cells (-559.0 ps), with a last stage of 279.2 ps into 8 macros.
+- The node read requests of the spare levels, and fixed level 5's slot that spare level 1 reads
+  from, reach the page macros with -321.1 ps to -390.1 ps, ending in the same kind of 8-macro net.
+
+The other 11 fail on logic depth, and all of them end at ``u_cmd_proc``'s fetch address registers:
+
+- Inside ``u_cmd_proc``, the ring fetch's read pointer reaches the release fetch's address register
+  through the executor's decode in 51 cells (-604.6 ps) and the list fetch's in 48 cells
+  (-395.8 ps).
+- The done flags of the RAM clears and inits (``clear_done``, ``init_done``) of seven units and
+  ``u_regs``'s enable reach the release fetch's address register through 40 to 42 cells, with
+  -227.1 ps at worst (from ``u_spare_alloc``) and -114.7 ps from ``u_regs``.
+
+Commit 949705d registers the command processor's list and release windows and its fetch request
+size, so on that tree the paths of the last two items end at the new window registers or at the
+request size register instead. Those paths are timed only with ``arl_cmd_proc`` alone (see Units
+alone below). The whole block was not synthesized again on that tree.
+
+Buffered
+--------
+
+The buffered run of the same netlist in one OpenROAD process (``repair_design``, then timing) did
+not finish. Its ``repair_design`` completed after about 23 minutes and inserted 564,152 buffers on
+1,018,370 nets, and the process was then killed by the kernel for want of memory at 17.4 GB
+resident, during the first timing queries, on a machine of 24 GB shared with other jobs, so
+``make synth`` ended with status 2. The step now buffers in OpenROAD, writes the buffered netlist
+and times it in a fresh OpenSTA (``syn/buffer_netlist.tcl``). Those two steps were run by hand on
+the module netlists of the 71c796e run, with the environment that ``syn/synth_top.sh`` gives them,
+on an otherwise idle machine: buffering 17.9 minutes and 14.7 GB, timing 13.1 minutes and 14.8
+GB, and ``syn/synth_report.py`` then passed on the build. ``make synth`` has not run end to end with
+them. Buffered, 23 of 110 groups fail on 71c796e. The worst is inside ``u_cmd_proc`` (-710.7 ps,
+the ring fetch's read pointer into the release fetch's address register, which commit 949705d
+reworked), then ``u_spare_mem`` (-470.8 ps, a write queue FIFO's read pointer through the node
+scrub port's write-back decision into a page macro), level 5 (-127.2 ps, the walk's slot count
+into the chip enable of action tile 1,507, an address fan-out over 1,854 tiles with no wires
+yet) and ``u_spare_alloc`` (-24.9 ps). Between units the RAM clear and init done flags reach
+``u_cmd_proc``'s release fetch address register with -249.5 ps, and a spare level's slot register
+reaches the page macros' enables with -205.8 ps.
+
+The spare pages' write paths from the write queue into the page macros (-701.6 ps at the spare
+memory's ports before the look-ahead decode) are part of this buffered run, whose worst path into a
+page macro is the -470.8 ps one above. Timed alone from the module
+netlists of this run (``syn/time_instance.sh``, the script of ``make time-instance``), with 40 % of the
+period on its ports, ``arl_spare_pages`` meets 1876 ps on every path into a page macro, by 391.2 ps
+as synthesized and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its
+clear start net into the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and
+meets with 1458.4 ps buffered.
+
+Within ``make synth`` on 71c796e, ``syn/synth_top.sh`` ran through its module synthesis and its
+timing as synthesized and then stopped in the buffered step. The cell, macro and area totals above
+come from ``syn/synth_report.py`` run by itself on the finished module runs. Since 8d4f3b1 it prints
+every finished part and then fails on a missing buffered table, and it passed on the same build
+once the two buffered steps had been run by hand.
+
+Not timed
+---------
+
+These paths were not timed:
+
+- Hold paths. The fast corner was not run and the clock is ideal.
+- The reset. ``rst_n`` is a false path, and the recovery and removal checks of the asynchronous
+  resets were not run.
+- Wire loads of any kind, because nothing is placed. ``make place-level`` (see Placement below) is the first step.
+- The whole block on any tree after 71c796e, so nothing of 949705d is timed inside ``arl_top``.
+- The whole block buffered within one ``make synth`` run. The buffered figures come from its two
+  steps run by hand on the 71c796e netlists.
+
+Placement
+---------
+
+``make place-level`` (``syn/place_level.sh``, level 5 by default) takes the level's memory from the
+netlists of ``make synth``, floorplans it with the flow's macro placement, places it globally,
+buffers the placed nets with the flow's resize step and times it again with wire loads estimated
+from the placement. It has not been run on the real netlists. It was not started beside the
+whole-block timing of 71c796e, because the two would not fit the machine's memory, and that run
+ended too close to the end of this work for a placement of this size. The module netlists it
+reads are complete in that run's build folder. Its steps were run end to end only on a RAM wrapper of four macros standing in for a
+level's memory (floorplan, macro placement, global placement, resize and placed timing). Level
+5's memory holds 9,108 macros (3,906 node, 1,953 length, 1,395 pointer and 1,854 action), and
+the flow's macro placement has not been tried at that size.
+
+Units alone
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Unit run
+     - Tree
+     - Slack as synthesized
+     - Slack buffered
+   * - node read of levels 0 to 3 (macro, 5-tile mux, SECDED, window shift), level 3
+     - ``arl_fixed_level``, ``Level=3``
+     - 2ab8b7d or older
+     - 470.8 ps
+     - 273.7 ps
+   * - whole level 3
+     - same
+     - 2ab8b7d or older
+     - -1349.1 ps (address net to 60 macros)
+     - 93.7 ps
+   * - unregistered action read of level 5, 1,854 tiles
+     - ``arl_fixed_level``, ``Level=5 NodeDepth=2048 ActionDepth=3796992 Latency=6``
+     - 2ab8b7d or older
+     - 564.3 ps
+     - 415.4 ps
+   * - action address into the 1,854 level 5 action macros
+     - same
+     - 2ab8b7d or older
+     - -58615.9 ps (unbuffered)
+     - 99.3 ps
+   * - spare walk, storing rule and first-zero encoder
+     - ``arl_spare_walk``
+     - 2ab8b7d or older
+     - 899.4 ps
+     - 179.7 ps
+   * - allocator, worst path between registers (buffered: return page register to purge end register)
+     - ``arl_spare_alloc``
+     - f2196cf
+     - 467.8 ps
+     - 335.8 ps
+   * - allocator recycle FIFOs (worst of three)
+     - same
+     - f2196cf
+     - 531.7 ps
+     - 245.0 ps
+   * - allocator block state and pass lists
+     - same
+     - f2196cf
+     - 377.1 ps
+     - 342.5 ps
+   * - allocator output ``alloc_hold_taken`` (FIFO head, stale check, pop, refill read, scrub read)
+     - same
+     - f2196cf
+     - 0.1 ps
+     - -74.0 ps
+   * - spare node page read (macro, tile mux, hold, 64-way page mux)
+     - ``arl_spare_mem``, hierarchical, area script
+     - e458fcd or older
+     - 756 ps or more
+     - 1378.8 ps or more
+   * - spare action page read (page mux, SECDED, to the level)
+     - same
+     - e458fcd or older
+     - not reported
+     - 50.7 ps or more
+   * - spare write queue, request port to a level's page write one-hot (20 % of the period between the port budgets)
+     - ``arl_spare_write_queue``
+     - b3a9aa3 or older
+     - 25.4 ps
+     - 9.3 ps
+   * - spare write queue, registers (worst: request port to the early owner lookup's target register)
+     - same
+     - b3a9aa3 or older
+     - 433.5 ps
+     - 342.1 ps
+   * - spare pages, page write one-hot to a page macro
+     - ``arl_spare_pages``, hierarchical, area script
+     - b3a9aa3 or older
+     - not reported (register pins only)
+     - not finished
+   * - spare pages, any input port to a page macro pin (page decode, page port, RAM wrapper), 750 ps input delay
+     - ``make time-instance INSTANCE=arl_top.u_spare_mem.u_pages`` on the module netlists of ``make synth``
+     - 71c796e
+     - 391.2 ps (owner entry to a node macro address)
+     - 441.5 ps (owner entry to an action macro address)
+   * - resolver tables (group, threshold compare, member and next-hop reads)
+     - ``arl_nh_resolver``
+     - 2ab8b7d or older
+     - 499.5 ps
+     - 399.9 ps
+   * - compare engines alone
+     - ``arl_fixed_pe``, ``arl_spare_pe``
+     - 2ab8b7d or older
+     - 384 ps and 343 ps
+     - not run
+   * - level 5 walk stage alone
+     - ``arl_walk_stage``, ``Level=5``
+     - 27cef0d or older
+     - 341 ps
+     - not run
+   * - command processor, worst path from a register (list fetch read pointer, executor decode, fetch address)
+     - ``arl_cmd_proc``
+     - 71c796e
+     - -181.4 ps (to the list fetch's own address, 38 cells)
+     - -323.5 ps (to the release fetch's address, 51 cells)
+   * - command processor, worst path from an input port (750 ps input delay; ``regs_cp_config`` to the completion request register)
+     - same
+     - 71c796e
+     - -784.6 ps
+     - -892.9 ps
+   * - command processor with the window stage and the registered request size, worst path from a register (list fetch's request size to its address)
+     - same
+     - 949705d
+     - 462.2 ps
+     - 372.5 ps
+   * - the same, worst path from an input port (750 ps input delay; the ring base in ``regs_cp_config`` to the ring fetch's address)
+     - same
+     - 949705d
+     - -139.1 ps
+     - -198.3 ps
+
+Measured by ``make synth-unit UNIT=<module> [PARAMS=...]``, the spare memory with
+``ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1``, because ABC's speed script does not finish on its
+flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of a 40-minute run:
+1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The tree of the rows from earlier
+rounds was not written down. For those rows the column names the commit that first put the figure
+in the README, so the run was on that tree or an older one. The command processor's buffered
+figures come from the stage grouping of the buffered netlist, which ``make synth-unit`` prints since
+commit 573d605 (``buffered_stage_timing.txt``). The page mux is an AND-OR tree with a
+registered one-hot select (``arl_spare_page_mux``). The allocator's release check used to write the
+state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
+a cycle later, with a forward for a read of the same block.
+
+Spare memory
+------------
+
+The spare memory, synthesized alone at full size with hierarchy and the area script
+(``ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem``, 40 minutes), met
+1876 ps on its page read paths but not on its write paths. A write slot's request port to a page
+macro's enable missed by 701.6 ps buffered, the same port to the scrub page-select register by
+227.4 ps, the node scrub ports' write-back by up to 41.9 ps, and the table-write path through the
+owner lookup to a page's tile select by 543.3 ps as synthesized. The write decode and the owner
+lookup now happen before the slot (see ``doc/microarchitecture.rst``, Memories), and the write
+queue was timed alone (see the table above). ``arl_spare_pages`` was synthesized alone as well
+(788,837 cells, hierarchical, area script), but its buffered timing to the page macros did not
+finish. The pages alone, timed from the module netlists of the 71c796e whole-block run with 40 %
+of the period on their ports, meet 1876 ps into every page macro pin with 441.5 ps buffered
+(``make time-instance``). No run has timed the write path buffered from a request port of the
+spare memory to a page macro with the unit's own port budgets.
+
+As synthesized in the whole-block run, the worst path into the page macros (-559.0 ps) runs from
+the head of a pending FIFO of the write queue through the node scrub port's write-back decision
+into a page's node macro address, in 43 cells with a last, unbuffered stage of 279.2 ps into 8
+macros. The spare level read requests reach the page macros with -321.1 ps to -390.1 ps, on the
+same kind of unbuffered net. A scrub read still looks up its page's owner from the scrub slot's
+target in the cycle of the macro enable, because ``arl_scrub_port`` needs the owner check to
+decide the read. In the write queue, spare level 1's table-write take drives the queue and FIFO
+enables as well as the page one-hots, which puts about 140 ps of buffers on that path.
+
+Command processor
+-----------------
+
+In ``arl_cmd_proc`` alone every path from a register meets 1876 ps after the change, as synthesized
+and buffered. Before it, the paths from registers missed by 181.4 ps into the list fetch's
+address, 167.4 ps into the release fetch's and 3.6 ps into the ring fetch's (index to address
+inside the queue) as synthesized. Buffered they missed by 323.5 ps, 307.8 ps and 242.1 ps, by
+151.3 ps into the executor's consumer index, by 167.5 ps inside the AXI manager and by 30.5 ps
+inside the completion writer. The AXI manager and the completion writer did not change, and after
+the change their worst register paths came out at 589.4 ps and 513.9 ps buffered, so a flattened
+run of this unit moves by a few hundred ps with ABC's choices alone. The misses left after the
+change start at input ports with 40 % of the period as input delay: the ring base to the ring
+fetch's address (-139.1 ps as synthesized, -198.3 ps buffered) and a completion ring field to the
+completion request register (-37.2 ps and -121.8 ps). Inside ``arl_top`` both words come straight
+from ``u_regs``'s registers. The whole-block run on 71c796e, where these two paths are the same as
+on 949705d, gives the ring fetch's address 360.2 ps from ``u_regs``'s ring size register and every
+endpoint of the completion writer at least 255.4 ps, as synthesized (see Whole block above).
+
+Spare allocator
+---------------
+
+The purge of returned pages first missed the clock in the allocator. The return's priority pick
+over the 64 pages also selected each FIFO's newest entry number for the purge, and a move put the
+head's generation compare and the choice of FIFO in front of the ring's write enable. The purge
+now starts one cycle after the return from the registered page number, and a move is picked in
+one cycle and popped and pushed from a register in the next (see ``doc/microarchitecture.rst``,
+Spare allocator). The FIFO's refill read also takes the late pop as a select only. Measured by
+``make synth-unit UNIT=arl_spare_alloc``, buffered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - With the purge, before
+     - Now
+   * - worst path between the allocator's registers
+     - -302.2 ps (``current_page_q`` to ``page_generation_q``)
+     - 335.8 ps (``return_page_q`` to ``purge_last_q``)
+   * - recycle FIFO head to the allocator's registers
+     - -248.8 ps (to ``purge_last_q``)
+     - 388.6 ps (to ``alloc_regs_stats``)
+   * - recycle FIFO rings
+     - 5.1 ps (FIFO head to a ring macro)
+     - 245.0 ps (``hold_alloc_access`` to the scrub port)
+   * - block state and pass lists
+     - 119.6 ps
+     - 342.5 ps
+   * - inputs to registers
+     - 299.0 ps
+     - 245.0 ps
+   * - FIFO head to ``alloc_hold_taken``
+     - -385.3 ps
+     - -74.0 ps
+
+As synthesized, the worst figure went from -195.5 ps (FIFO head to ``alloc_hold_taken``) to 0.1 ps
+(the same path). On the tree just before the purge the same target gave 144.9 ps at worst
+inside the allocator and -85.1 ps on the output path, which therefore missed before the purge as
+well. It still misses, which the README lists as a known issue.
+
+The path of ``alloc_hold_taken`` runs from a FIFO head's page number through the generation mux,
+the stale compare and the pop to the FIFO's refill read, which decides whether the scrub read may
+take the ring's read port. Two buffer chains take about 440 ps of it, one on the head's page
+number, which selects 64 generations, and one on the refill read, which enables the ring's
+macros. An earlier run of nearly the same RTL (the move's pick with its own generation mux for
+the head, and the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the
+period on the output, and the path has not been timed inside ``arl_top``.
+
+
