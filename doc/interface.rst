@@ -65,7 +65,8 @@ for it, and a request that is not accepted leaves no trace.
 ``req_ready`` is high exactly in the cycles that the slot scheduler gives to a lookup while a
 result credit is free (see `Result credits and throughput`_). It is low during reset, during
 init and in cycles taken by table writes, update slots or reserved scrub slots. For IPv4 the low
-96 bits of ``req_addr`` must be zero.
+96 bits of ``req_addr`` must be zero, and `Keys and routes`_ gives what a key that breaks this rule
+does.
 
 Lookup result
 -------------
@@ -243,6 +244,23 @@ address and a length (0 to 32 for IPv4, 0 to 128 for IPv6) in one VRF and family
 p as the half-open range [lb, hb) of keys, where lb is its address with the bits below the length
 cleared and hb = lb + 2^(W - length), with W = 32 for IPv4 and 128 for IPv6, computed in the
 family's own width. The top of space, hb = 2^W, is allowed.
+
+The block neither checks nor clears key[95:0] of an IPv4 lookup. The walk below uses the whole
+128-bit key at the fixed levels and only key[127:96] at the spare levels, and the root read, the
+resolver and the statistics do not look at the key. Nonzero low bits therefore change a lookup
+only at a fixed node whose compare fields reach below key bit 96, that is a node whose
+``window_top`` - ``prefix_len`` - 8g - ``suffix_len`` is below 96. The builder makes such nodes
+where a node covers a small range of IPv4 addresses, for example a node with ``window_top`` =
+100, ``prefix_len`` = 0 and one-byte parts, whose part field takes key[99:92]. There the key
+compares as a larger value than its address bits alone, so the node can select a higher branch.
+The result is the one that the walk gives for the full key, which need not be the longest match of
+key[127:96] and can differ from it in status, length, action and next hop. Such a lookup still
+reads only nodes of its own VRF and family, leaves at the fixed latency and in order, is counted
+like any other lookup and writes nothing. An IPv6 key uses all 128 bits.
+
+Commands are not affected. The update walker clears the address bits below the route's length,
+and for IPv4 also bits [95:0], before it uses the address of an add or delete, so those bits of a
+command are ignored.
 
 A lookup of key K returns the longest route of its VRF and family that contains K. Routes of
 length 0 are the VRF's default route and are held in its root entry rather than in the trie. The
@@ -450,14 +468,43 @@ Ring registers
 
 CMD_BASE must be 64-byte aligned and CPL_BASE 16-byte aligned. CMD_SIZE and CPL_SIZE are powers of
 two from 2 to 65,536. The block takes an index modulo the size by masking it with size - 1, so
-other sizes are not supported. The four index registers are free-running 32-bit counts that wrap at
-2^32. Base and size registers must only be written while CTRL.enable is 0. CMD_PROD and CPL_CONS
-can be written at any time.
+other sizes, the reset value 0 included, are not supported, and with them the block can read and
+write outside the rings. The four index registers are free-running 32-bit counts that wrap at
+2^32. Software writes CMD_BASE and CMD_SIZE only while CTRL.enable is 0, and CPL_BASE and
+CPL_SIZE only while STATUS.quiet is 1. CMD_PROD and CPL_CONS can be written at any time.
 
 The block checks neither index that software writes. It takes every index from CMD_CONS up to
-CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE. It takes
-CPL_SIZE - (CPL_PROD - CPL_CONS) as the free room of the completion ring, so CPL_CONS must never
-pass CPL_PROD.
+CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE, and CMD_PROD
+only moves forward. Entries that were fetched while CMD_PROD was higher are still executed, and a
+CMD_PROD moved back below the block's fetch position makes the block fetch far beyond it. The
+block takes CPL_SIZE - (CPL_PROD - CPL_CONS) as the free room of the completion ring, so CPL_CONS
+must never pass CPL_PROD.
+
+**Base or size written with commands in flight.** The base and size registers read back what was
+written at once, but the two rings take them at different times.
+
+* The ring fetch takes CMD_BASE and CMD_SIZE when it starts over, which it does in every cycle in
+  which no command is executing and the command processor is stopped (CTRL.enable 0, STATUS.halted
+  1 or STATUS.init_done 0). While the processor runs, a write has no effect on the fetch. It goes
+  on with the base and size taken at its last start, and the block executes the entries already
+  fetched. Once the processor is stopped and no command is executing, the fetch drops every entry
+  fetched ahead and every ring read still in flight, and from then on command n is read at the new
+  CMD_BASE + (n mod CMD_SIZE) * 64. A command that is executing keeps its entry until it
+  completes, so it is never affected. CMD_CONS keeps its value.
+* The completion writer sizes its next burst from CPL_SIZE and CPL_CONS in every cycle and takes
+  CPL_BASE when a burst starts, whatever CTRL.enable is. A burst that has started is written where
+  it started. Completions and reports that still wait in the block when the registers change are
+  written to the new ring, entry n at the new CPL_BASE + (n mod CPL_SIZE) * 16. CPL_PROD keeps its
+  value. A new CPL_SIZE below CPL_PROD - CPL_CONS makes the free room wrap, and the block then
+  writes over entries that software has not yet consumed.
+
+With supported sizes neither case changes a table or stops the block, but completions can be lost
+to software. To move the rings, software clears CTRL.enable, waits until STATUS.quiet reads 1,
+writes the new bases and sizes, and sets CTRL.enable again. Command n then sits in entry n mod
+CMD_SIZE of the new command ring from n = CMD_CONS on, commands not yet executed included, and the
+next completion goes to entry CPL_PROD mod CPL_SIZE of the new completion ring. For example, with
+CMD_CONS and CMD_PROD both at 37, a new command ring of 16 entries takes the next command in entry
+5 (37 mod 16), and software then writes CMD_PROD as 38.
 
 ERR_STATUS and ERR_ADDR
 -----------------------
@@ -1408,6 +1455,14 @@ Resume and a failed command               CTRL.resume re-fetches the command at 
                                           only when STATUS.idle is set.
 Completion write and CPL_CONS             The block compares against CPL_CONS as last written. A write
                                           that frees room lets the waiting completion proceed.
+Register write and command in flight      A register write never changes a command that is executing.
+                                          Clearing CTRL.enable lets it complete and starts no later
+                                          command, TW_BUDGET applies from the next table-write grant,
+                                          SPARE_POOL_SIZE no longer changes the pool once it is fixed,
+                                          and the ring registers act as `Ring registers`_ describes.
+Ring registers and waiting completions    Completions that wait in the block go to the ring that
+                                          CPL_BASE and CPL_SIZE name when their burst starts (see
+                                          `Ring registers`_).
 ========================================= ==============================================================
 
 A commit needs no more than one slot, so its node, length and pointer words change together for
