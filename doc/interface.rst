@@ -42,20 +42,25 @@ rst_n      in  1     Reset, active low. Asserted asynchronously and deasserted
                      `AXI ports at reset`_)
 ========== === ===== ================================================================
 
+The Reset column of the port tables below gives the value of each output while ``rst_n`` is low
+and until the output first changes after reset. An output marked "not reset" keeps whatever it
+held before the reset (unknown after power-up) and carries meaning only while its valid is high.
+
 Lookup request
 --------------
 
-========== === ===== ================================================================
-Port       Dir Width Meaning
-========== === ===== ================================================================
-req_valid  in  1     A request is offered
-req_ready  out 1     The block takes a request in this cycle
-req_vrf    in  12    VRF
-req_family in  1     0 for IPv4, 1 for IPv6
-req_addr   in  128   Destination address, IPv4 in [127:96] with [95:0] zero
-req_hash   in  16    Flow hash, used to pick an ECMP member
-req_tag    in  16    Opaque, returned with the result
-========== === ===== ================================================================
+========== === ===== ===== ===========================================================
+Port       Dir Width Reset Meaning
+========== === ===== ===== ===========================================================
+req_valid  in  1           A request is offered
+req_ready  out 1     0     The block takes a request in this cycle
+req_vrf    in  12          VRF
+req_family in  1           0 for IPv4, 1 for IPv6
+req_addr   in  128         Destination address, IPv4 in [127:96] with [95:0] zero
+                           (see `Keys and routes`_)
+req_hash   in  16          Flow hash, used to pick an ECMP member
+req_tag    in  16          Opaque, returned with the result
+========== === ===== ===== ===========================================================
 
 A request transfers on a rising edge at which ``req_valid`` and ``req_ready`` are both high.
 ``req_ready`` is computed from registered state only, so it never depends on ``req_valid`` in the
@@ -71,17 +76,18 @@ does.
 Lookup result
 -------------
 
-============ === ===== ================================================================
-Port         Dir Width Meaning
-============ === ===== ================================================================
-res_valid    out 1     A result is offered
-res_ready    in  1     The consumer takes the result in this cycle
-res_tag      out 16    ``req_tag`` of the request
-res_status   out 3     Result status, see below
-res_len      out 8     Length of the matched prefix, 0 for the default route or no match
-res_action   out 20    Action of the matched prefix or of the default route
-res_next_hop out 32    Next-hop record, 0 unless the status is forward
-============ === ===== ================================================================
+============ === ===== ========= ===========================================================
+Port         Dir Width Reset     Meaning
+============ === ===== ========= ===========================================================
+res_valid    out 1     0         A result is offered
+res_ready    in  1               The consumer takes the result in this cycle
+res_tag      out 16    not reset ``req_tag`` of the request
+res_status   out 3     not reset Result status, see below
+res_len      out 8     not reset Length of the matched prefix, 0 for the default route or no
+                                 match
+res_action   out 20    not reset Action of the matched prefix or of the default route
+res_next_hop out 32    not reset Next-hop record, 0 unless the status is forward
+============ === ===== ========= ===========================================================
 
 A result transfers on a rising edge at which ``res_valid`` and ``res_ready`` are both high. Once
 raised, ``res_valid`` stays high and the other ``res_*`` outputs stay stable until the result
@@ -133,39 +139,39 @@ The command processor reads the command ring and the lists, and writes completio
 128-bit AXI4 manager port. Its signals follow the AXI4 specification. Signals not listed (cache,
 protection, QoS, region, user, lock) are not present, and the host side must treat them as zero.
 
-============== === ===== ======================================
-Port           Dir Width Meaning
-============== === ===== ======================================
-m_axi_awid     out 4     Write address channel
-m_axi_awaddr   out 64
-m_axi_awlen    out 8
-m_axi_awsize   out 3     Always 4 (16-byte beats)
-m_axi_awburst  out 2     Always 1 (INCR)
-m_axi_awvalid  out 1
+============== === ===== ========= ======================================
+Port           Dir Width Reset     Meaning
+============== === ===== ========= ======================================
+m_axi_awid     out 4     0         Write address channel, always 0
+m_axi_awaddr   out 64    0
+m_axi_awlen    out 8     0
+m_axi_awsize   out 3     4         Always 4 (16-byte beats)
+m_axi_awburst  out 2     1         Always 1 (INCR)
+m_axi_awvalid  out 1     0
 m_axi_awready  in  1
-m_axi_wdata    out 128   Write data channel
-m_axi_wstrb    out 16
-m_axi_wlast    out 1
-m_axi_wvalid   out 1
+m_axi_wdata    out 128   not reset Write data channel
+m_axi_wstrb    out 16    0xFFFF    Always all ones
+m_axi_wlast    out 1     0
+m_axi_wvalid   out 1     0
 m_axi_wready   in  1
-m_axi_bid      in  4     Write response channel
+m_axi_bid      in  4               Write response channel
 m_axi_bresp    in  2
 m_axi_bvalid   in  1
-m_axi_bready   out 1
-m_axi_arid     out 4     Read address channel
-m_axi_araddr   out 64
-m_axi_arlen    out 8
-m_axi_arsize   out 3     Always 4 (16-byte beats)
-m_axi_arburst  out 2     Always 1 (INCR)
-m_axi_arvalid  out 1
+m_axi_bready   out 1     1         Always 1
+m_axi_arid     out 4     0         Read address channel
+m_axi_araddr   out 64    0
+m_axi_arlen    out 8     0
+m_axi_arsize   out 3     4         Always 4 (16-byte beats)
+m_axi_arburst  out 2     1         Always 1 (INCR)
+m_axi_arvalid  out 1     0
 m_axi_arready  in  1
-m_axi_rid      in  4     Read data channel
+m_axi_rid      in  4               Read data channel
 m_axi_rdata    in  128
 m_axi_rresp    in  2
 m_axi_rlast    in  1
 m_axi_rvalid   in  1
-m_axi_rready   out 1
-============== === ===== ======================================
+m_axi_rready   out 1     1         Always 1
+============== === ===== ========= ======================================
 
 The block uses one read ID per kind of host read and a single write ID. It keeps room for every
 beat that it has asked for, so ``m_axi_rready`` and ``m_axi_bready`` are always high.
@@ -193,27 +199,27 @@ as OKAY.
 AXI4-Lite subordinate
 ---------------------
 
-================ === ===== ======================================
-Port             Dir Width Meaning
-================ === ===== ======================================
-s_axil_awaddr    in  16    Write address, byte address
+================ === ===== ===== ======================================
+Port             Dir Width Reset Meaning
+================ === ===== ===== ======================================
+s_axil_awaddr    in  16          Write address, byte address
 s_axil_awvalid   in  1
-s_axil_awready   out 1
-s_axil_wdata     in  32    Write data
+s_axil_awready   out 1     0
+s_axil_wdata     in  32          Write data
 s_axil_wstrb     in  4
 s_axil_wvalid    in  1
-s_axil_wready    out 1
-s_axil_bresp     out 2     Write response, always OKAY
-s_axil_bvalid    out 1
+s_axil_wready    out 1     0
+s_axil_bresp     out 2     0     Write response, always OKAY
+s_axil_bvalid    out 1     0
 s_axil_bready    in  1
-s_axil_araddr    in  16    Read address, byte address
+s_axil_araddr    in  16          Read address, byte address
 s_axil_arvalid   in  1
-s_axil_arready   out 1
-s_axil_rdata     out 32    Read data
-s_axil_rresp     out 2     Read response, always OKAY
-s_axil_rvalid    out 1
+s_axil_arready   out 1     0
+s_axil_rdata     out 32    0     Read data
+s_axil_rresp     out 2     0     Read response, always OKAY
+s_axil_rvalid    out 1     0
 s_axil_rready    in  1
-================ === ===== ======================================
+================ === ===== ===== ======================================
 
 The write address and write data may arrive in either order. The block raises ``awready`` and
 ``wready`` together in a cycle in which both valids are high, and it handles one write and one read
@@ -226,11 +232,11 @@ OKAY.
 Interrupt
 ---------
 
-===== === ===== =====================================================
-Port  Dir Width Meaning
-===== === ===== =====================================================
-irq   out 1     Level interrupt, the OR of IRQ_STATUS & IRQ_ENABLE
-===== === ===== =====================================================
+===== === ===== ===== =====================================================
+Port  Dir Width Reset Meaning
+===== === ===== ===== =====================================================
+irq   out 1     0     Level interrupt, the OR of IRQ_STATUS & IRQ_ENABLE
+===== === ===== ===== =====================================================
 
 
 Lookup
