@@ -1436,6 +1436,10 @@ Lookup and command (window rule)          A lookup accepted before the command i
 Lookup and bulk load                      A bulk load is not atomic. A lookup in its window sees each
                                           entry either old or new, in any mix. Software loads memory
                                           that no lookup reaches and then commits.
+Lookup and table-write slot               Slot order decides. A lookup that enters the pipeline ahead
+                                          of the slot sees the old word at every level, and one that
+                                          enters behind it sees the new word, apart from a page-owner
+                                          entry, which is seen early as described above.
 Lookup and lookup                         Never reorder. Results leave in acceptance order.
 Two commands                              Executed in ring order. A command's first slot is issued
                                           after the previous command's last slot, and completions are
@@ -1450,6 +1454,9 @@ Table write and update token              Cannot overlap. The token's read pass 
 Table write and scrub write-back          The scrubber reads memory only, never a pending entry. Its
                                           write-back is dropped when a table-write slot, a write slot
                                           or a new pending entry touched the word after the scrub read.
+Commit release and add or delete          A commit's releases reach the allocator only while no add or
+                                          delete is executing and every table-write slot granted so far
+                                          is done, so a release never falls inside an update's pass.
 Release list and block grants             A release acts only when its owner tag, grant sequence number
                                           included, matches the block's owner. Otherwise it is refused,
                                           so a stale list can leak a block but never free a block twice.
