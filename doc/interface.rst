@@ -1500,7 +1500,10 @@ rises. A reset clears every piece of control state:
 * the page owner table is cleared, so no spare page has an owner;
 * the allocator holds no block and every pool page is back in the pool, once init has cleared its
   RAMs, and the occupancy registers and their high-water marks restart from 0;
-* the scrubber starts again from table 0x00 address 0, with SCRUB_PASSES at 0.
+* the scrubber starts again from table 0x00 address 0, with SCRUB_PASSES at 0;
+* a statistics snapshot in progress is abandoned (STATS_CTRL reads 0), and the per-VRF counters
+  read zero once init has cleared them, like every other RAM;
+* ECC_CORRECTED, ECC_UNCORRECTABLE, IRQ_STATUS and ERR_STATUS restart from 0, and ``irq`` is low.
 
 No port accepts a transfer while the logic behind it is in reset. During reset ``req_ready``,
 ``res_valid``, ``irq``, every AXI4 manager valid and every AXI4-Lite ready and valid are low.
