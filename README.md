@@ -130,13 +130,13 @@ run and the time-out of every run are given in `doc/verification.rst`.
 
 ## Measured results
 
-One row per target of the project, with the best figure measured, the target that measured
-it and the commit it ran on. The detail behind each row is in `doc/verification.rst` (tests,
-coverage, formal, mutants, CI), `doc/timing.rst` (clock) and `doc/layout.rst` (layout). A
-commit marked "or older" is the one that first recorded the figure, when the tree of the run was
-not written down. The rows of `make test` were measured again on 21986e9 with seed 1 through `dv/tb/run_top.sh`,
-which `make test` runs, and seeds 2 and 3 of `update_measure_returns` with the script's binary and
-arguments.
+One row per target of the project, with the figure measured, the target that measured it and the
+commit it ran on. The detail behind each row is in `doc/verification.rst` (tests, coverage,
+formal, mutants, CI), `doc/timing.rst` (clock) and `doc/layout.rst` (layout). A commit marked "or
+older" is the one that first recorded the figure, when the tree of the run was not written down.
+The rows of `make test` were measured again on 21986e9 with seed 1 through `dv/tb/run_top.sh`,
+which `make test` runs, and seeds 2 and 3 of `update_measure_returns` with the script's binary
+and arguments.
 
 | target | required | measured | measured by | commit, date | met |
 |---|---|---|---|---|---|
