@@ -67,12 +67,11 @@ command processor change of 949705d nor the flow changes after it.
    * - memory of the timing as synthesized
      - 12.8 GB resident (OpenSTA), read from the process list during the run
 
-The cell counts and areas are those of each distinct module times its number of instances.
-Yosys needs over 12 GB to read the linked netlist back, so the script adds up the modules'
-statistics instead of counting the netlist whole.
-Macros hold more bits than the tables (788 Mbit with SECDED, see the SRAM sizes in the README) because every RAM
-wrapper rounds its width up to whole 39-bit macro columns and its depth up to whole 2,048-word
-tiles (``arl_sram_sp``).
+The cell counts and areas are those of each distinct module times its number of instances. Yosys
+needs over 12 GB to read the linked netlist back, so the script adds up the modules' statistics
+instead of counting the netlist whole. Macros hold more bits than the tables (788 Mbit with SECDED,
+see the SRAM sizes in the README) because every RAM wrapper rounds its width up to whole 39-bit
+macro columns and its depth up to whole 2,048-word tiles (``arl_sram_sp``).
 
 Endpoints are grouped by the unit they sit in. For every unit we also time the paths that start
 in it and end in another unit, searching from the unit's own registers and macros, which covers
@@ -198,12 +197,12 @@ reaches the page macros' enables with -205.8 ps.
 
 The spare pages' write paths from the write queue into the page macros (-701.6 ps at the spare
 memory's ports before the look-ahead decode) are part of this buffered run, whose worst path into a
-page macro is the -470.8 ps one above. Timed alone from the module
-netlists of this run (``syn/time_instance.sh``, the script of ``make time-instance``), with 40 % of the
-period on its ports, ``arl_spare_pages`` meets 1876 ps on every path into a page macro, by 391.2 ps
-as synthesized and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its
-clear start net into the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and
-meets with 1458.4 ps buffered.
+page macro is the -470.8 ps one above. Timed alone from the module netlists of this run
+(``syn/time_instance.sh``, the script of ``make time-instance``), with 40 % of the period on its
+ports, ``arl_spare_pages`` meets 1876 ps on every path into a page macro, by 391.2 ps as synthesized
+and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its clear start net into
+the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and meets with 1458.4 ps
+buffered.
 
 Within ``make synth`` on 71c796e, ``syn/synth_top.sh`` ran through its module synthesis and its
 timing as synthesized and then stopped in the buffered step. The cell, macro and area totals above

@@ -23,8 +23,7 @@ release bursts and purges, and the scrub rate of the held tables with every slot
 (``scrub_rate``).
 
 The tests themselves, the coverage method and the cover points are listed in
-``doc/test_plan.rst``. This document gives the figures behind the README's measured results and
-how they were obtained.
+``doc/test_plan.rst``.
 
 Measured results in full
 ========================
@@ -133,10 +132,10 @@ the behavioural arrays, so it cannot run on a build with the ASAP7 macros.
 
 The CPU time of each changed test, seed 1, was taken with ``/usr/bin/time`` around the simulation
 binary run with the arguments of ``dv/tb/run_top.sh``, on a machine shared with other runs. The
-plain build is that of ``make test`` and the coverage build that of ``make test COVERAGE=1``, which CI
-runs. In the columns before the change, every test loaded its tables through the ring. With the
-direct load, all 57 top-level tests of that list passed and took 701 s of CPU on the plain build
-and 1,034 s on the coverage build, and ``dv/tb/run_top.sh`` lists them longest first by the plain
+plain build is that of ``make test`` and the coverage build that of ``make test COVERAGE=1``, which
+CI runs. In the columns before the change, every test loaded its tables through the ring. With the
+direct load, all 57 top-level tests of that list passed and took 701 s of CPU on the plain build and
+1,034 s on the coverage build, and ``dv/tb/run_top.sh`` lists them longest first by the plain
 build's times. The later test ``scrub_rate`` stands first, because it was the longest (119 s of wall
 time) in the coverage runs of the fresh-clone ``.ci/run``.
 
@@ -423,9 +422,9 @@ to 664 s) are not comparable with the figures above.
 
 Both failures repeated when rerun with the same seed. Both were faults of the test, since fixed:
 
-After the fix, ``ecc_correctable`` ran with seeds 1 to 20 and ``ecc_uncorrectable`` with seeds 1 to 5, each seed
-from one plain build on a shared machine, and all 25 runs passed. Before the fix of two test
-faults, ``ecc_correctable`` failed four of its 20 seeds (see ``doc/test_plan.rst``, ECC tests):
+After the fix, ``ecc_correctable`` ran with seeds 1 to 20 and ``ecc_uncorrectable`` with seeds 1 to
+5, each seed from one plain build on a shared machine, and all 25 runs passed. Before the fix of two
+test faults, ``ecc_correctable`` failed four of its 20 seeds (see ``doc/test_plan.rst``, ECC tests):
 
 .. list-table::
    :header-rows: 1
@@ -502,16 +501,16 @@ picked freely, must come out with every field it went in with.
 The allocator proof follows every block through its phases and adds invariants that say where a
 block is held in each phase: in the grant, free or grace lists, in the push register, as a state
 word, as a current entry of a recycle FIFO, or unused in its level's current page. The FIFO
-invariants read the ring words, the refill read and the head buffer as one queue, and state that
-no FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale
-one to a page that level does not hold, and that each page's waiting flag and newest entry number
-match the queue. Every RAM word is a code word once cleared, so the scrub ports never write back.
-For the purges, a FIFO holds a stale entry exactly while its purge runs, apart from the entries
-that a return in the cycle before has just made stale, whose purge starts in that cycle. The
-purge's last entry is still in the FIFO, is stale and has no other stale entry behind it. A move picked for
-the next cycle is the FIFO's head, read back correctly and current unless its page has just been
-returned, and at most one move is picked at a time. A page's return count is zero whenever none
-of its waiting flags is set.
+invariants read the ring words, the refill read and the head buffer as one queue, and state that no
+FIFO holds a block twice, that a current entry belongs to a page of its own level and a stale one to
+a page that level does not hold, and that each page's waiting flag and newest entry number match the
+queue. Every RAM word is a code word once cleared, so the scrub ports never write back. For the
+purges, a FIFO holds a stale entry exactly while its purge runs, apart from the entries that a
+return in the cycle before has just made stale, whose purge starts in that cycle. The purge's last
+entry is still in the FIFO, is stale and has no other stale entry behind it. A move picked for the
+next cycle is the FIFO's head, read back correctly and current unless its page has just been
+returned, and at most one move is picked at a time. A page's return count is zero whenever none of
+its waiting flags is set.
 
 The retry bound follows ``stale_once_a`` of the allocator checker. Once a pass with a stale answer
 is cancelled, no request with the same command sequence number is answered stale again, until a
@@ -602,22 +601,22 @@ cores, so the wall times depend on the load):
      - 206 s
      - 126 s
 
-The before column is the tree without the purge, with the pool size held from reset and four
-parents in owner tags. With the pool size and the owner tags freed, still without the purge, the
-single task had used 14 minutes of CPU without finishing when it was stopped, while four parts at
-depth 2 took 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge
-and every part at depth 2, the five parts took 551 s of CPU (184, 200, 85, 45 and 37 s). At the
-depths above they take 383 s, at most 151 s each. With two cores, ``make formal`` runs two of
-them side by side with the other proofs. The whole ``make formal``, pinned to six cores of the
-shared machine (``taskset -c 2-7``) with ``FORMAL_JOBS=2``, passed all 21 tasks in 639 s of wall
-time and 584 s of CPU (``/usr/bin/time -v``). Its allocator tasks took 517 s of that CPU time (83 s
-for the blocks, 154 s for the FIFOs, 70 s for the lists, 39 s for the words, 33 s for the retry
-and 138 s for the cover task), and the 15 other tasks 1 to 32 s of wall time each.
-After the purge's timing fix, on the tree merged with these depths, the six allocator tasks
-passed again through ``dv/formal/run.sh`` (``FORMAL=alloc*``, ``FORMAL_JOBS=2``, pinned to six cores of
-the shared machine): ``prove_blocks`` 77 s of wall time and 80 s of CPU, ``prove_fifos`` 135 s and
-136 s, ``prove_lists`` 52 s and 52 s, ``prove_words`` 35 s and 30 s, ``prove_retry`` 28 s and 25 s,
-and ``cover`` 133 s and 133 s. The other proofs of ``make formal`` were not run on it.
+The before column is the tree without the purge, with the pool size held from reset and four parents
+in owner tags. With the pool size and the owner tags freed, still without the purge, the single task
+had used 14 minutes of CPU without finishing when it was stopped, while four parts at depth 2 took
+491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge and every part
+at depth 2, the five parts took 551 s of CPU (184, 200, 85, 45 and 37 s). At the depths above they
+take 383 s, at most 151 s each. With two cores, ``make formal`` runs two of them side by side with
+the other proofs. The whole ``make formal``, pinned to six cores of the shared machine (``taskset -c
+2-7``) with ``FORMAL_JOBS=2``, passed all 21 tasks in 639 s of wall time and 584 s of CPU
+(``/usr/bin/time -v``). Its allocator tasks took 517 s of that CPU time (83 s for the blocks, 154 s
+for the FIFOs, 70 s for the lists, 39 s for the words, 33 s for the retry and 138 s for the cover
+task), and the 15 other tasks 1 to 32 s of wall time each. After the purge's timing fix, on the tree
+merged with these depths, the six allocator tasks passed again through ``dv/formal/run.sh``
+(``FORMAL=alloc*``, ``FORMAL_JOBS=2``, pinned to six cores of the shared machine): ``prove_blocks``
+77 s of wall time and 80 s of CPU, ``prove_fifos`` 135 s and 136 s, ``prove_lists`` 52 s and 52 s,
+``prove_words`` 35 s and 30 s, ``prove_retry`` 28 s and 25 s, and ``cover`` 133 s and 133 s. The
+other proofs of ``make formal`` were not run on it.
 
 The same properties run in simulation as concurrent assertions in the checkers of the spare
 allocator, the key front end, the result FIFO, the fixed and spare levels and the resolver. The

@@ -360,8 +360,9 @@ limit of a tool.
 - `make synth` maps each distinct module on its own, with its children as black boxes, because the
   flow's flattened synthesis does not reach the whole block (ABC's speed script did not finish on
   the spare memory's 0.9 M gates alone). No logic is therefore optimized across a module boundary,
-  and constants at unit ports stay in the netlist. On 71c796e its elaboration and module runs took 95.6 minutes and the timing as
-  synthesized about 17 minutes and 12.8 GB (see `doc/timing.rst`, Whole block).
+  and constants at unit ports stay in the netlist. On 71c796e its elaboration and module runs took
+  95.6 minutes and the timing as synthesized about 17 minutes and 12.8 GB (see `doc/timing.rst`,
+  Whole block).
 - Coverage misses 20 points of `rtl/*.sv` (line 99.4 %, branch 98.9 %), listed in
   `doc/verification.rst`, Coverage. Some are cases that no test builds. Seven are points that
   Verilator does not count: five in package functions that it inlines and two `if` arms whose body
