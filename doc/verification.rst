@@ -607,8 +607,8 @@ had used 14 minutes of CPU without finishing when it was stopped, while four par
 491 s of CPU together (192, 155, 84 and 60 s) and the cover task 59 s. With the purge and every part
 at depth 2, the five parts took 551 s of CPU (184, 200, 85, 45 and 37 s). At the depths above they
 take 383 s, at most 151 s each. With two cores, ``make formal`` runs two of them side by side with
-the other proofs. The whole ``make formal``, pinned to six cores of the shared machine (``taskset -c
-2-7``) with ``FORMAL_JOBS=2``, passed all 21 tasks in 639 s of wall time and 584 s of CPU
+the other proofs. The whole ``make formal``, pinned to six cores of the shared machine
+(``taskset -c 2-7``) with ``FORMAL_JOBS=2``, passed all 21 tasks in 639 s of wall time and 584 s of CPU
 (``/usr/bin/time -v``). Its allocator tasks took 517 s of that CPU time (83 s for the blocks, 154 s
 for the FIFOs, 70 s for the lists, 39 s for the words, 33 s for the retry and 138 s for the cover
 task), and the 15 other tasks 1 to 32 s of wall time each. After the purge's timing fix, on the tree
