@@ -321,7 +321,7 @@ In the fresh-clone ``.ci/run`` on 082d926, ``make coverage`` counted 99.4 % of t
 of 795) and 98.9 % of the branch points (1,356 of 1,371) of ``rtl/*.sv``, with 28 points excluded
 as unreachable, and hit all 19 cover points of the test plan.
 
-The 20 points that no test reached are listed in ``build/coverage/uncovered.txt`` by
+The 20 points that read zero are listed in ``build/coverage/uncovered.txt`` by
 ``make coverage``: a table write naming a memory that its unit does not have, the executor's own
 table-write budget clamp, a commit's first target post waiting for a table-write slot (no longer
 reached since the list and release windows pass through a register stage, which gives the budget
