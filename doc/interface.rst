@@ -56,7 +56,7 @@ req_valid  in  1           A request is offered
 req_ready  out 1     0     The block takes a request in this cycle
 req_vrf    in  12          VRF
 req_family in  1           0 for IPv4, 1 for IPv6
-req_addr   in  128         Destination address, IPv4 in [127:96] with [95:0] zero
+req_addr   in  128         Destination address, IPv4 in [127:96] ([95:0] ignored)
                            (see `Keys and routes`_)
 req_hash   in  16          Flow hash, used to pick an ECMP member
 req_tag    in  16          Opaque, returned with the result
@@ -251,22 +251,10 @@ p as the half-open range [lb, hb) of keys, where lb is its address with the bits
 cleared and hb = lb + 2^(W - length), with W = 32 for IPv4 and 128 for IPv6, computed in the
 family's own width. The top of space, hb = 2^W, is allowed.
 
-The block neither checks nor clears key[95:0] of an IPv4 lookup. The walk below uses the whole
-128-bit key at the fixed levels and only key[127:96] at the spare levels, and the root read, the
-resolver and the statistics do not look at the key. Nonzero low bits therefore change a lookup
-only at a fixed node whose compare fields reach below key bit 96, that is a node whose
-``window_top`` - ``prefix_len`` - 8g - ``suffix_len`` is below 96. The builder makes such nodes
-where a node covers a small range of IPv4 addresses, for example a node with ``window_top`` =
-100, ``prefix_len`` = 0 and one-byte parts, whose part field takes key[99:92]. There the key
-compares as a larger value than its address bits alone, so the node can select a higher branch.
-The result is the one that the walk gives for the full key, which need not be the longest match of
-key[127:96] and can differ from it in status, length, action and next hop. Such a lookup still
-reads only nodes of its own VRF and family, leaves at the fixed latency and in order, is counted
-like any other lookup and writes nothing. An IPv6 key uses all 128 bits.
-
-Commands are not affected. The update walker clears the address bits below the route's length,
-and for IPv4 also bits [95:0], before it uses the address of an add or delete, so those bits of a
-command are ignored.
+The key front end clears key[95:0] of an IPv4 lookup before the walk, so nonzero low bits are
+ignored and the result is that of key[127:96] alone. The update walker does the same for the
+address of an IPv4 add or delete, and it also clears the address bits below the route's length.
+An IPv6 key uses all 128 bits.
 
 A lookup of key K returns the longest route of its VRF and family that contains K. Routes of
 length 0 are the VRF's default route and are held in its root entry rather than in the trie. The
