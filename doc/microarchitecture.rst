@@ -56,7 +56,8 @@ top              1     Token high slot whose bound is the top of space (hb = 2^W
 ================ ===== ===============================================================
 
 The front end zeroes every field that a slot kind does not use, and it sets next_level to 15 in
-every slot that does not read the root table.
+every slot that does not read the root table. The request register also takes an IPv4 lookup's
+key with bits [95:0] cleared, so no level sees the low bits that the requester drove.
 
 ======= ================ =====================================================================
 Code    Kind             Use of each memory it passes

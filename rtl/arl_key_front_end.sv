@@ -46,6 +46,9 @@ module arl_key_front_end
 
   localparam int unsigned RootCodeWidth = ecc_code_width(RootEntryWidth);
   localparam logic [7:0] RootTableId = {UnitFrontEnd, MemRoot};
+  localparam logic [KeyWidth-1:0] Ipv4KeyMask = {
+    {Ipv4Width{1'b1}}, {(KeyWidth - Ipv4Width) {1'b0}}
+  };
 
   // Slot fields carried through the front end
   typedef struct packed {
@@ -144,6 +147,11 @@ module arl_key_front_end
     end
   end
 
+  // Lookup key, IPv4 bits [95:0] cleared
+  logic [KeyWidth-1:0] lookup_key;
+
+  assign lookup_key = (req_family == FamilyIpv4) ? (req_addr & Ipv4KeyMask) : req_addr;
+
   // Request register contents by slot kind
   always_comb begin
     request_in = '0;
@@ -151,7 +159,7 @@ module arl_key_front_end
       SlotLookup: begin
         request_in.vrf    = req_vrf;
         request_in.family = req_family;
-        request_in.key    = req_addr;
+        request_in.key    = lookup_key;
         request_in.hash   = req_hash;
         request_in.tag    = req_tag;
       end

@@ -108,6 +108,13 @@ module arl_key_front_end_checker
       outstanding == ResultFifoDepth |-> !req_ready)
   else $error("req_ready with every result credit out");
 
+  // IPv4 lookups leave with key[95:0] clear
+  ipv4_key_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_slot.kind == SlotLookup && next_slot.family == FamilyIpv4
+      |-> next_slot.key[KeyWidth-Ipv4Width-1:0] == '0)
+  else $error("IPv4 lookup leaves with key %h", next_slot.key);
+
   // Outputs known, no action from the front end
   outputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -115,6 +115,7 @@ module arl_tb_key_front_end;
   logic consumer_stall;
   logic exact_scrub;
   logic narrow_vrfs;
+  logic ipv4_low_ones;
 
   // Models
   root_entry_t root_model[RootEntries];
@@ -155,6 +156,7 @@ module arl_tb_key_front_end;
   int unsigned corrected_seen;
   int unsigned uncorrectable_seen;
   int unsigned hits_seen;
+  int unsigned ipv4_low_seen;
 
   int unsigned errors;
   string first_error;
@@ -179,6 +181,12 @@ module arl_tb_key_front_end;
 
   function automatic logic [KeyWidth-1:0] random_key();
     return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // An IPv4 lookup leaves with key[95:0] cleared
+  function automatic logic [KeyWidth-1:0] lookup_key(logic family, logic [KeyWidth-1:0] addr);
+    if (family == FamilyIpv4) return {addr[KeyWidth-1-:Ipv4Width], (KeyWidth - Ipv4Width)'(0)};
+    return addr;
   endfunction
 
   function automatic void reset_models();
@@ -207,9 +215,17 @@ module arl_tb_key_front_end;
       fail($sformatf("slot kind %s, expected %s", slot.kind.name(), launch.kind.name()));
       return;
     end
+    if (slot.key !== launch.key) begin
+      fail($sformatf(
+           "%s slot of family %b has key %h, expected %h",
+           launch.kind.name(),
+           launch.family,
+           slot.key,
+           launch.key
+           ));
+    end
     if (slot.seq !== launch.seq || slot.vrf !== launch.vrf || slot.family !== launch.family
-        || slot.key !== launch.key || slot.hash !== launch.hash || slot.tag !== launch.tag
-        || slot.top !== launch.top) begin
+        || slot.hash !== launch.hash || slot.tag !== launch.tag || slot.top !== launch.top) begin
       fail($sformatf(
            "%s slot carries wrong request fields (tag %h, expected %h)",
            launch.kind.name(),
@@ -415,7 +431,18 @@ module arl_tb_key_front_end;
       if (credits_model == 0) no_credit_cycles++;
       if (req_ready && credits_model <= 0) fail("req_ready with no credit");
       if (req_valid && req_ready) begin
-        launch = '{SlotLookup, '0, req_vrf, req_family, req_addr, req_hash, req_tag, 1'b0};
+        launch = '{
+            SlotLookup,
+            '0,
+            req_vrf,
+            req_family,
+            lookup_key(req_family, req_addr),
+            req_hash,
+            req_tag,
+            1'b0
+        };
+        ipv4_low_seen += int'(req_family == FamilyIpv4
+            && req_addr[KeyWidth-Ipv4Width-1:0] != '0);
         launch_at[edge_count] = launch;
         credits_model--;
         credit_due.push_back(edge_count + CreditDelay);
@@ -497,8 +524,8 @@ module arl_tb_key_front_end;
   always @(negedge clk) begin
     req_valid  <= $urandom_range(99) < request_percent;
     req_vrf    <= pick_vrf();
-    req_family <= $urandom_range(1);
-    req_addr   <= random_key();
+    req_family <= ipv4_low_ones ? FamilyIpv4 : 1'($urandom_range(1));
+    req_addr   <= ipv4_low_ones ? {32'($urandom()), {(KeyWidth - Ipv4Width) {1'b1}}} : random_key();
     req_hash   <= HashWidth'($urandom());
     req_tag    <= TagWidth'($urandom());
   end
@@ -726,6 +753,8 @@ module arl_tb_key_front_end;
     consumer_stall = 1'b0;
     exact_scrub = 1'b0;
     narrow_vrfs = 1'b1;
+    ipv4_low_ones = 1'b0;
+    ipv4_low_seen = 0;
     credit_percent = 90;
     token_percent = 0;
     write_percent = 0;
@@ -749,6 +778,11 @@ module arl_tb_key_front_end;
     // Lookups only
     request_percent = 80;
     repeat (1500) @(negedge clk);
+
+    // IPv4 lookups with every bit of key[95:0] set
+    ipv4_low_ones = 1'b1;
+    repeat (300) @(negedge clk);
+    ipv4_low_ones = 1'b0;
 
     // Lookup-only stream with a scrub slot every five cycles
     request_percent = 100;
@@ -808,9 +842,10 @@ module arl_tb_key_front_end;
              hits_seen, corrected_seen, uncorrectable_seen, no_credit_cycles);
     $display("default rewrites %0d, token pairs with ECC abort %0d", default_writes_applied,
              walk_ecc_seen);
+    $display("IPv4 lookups with nonzero key[95:0] %0d", ipv4_low_seen);
     if (tokens_seen < 20 || writes_seen < 20 || root_writes_applied < 50 || scrubs_seen < 100
         || corrected_seen == 0 || uncorrectable_seen == 0 || hits_seen < 1000
-        || default_writes_applied < 10 || walk_ecc_seen == 0) begin
+        || default_writes_applied < 10 || walk_ecc_seen == 0 || ipv4_low_seen < 500) begin
       fail("traffic mix too thin to mean anything");
     end
     if (errors == 0) begin

@@ -258,10 +258,6 @@ limit of a tool.
   completions outside the rings, and a CMD_PROD moved back below the fetch position makes it fetch
   and execute entries beyond CMD_PROD. The interface gives the rules that software must follow
   (`doc/interface.rst`, Ring registers).
-- The block does not clear key[95:0] of an IPv4 lookup, which the interface requires to be zero.
-  With nonzero low bits, a fixed node whose compare fields reach below key bit 96 can take a
-  higher branch, so the result can differ from the longest match of the 32 address bits (see
-  `doc/interface.rst`, Keys and routes). Nothing is written and the latency is unchanged.
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
