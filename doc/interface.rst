@@ -349,15 +349,15 @@ Offset Name              Access           Reset        Contents
 0x01C  SCRUB_INTERVAL    RW               0            Scrub slot reservation
 0x020  CMD_BASE_LO       RW               0            Command ring base [31:0]
 0x024  CMD_BASE_HI       RW               0            Command ring base [63:32]
-0x028  CMD_SIZE          RW               0            Command ring size in entries
+0x028  CMD_SIZE          RW               0            Command ring entries, a power of two
 0x02C  CMD_PROD          RW               0            Command producer index
 0x030  CMD_CONS          RO               0            Command consumer index
 0x040  CPL_BASE_LO       RW               0            Completion ring base [31:0]
 0x044  CPL_BASE_HI       RW               0            Completion ring base [63:32]
-0x048  CPL_SIZE          RW               0            Completion ring size in entries
+0x048  CPL_SIZE          RW               0            Completion ring entries, a power of two
 0x04C  CPL_PROD          RO               0            Completion producer index
 0x050  CPL_CONS          RW               0            Completion consumer index
-0x060  ERR_STATUS        W1C              0            Host access error log
+0x060  ERR_STATUS        W1C              0            Host access error log, refused ring sizes
 0x064  ERR_ADDR_LO       RO               0            Address of the failed access [31:0]
 0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
 0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
@@ -399,9 +399,10 @@ CTRL
 ===== ====== ================================================================================
 Bits  Field  Meaning
 ===== ====== ================================================================================
-[0]   enable The command processor fetches and executes commands while this bit is 1.
-              Clearing it stops the processor before the next command, and a command already
-              executing runs to its completion.
+[0]   enable The command processor fetches and executes commands while this bit is 1 and
+              both ring sizes are supported (see `Ring registers`_). Clearing it stops the
+              processor before the next command, and a command already executing runs to its
+              completion.
 [1]   resume Writing 1 clears the halt. It clears the skipping state only when STATUS.idle
               is set (see `Skipping rule`_). Reads 0.
 ===== ====== ================================================================================
@@ -428,8 +429,9 @@ IRQ_STATUS and IRQ_ENABLE
 Bits  Field      Set when
 ===== ========== ========================================================================
 [0]   completion A completion entry has been written and CPL_PROD advanced
-[1]   error      The command processor halted on an AXI error response, or a read beat with an
-                 unknown RID was dropped (ERR_STATUS.unknown_rid)
+[1]   error      The command processor halted on an AXI error response, a read beat with an
+                 unknown RID was dropped (ERR_STATUS.unknown_rid), or CTRL.enable is 1 with an
+                 unsupported ring size (ERR_STATUS.ring_size)
 [2]   ecc        An uncorrectable ECC event occurred on any read
 ===== ========== ========================================================================
 
@@ -461,11 +463,18 @@ Ring registers
 --------------
 
 CMD_BASE must be 64-byte aligned and CPL_BASE 16-byte aligned. CMD_SIZE and CPL_SIZE are powers of
-two from 2 to 65,536. The block takes an index modulo the size by masking it with size - 1, so
-other sizes, the reset value 0 included, are not supported, and with them the block can read and
-write outside the rings. The four index registers are free-running 32-bit counts that wrap at
-2^32. Software writes CMD_BASE and CMD_SIZE only while CTRL.enable is 0, and CPL_BASE and
-CPL_SIZE only while STATUS.quiet is 1. CMD_PROD and CPL_CONS can be written at any time.
+two from 2 to 65,536, because the block takes an index modulo the size by masking it with
+size - 1. Other sizes, the reset value 0 included, are not supported. While CTRL.enable is 1 and
+either size is unsupported, the command processor stays stopped as it does with CTRL.enable at 0,
+and ERR_STATUS.ring_size and IRQ_STATUS.error are set. The completion writer also starts no burst
+while CPL_SIZE is unsupported, so completions that were waiting stay in the block. The block
+therefore never reads or writes host memory with an unsupported size. Such an enable changes no
+STATUS bit (quiet stays 0, since CTRL.enable is 1), and it still fixes the spare pool size (see
+`SPARE_POOL_SIZE`_). Once both sizes are supported, the processor starts as after any enable.
+
+The four index registers are free-running 32-bit counts that wrap at 2^32. Software writes
+CMD_BASE and CMD_SIZE only while CTRL.enable is 0, and CPL_BASE and CPL_SIZE only while
+STATUS.quiet is 1. CMD_PROD and CPL_CONS can be written at any time.
 
 The block checks neither index that software writes. It takes every index from CMD_CONS up to
 CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE, and CMD_PROD
@@ -479,18 +488,19 @@ written at once, but the two rings take them at different times.
 
 * The ring fetch takes CMD_BASE and CMD_SIZE when it starts over, which it does in every cycle in
   which no command is executing and the command processor is stopped (CTRL.enable 0, STATUS.halted
-  1 or STATUS.init_done 0). While the processor runs, a write has no effect on the fetch. It goes
-  on with the base and size taken at its last start, and the block executes the entries already
-  fetched. Once the processor is stopped and no command is executing, the fetch drops every entry
-  fetched ahead and every ring read still in flight, and from then on command n is read at the new
-  CMD_BASE + (n mod CMD_SIZE) * 64. A command that is executing keeps its entry until it
-  completes, so it is never affected. CMD_CONS keeps its value.
+  1, STATUS.init_done 0 or a ring size unsupported). While the processor runs, a write has no
+  effect on the fetch. It goes on with the base and size taken at its last start, and the block
+  executes the entries already fetched. Once the processor is stopped and no command is executing,
+  the fetch drops every entry fetched ahead and every ring read still in flight, and from then on
+  command n is read at the new CMD_BASE + (n mod CMD_SIZE) * 64. A command that is executing keeps
+  its entry until it completes, so it is never affected. CMD_CONS keeps its value.
 * The completion writer sizes its next burst from CPL_SIZE and CPL_CONS in every cycle and takes
-  CPL_BASE when a burst starts, whatever CTRL.enable is. A burst that has started is written where
-  it started. Completions and reports that still wait in the block when the registers change are
-  written to the new ring, entry n at the new CPL_BASE + (n mod CPL_SIZE) * 16. CPL_PROD keeps its
-  value. A new CPL_SIZE below CPL_PROD - CPL_CONS makes the free room wrap, and the block then
-  writes over entries that software has not yet consumed.
+  CPL_BASE when a burst starts, whatever CTRL.enable is, but it starts no burst while CPL_SIZE is
+  unsupported. A burst that has started is written where it started. Completions and reports that
+  still wait in the block when the registers change are written to the new ring, entry n at the
+  new CPL_BASE + (n mod CPL_SIZE) * 16. CPL_PROD keeps its value. A new CPL_SIZE below
+  CPL_PROD - CPL_CONS makes the free room wrap, and the block then writes over entries that
+  software has not yet consumed.
 
 With supported sizes neither case changes a table or stops the block, but completions can be lost
 to software. To move the rings, software clears CTRL.enable, waits until STATUS.quiet reads 1,
@@ -510,6 +520,7 @@ Bits   Field       Meaning
 [1]    list_fetch  An error response to a table-write, target or release list read
 [2]    cpl_write   An error response to a completion write
 [3]    unknown_rid A read beat whose RID names none of the block's reads was dropped
+[4]    ring_size   CTRL.enable is 1 while CMD_SIZE or CPL_SIZE is unsupported
 [9:8]  resp        The AXI response code (2 SLVERR, 3 DECERR)
 ====== =========== ======================================================
 
@@ -518,6 +529,12 @@ overwrites resp and ERR_ADDR. When a new error and a clearing write meet in one 
 logged and the write leaves the source bits and resp as they were, but it still clears
 unknown_rid. ERR_ADDR holds the address of the read beat that carried the error
 response, or the start address of the write burst whose response was an error.
+
+ring_size is set in every cycle in which CTRL.enable is 1 and a ring size is unsupported, so a
+clearing write takes effect only after software clears CTRL.enable or writes supported sizes.
+The bit leaves resp, ERR_ADDR and the halt alone. For example, software that sets CTRL.enable
+right after reset, before it writes the ring registers, reads ERR_STATUS as 0x10. It then clears
+CTRL.enable, writes the ring registers, clears the bit and sets CTRL.enable again.
 
 The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
 takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no

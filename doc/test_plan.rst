@@ -176,7 +176,11 @@ that the RTL decodes and the header lacks fails too. Last, every header entry
 of the register groups (``ARL_REG_``, the field prefixes of the registers and
 ``ARL_ELOG_``) must have been used by a check, so an entry added to the header
 fails the test until a check covers it. Entries outside those groups (ring and
-table formats) are not checked here.
+table formats) are not checked here, except ``ARL_RING_SIZE_MIN`` and
+``ARL_RING_SIZE_MAX``. They are compared with the ring size limits of the RTL,
+and CMD_SIZE and CPL_SIZE are written at the limits and just outside them
+(ARL_RING_SIZE_MIN - 1 and 2 * ARL_RING_SIZE_MAX), where the size flags of the
+configuration output must follow.
 
 Nine faults were planted in copies of the header, and the test failed on each:
 an offset moved to an unmapped word (CMD_PROD), two offsets swapped (CPL_PROD

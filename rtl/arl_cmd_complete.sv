@@ -112,7 +112,8 @@ module arl_cmd_complete
     if (ring_to_wrap < RingIndexWidth'(batch)) batch = CountWidth'(ring_to_wrap);
   end
 
-  assign batch_start = (writer_q == WriterIdle) && (batch != '0);
+  // Completions wait while CPL_SIZE is unsupported, because its mask could reach past the ring
+  assign batch_start = (writer_q == WriterIdle) && (batch != '0) && regs_cp_config.cpl_size_ok;
   assign data_beat = complete_axi_wr_data_valid && axi_complete_wr_data_ready;
   assign batch_done = (writer_q == WriterResponse) && axi_complete_wr_done_valid;
   assign batch_ok = batch_done && !axi_complete_wr_done.error;
@@ -275,7 +276,7 @@ module arl_cmd_complete
   assign complete_error = error_q;
 
   logic unused_ok;
-  assign unused_ok = ^{regs_cp_config.enable, regs_cp_config.tw_budget, regs_cp_config.cmd_base,
-                       regs_cp_config.cmd_size, regs_cp_config.cmd_prod};
+  assign unused_ok = ^{regs_cp_config.enable, regs_cp_config.cmd_size_ok, regs_cp_config.tw_budget,
+                       regs_cp_config.cmd_base, regs_cp_config.cmd_size, regs_cp_config.cmd_prod};
 
 endmodule

@@ -553,9 +553,24 @@ module arl_cmd_exec
   assign exec_complete_target = grant_count_q + (grant ? SlotCountWidth'(1) : '0);
   assign exec_complete_done_count = done_count_q;
 
-  // Ring prefetch runs only while enabled, initialized and not halted. It restarts at the
-  // consumer index between commands so that a halt or a ring change re-reads from there.
-  assign ring_run = regs_cp_config.enable && all_init_done && !halted_q;
+  // Ring prefetch runs only while enabled with supported ring sizes, initialized and not halted.
+  // It restarts at the consumer index between commands so that a halt or a ring change re-reads
+  // from there.
+  //
+  // The fetch loads its base and mask only at a restart, that is while ring_run is low. We take
+  // the size check a cycle late, so the restart in the cycle in which a supported size arrives
+  // loads that size before the fetch runs.
+  logic ring_sizes_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_sizes_ok_q <= 1'b0;
+    end else begin
+      ring_sizes_ok_q <= regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok;
+    end
+  end
+
+  assign ring_run = regs_cp_config.enable && ring_sizes_ok_q && all_init_done && !halted_q;
   assign ring_restart = !ring_run && (state_q == StateIdle);
   assign ring_base = {regs_cp_config.cmd_base[HostAddrWidth-1:6], 6'd0};
   assign ring_index = cons_q;

@@ -23,6 +23,8 @@ package arl_ctrl_pkg;
 
   // Ring and list formats
   localparam int unsigned RingIndexWidth = 32;
+  localparam logic [RingIndexWidth-1:0] RingSizeMin = 2;
+  localparam logic [RingIndexWidth-1:0] RingSizeMax = 65536;
   localparam int unsigned CommandBeats = 4;
   localparam int unsigned ListEntryBeats = 5;
   localparam int unsigned CommandWidth = CommandBeats * HostDataWidth;
@@ -89,6 +91,7 @@ package arl_ctrl_pkg;
   localparam int unsigned ErrCompletionWrite = 2;
   localparam int unsigned ErrSources = 3;
   localparam int unsigned ErrUnknownReadId = 3;
+  localparam int unsigned ErrRingSize = 4;
 
   localparam int unsigned BudgetWidth = 3;
   localparam logic [BudgetWidth-1:0] BudgetMax = 3'd4;
@@ -114,9 +117,16 @@ package arl_ctrl_pkg;
     logic [HostAddrWidth-1:0] addr;
   } host_write_done_t;
 
+  // Ring sizes that the index masks can address: powers of two from RingSizeMin to RingSizeMax
+  function automatic logic ring_size_supported(input logic [RingIndexWidth-1:0] size);
+    return (size >= RingSizeMin) && (size <= RingSizeMax) && ((size & (size - 1'b1)) == '0);
+  endfunction
+
   // Configuration from the registers
   typedef struct packed {
     logic enable;
+    logic cmd_size_ok;
+    logic cpl_size_ok;
     logic [BudgetWidth-1:0] tw_budget;
     logic [HostAddrWidth-1:0] cmd_base;
     logic [RingIndexWidth-1:0] cmd_size;

@@ -121,12 +121,15 @@ module arl_regs
   logic                       scrub_idle_q;
   logic [  HostAddrWidth-1:0] cmd_base_q;
   logic [ RingIndexWidth-1:0] cmd_size_q;
+  logic                       cmd_size_ok_q;
   logic [ RingIndexWidth-1:0] cmd_prod_q;
   logic [  HostAddrWidth-1:0] cpl_base_q;
   logic [ RingIndexWidth-1:0] cpl_size_q;
+  logic                       cpl_size_ok_q;
   logic [ RingIndexWidth-1:0] cpl_cons_q;
   logic [     ErrSources-1:0] err_source_q;
   logic                       err_unknown_rid_q;
+  logic                       err_ring_size_q;
   logic [                1:0] err_resp_q;
   logic [  HostAddrWidth-1:0] err_addr_q;
   logic [               31:0] ecc_corrected_q;
@@ -165,6 +168,20 @@ module arl_regs
       RegErrStatus
   ) && write_mask[ErrUnknownReadId] && s_axil_wdata[ErrUnknownReadId];
 
+  // Ring sizes, checked as they are written. The command processor stays stopped while CTRL.enable
+  // is set with an unsupported size, and that refusal is reported for as long as it lasts.
+  logic [RingIndexWidth-1:0] cmd_size_written;
+  logic [RingIndexWidth-1:0] cpl_size_written;
+  logic                      ring_size_refused;
+  logic                      ring_size_clear;
+
+  assign cmd_size_written = apply_strobe(cmd_size_q, s_axil_wdata, s_axil_wstrb);
+  assign cpl_size_written = apply_strobe(cpl_size_q, s_axil_wdata, s_axil_wstrb);
+  assign ring_size_refused = enable_q && !(cmd_size_ok_q && cpl_size_ok_q);
+  assign ring_size_clear = write_hits(
+      RegErrStatus
+  ) && write_mask[ErrRingSize] && s_axil_wdata[ErrRingSize];
+
   // Saturating counter step
   function automatic logic [31:0] count_up(input logic [31:0] value,
                                            input logic [EventCountWidth-1:0] events);
@@ -184,12 +201,15 @@ module arl_regs
       scrub_idle_q        <= 1'b0;
       cmd_base_q          <= '0;
       cmd_size_q          <= '0;
+      cmd_size_ok_q       <= 1'b0;
       cmd_prod_q          <= '0;
       cpl_base_q          <= '0;
       cpl_size_q          <= '0;
+      cpl_size_ok_q       <= 1'b0;
       cpl_cons_q          <= '0;
       err_source_q        <= '0;
       err_unknown_rid_q   <= 1'b0;
+      err_ring_size_q     <= 1'b0;
       err_resp_q          <= '0;
       err_addr_q          <= '0;
       ecc_corrected_q     <= '0;
@@ -216,7 +236,8 @@ module arl_regs
         cmd_base_q[63:32] <= apply_strobe(cmd_base_q[63:32], s_axil_wdata, s_axil_wstrb);
       end
       if (write_hits(RegCmdSize)) begin
-        cmd_size_q <= apply_strobe(cmd_size_q, s_axil_wdata, s_axil_wstrb);
+        cmd_size_q    <= cmd_size_written;
+        cmd_size_ok_q <= ring_size_supported(cmd_size_written);
       end
       if (write_hits(RegCmdProd)) begin
         cmd_prod_q <= apply_strobe(cmd_prod_q, s_axil_wdata, s_axil_wstrb);
@@ -228,7 +249,8 @@ module arl_regs
         cpl_base_q[63:32] <= apply_strobe(cpl_base_q[63:32], s_axil_wdata, s_axil_wstrb);
       end
       if (write_hits(RegCplSize)) begin
-        cpl_size_q <= apply_strobe(cpl_size_q, s_axil_wdata, s_axil_wstrb);
+        cpl_size_q    <= cpl_size_written;
+        cpl_size_ok_q <= ring_size_supported(cpl_size_written);
       end
       if (write_hits(RegCplCons)) begin
         cpl_cons_q <= apply_strobe(cpl_cons_q, s_axil_wdata, s_axil_wstrb);
@@ -239,7 +261,7 @@ module arl_regs
           RegIrqStatus
       ) ? write_mask[IrqCauses-1:0] & s_axil_wdata[IrqCauses-1:0] : '0)) |
           {(uncorrectable_events_q != '0),
-           cp_regs_status.error.valid | cp_regs_status.unknown_rid,
+           cp_regs_status.error.valid | cp_regs_status.unknown_rid | ring_size_refused,
            cp_regs_status.completion_written};
       irq_q <= |(irq_status_q & irq_enable_q);
 
@@ -258,6 +280,13 @@ module arl_regs
         err_unknown_rid_q <= 1'b1;
       end else if (unknown_rid_clear) begin
         err_unknown_rid_q <= 1'b0;
+      end
+
+      // A refused enable holds its bit against a clear
+      if (ring_size_refused) begin
+        err_ring_size_q <= 1'b1;
+      end else if (ring_size_clear) begin
+        err_ring_size_q <= 1'b0;
       end
 
       // ECC counters, a write clears and keeps this cycle's events
@@ -496,7 +525,9 @@ module arl_regs
       RegCplSize: read_value = cpl_size_q;
       RegCplProd: read_value = cp_regs_status.cpl_prod;
       RegCplCons: read_value = cpl_cons_q;
-      RegErrStatus: read_value = {22'd0, err_resp_q, 4'd0, err_unknown_rid_q, err_source_q};
+      RegErrStatus: begin
+        read_value = {22'd0, err_resp_q, 3'd0, err_ring_size_q, err_unknown_rid_q, err_source_q};
+      end
       RegErrAddrLo: read_value = err_addr_q[31:0];
       RegErrAddrHi: read_value = err_addr_q[63:32];
       RegEccCorrected: read_value = ecc_corrected_q;
@@ -524,6 +555,8 @@ module arl_regs
   // Outputs
   assign regs_cp_config = '{
           enable: enable_q,
+          cmd_size_ok: cmd_size_ok_q,
+          cpl_size_ok: cpl_size_ok_q,
           tw_budget: tw_budget_q,
           cmd_base: cmd_base_q,
           cmd_size: cmd_size_q,

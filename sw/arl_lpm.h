@@ -77,6 +77,7 @@
 #define ARL_ERR_LIST_FETCH  (1u << 1)
 #define ARL_ERR_CPL_WRITE   (1u << 2)
 #define ARL_ERR_UNKNOWN_RID (1u << 3)
+#define ARL_ERR_RING_SIZE   (1u << 4) /* enabled with a ring size that is not supported */
 #define ARL_ERR_RESP_SHIFT  8u
 #define ARL_ERR_RESP_MASK   0x00000300u
 #define ARL_AXI_RESP_SLVERR 2u

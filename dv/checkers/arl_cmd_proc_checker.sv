@@ -277,6 +277,25 @@ module arl_cmd_proc_checker
   assert property (cp_regs_status.quiet |-> outstanding_q == 0 && !walker_open_q
                    && releases_open_q == 0 && !cp_fe_tw_valid && !cp_alloc_release.valid);
 
+  // Ring sizes: the flags follow the size registers, and neither ring is accessed with a size
+  // that its index mask cannot address
+  function automatic logic size_supported(input logic [RingIndexWidth-1:0] size);
+    return size >= 2 && size <= 65536 && $countones(size) == 1;
+  endfunction
+
+  cmd_size_ok_follows :
+  assert property (regs_cp_config.cmd_size_ok == size_supported(regs_cp_config.cmd_size));
+  cpl_size_ok_follows :
+  assert property (regs_cp_config.cpl_size_ok == size_supported(regs_cp_config.cpl_size));
+  ring_run_sizes_ok :
+  assert property (ring_run |-> $past(regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok));
+  ring_fetch_mask_supported :
+  assert property (u_ring_fetch.fetch_axi_req_valid |-> size_supported(
+      u_ring_fetch.mask_q + 1'b1
+  ));
+  completion_burst_size_ok :
+  assert property (u_cmd_complete.batch_start |-> size_supported(regs_cp_config.cpl_size));
+
   // Skipping ends only at a resume that takes effect while the block is idle
   skipping_ends_at_idle :
   assert property ($fell(cp_regs_status.skipping) |-> $past(regs_cp_resume && cp_regs_status.idle));

@@ -25,6 +25,7 @@ module arl_tb_cmd_proc;
   localparam longint unsigned ListArea = 64'h0000_0003_0000_0000;
   localparam int unsigned CompletionDepth = 32;
   localparam logic [7:0] failure_statuses[3] = '{CplRebuildNeeded, CplEccAbort, CplBadCommand};
+  localparam logic [31:0] bad_ring_sizes[3] = '{32'd0, 32'd3, 32'd131072};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -609,11 +610,13 @@ module arl_tb_cmd_proc;
   // Host observations: no fetch before init, and completions only after their slots are done
 
   int unsigned reads_before_init = 0;
+  int unsigned axi_request_cycles = 0;
   int unsigned completion_writes_seen = 0;
   int unsigned write_log_index = 0;
 
   always @(negedge clk) begin
     if (rst_n && !all_init_done && m_axi_arvalid) reads_before_init++;
+    if (rst_n && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)) axi_request_cycles++;
     while (write_log_index < u_host.write_log.size()) begin
       longint unsigned addr;
       int unsigned seq;
@@ -1541,6 +1544,49 @@ module arl_tb_cmd_proc;
       if (expected_slots.size() != 3) fail("bulk load ran while disabled");
       reg_write(RegCtrl, 32'h1);
       wait_drained("re-enabled");
+    end
+
+    // Unsupported ring sizes: the enable is refused and reported, no AXI4 read or write is made,
+    // and the queued commands run once the size is mended
+    foreach (bad_ring_sizes[n]) begin
+      for (int ring = 0; ring < 2; ring++) begin
+        logic [31:0] cons_before;
+        int unsigned reads_before;
+        int unsigned writes_before;
+        int unsigned requests_before;
+        logic [15:0] size_register;
+        string what;
+        size_register = (ring == 0) ? RegCmdSize : RegCplSize;
+        what = $sformatf("%s %0d", (ring == 0) ? "CMD_SIZE" : "CPL_SIZE", bad_ring_sizes[n]);
+        reg_write(RegCtrl, 32'h0);
+        wait_quiet(what);
+        reg_write(size_register, bad_ring_sizes[n]);
+        reg_read(RegCmdCons, cons_before);
+        reads_before  = u_host.read_bursts;
+        writes_before = u_host.write_bursts;
+        requests_before = axi_request_cycles;
+        simple(OpFence, CplDone, 1'b1);
+        bulk(2, -1, 1'b1);
+        publish();
+        reg_write(RegCtrl, 32'h1);
+        repeat (500) @(negedge clk);
+        expect_read(RegCmdCons, cons_before, {what, ": CMD_CONS"});
+        expect_read(RegErrStatus, 32'h10, {what, ": ERR_STATUS"});
+        reg_read(RegIrqStatus, value);
+        if (!value[1]) fail({what, ": IRQ_STATUS.error clear"});
+        if (!irq) fail({what, ": irq low with the error cause enabled"});
+        if (u_host.read_bursts != reads_before) fail({what, ": host memory read"});
+        if (u_host.write_bursts != writes_before) fail({what, ": host memory written"});
+        if (axi_request_cycles != requests_before) fail({what, ": AXI4 request or data valid"});
+        if (expected_slots.size() != 2) fail({what, ": bulk load ran"});
+        reg_write(RegCtrl, 32'h0);
+        reg_write(size_register, (ring == 0) ? CmdSize : CplSize);
+        reg_write(RegErrStatus, 32'h10);
+        reg_write(RegIrqStatus, 32'h2);
+        expect_read(RegErrStatus, 32'h0, {what, ": ERR_STATUS after the size is mended"});
+        reg_write(RegCtrl, 32'h1);
+        wait_drained({what, ": mended"});
+      end
     end
 
     // Unknown opcodes complete with bad command and do not start skipping, so the commands behind

@@ -367,11 +367,28 @@ module arl_tb_header;
                  "ARL_SPARE_POOL_IN_EFFECT_MASK")), 0, "SPARE_POOL_SIZE bits outside its fields");
     expect_equal(pool_size, 7'h11, "pool size output");
 
-    // Control: enable and the resume pulse
+    // Control: enable and the resume pulse. The reset ring sizes are unsupported, so the enable
+    // is refused and reported until supported sizes are written.
     all_init_done = 1'b1;
     reg_write(header("ARL_REG_CTRL"), header("ARL_CTRL_ENABLE"));
     expect_read("ARL_REG_CTRL", header("ARL_CTRL_ENABLE"));
     expect_equal(regs_cp_config.enable, 1'b1, "enable output after CTRL_ENABLE");
+    expect_read("ARL_REG_ERR_STATUS", header("ARL_ERR_RING_SIZE"));
+    expect_read("ARL_REG_IRQ_STATUS", header("ARL_IRQ_ERROR"));
+    expect_equal(header("ARL_RING_SIZE_MIN"), RingSizeMin, "ARL_RING_SIZE_MIN against RingSizeMin");
+    expect_equal(header("ARL_RING_SIZE_MAX"), RingSizeMax, "ARL_RING_SIZE_MAX against RingSizeMax");
+    reg_write(header("ARL_REG_CMD_SIZE"), header("ARL_RING_SIZE_MIN") - 1);
+    reg_write(header("ARL_REG_CPL_SIZE"), header("ARL_RING_SIZE_MAX") * 2);
+    expect_equal(regs_cp_config.cmd_size_ok, 1'b0, "cmd_size_ok below ARL_RING_SIZE_MIN");
+    expect_equal(regs_cp_config.cpl_size_ok, 1'b0, "cpl_size_ok above ARL_RING_SIZE_MAX");
+    reg_write(header("ARL_REG_CMD_SIZE"), header("ARL_RING_SIZE_MIN"));
+    reg_write(header("ARL_REG_CPL_SIZE"), header("ARL_RING_SIZE_MAX"));
+    expect_equal(regs_cp_config.cmd_size_ok, 1'b1, "cmd_size_ok at ARL_RING_SIZE_MIN");
+    expect_equal(regs_cp_config.cpl_size_ok, 1'b1, "cpl_size_ok at ARL_RING_SIZE_MAX");
+    reg_write(header("ARL_REG_ERR_STATUS"), header("ARL_ERR_RING_SIZE"));
+    reg_write(header("ARL_REG_IRQ_STATUS"), header("ARL_IRQ_ERROR"));
+    expect_read("ARL_REG_ERR_STATUS", 0);
+    expect_read("ARL_REG_IRQ_STATUS", 0);
     reg_write(header("ARL_REG_SPARE_POOL_SIZE"), 32'h0000_0005);
     reg_read(header("ARL_REG_SPARE_POOL_SIZE"), value);
     expect_equal(field(value, "ARL_SPARE_POOL_SIZE_MASK"), 7'h05, "SPARE_POOL_SIZE size after enable");
@@ -451,7 +468,9 @@ module arl_tb_header;
     expect_equal(scrub_idle, 1'b1, "idle scrubbing with SCRUB_INTERVAL_IDLE set");
     expect_equal(regs_fe_scrub_interval, 8'h00, "scrub interval output with only the idle bit");
 
-    // Ring registers, each with its own value, against the configuration outputs
+    // Ring registers, each with its own value, against the configuration outputs. The block is
+    // disabled first, so that the unsupported sizes written here are not reported.
+    reg_write(header("ARL_REG_CTRL"), 0);
     reg_write(header("ARL_REG_CMD_BASE_LO"), 32'h1111_1040);
     reg_write(header("ARL_REG_CMD_BASE_HI"), 32'h2222_2202);
     reg_write(header("ARL_REG_CMD_SIZE"), 32'h0000_0333);
@@ -662,6 +681,7 @@ module arl_tb_header;
     pulse_completion();
     pulse_error(ErrRingFetch, AxiRespSlvErr, 64'h0000_0001_0000_0001);
     reg_write(header("ARL_REG_IRQ_ENABLE"), header("ARL_IRQ_COMPLETION"));
+    reg_write(header("ARL_REG_CTRL"), header("ARL_CTRL_ENABLE"));
     cp_regs_status.halted = 1'b1;
     for (int n = 0; n < header("ARL_ELOG_ENTRIES"); n++) begin
       log_event(1'b0, EccSourceScrub, 8'(8'h40 + n), 24'(n + 1));

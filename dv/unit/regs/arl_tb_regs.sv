@@ -98,6 +98,22 @@ module arl_tb_regs;
   int unsigned failures = 0;
   int unsigned resume_pulses = 0;
 
+  // Ring sizes tried against a supported size of the other ring
+  logic [31:0] ring_size_cases[] = '{
+      32'd0,
+      32'd1,
+      32'd2,
+      32'd3,
+      32'd6,
+      32'd16,
+      32'd65535,
+      32'd65536,
+      32'd65537,
+      32'd131072,
+      32'h8000_0000,
+      32'hFFFF_FFFF
+  };
+
   task automatic fail(input string why);
     /*verilator no_inline_task*/
     failures++;
@@ -281,6 +297,41 @@ module arl_tb_regs;
     cp_regs_status.error = '0;
   endtask
 
+  // Ring sizes the block runs with, written independently of the RTL's check
+  function automatic logic size_supported(input logic [31:0] size);
+    return size >= 2 && size <= 65536 && $countones(size) == 1;
+  endfunction
+
+  // One enable with the given ring sizes: refused and reported while a size is unsupported, the
+  // report held against a clear while enabled, and nothing left behind once disabled and cleared
+  task automatic check_ring_sizes(input logic [31:0] cmd_size, input logic [31:0] cpl_size);
+    /*verilator no_inline_task*/
+    logic refused;
+    string sizes;
+    refused = !(size_supported(cmd_size) && size_supported(cpl_size));
+    sizes = $sformatf("CMD_SIZE %0d, CPL_SIZE %0d", cmd_size, cpl_size);
+    axil_write(RegCmdSize, cmd_size);
+    axil_write(RegCplSize, cpl_size);
+    if (regs_cp_config.cmd_size_ok != size_supported(cmd_size)) fail({"cmd_size_ok, ", sizes});
+    if (regs_cp_config.cpl_size_ok != size_supported(cpl_size)) fail({"cpl_size_ok, ", sizes});
+    expect_read(RegErrStatus, 32'h0, {"ERR_STATUS before the enable, ", sizes});
+    expect_read(RegIrqStatus, 32'h0, {"IRQ_STATUS before the enable, ", sizes});
+    axil_write(RegCtrl, 32'h1);
+    expect_read(RegErrStatus, refused ? 32'h10 : 32'h0, {"ERR_STATUS enabled, ", sizes});
+    expect_read(RegIrqStatus, refused ? 32'h2 : 32'h0, {"IRQ_STATUS enabled, ", sizes});
+    expect_read(RegCtrl, 32'h1, {"CTRL enabled, ", sizes});
+    axil_write(RegErrStatus, 32'h31F);
+    axil_write(RegIrqStatus, 32'h7);
+    expect_read(RegErrStatus, refused ? 32'h10 : 32'h0, {"ERR_STATUS after a clear, ", sizes});
+    expect_read(RegIrqStatus, refused ? 32'h2 : 32'h0, {"IRQ_STATUS after a clear, ", sizes});
+    axil_write(RegCtrl, 32'h0);
+    expect_read(RegErrStatus, refused ? 32'h10 : 32'h0, {"ERR_STATUS disabled, ", sizes});
+    axil_write(RegErrStatus, 32'h10);
+    axil_write(RegIrqStatus, 32'h2);
+    expect_read(RegErrStatus, 32'h0, {"ERR_STATUS cleared, ", sizes});
+    expect_read(RegIrqStatus, 32'h0, {"IRQ_STATUS cleared, ", sizes});
+  endtask
+
   task automatic pulse_unknown_rid();
     /*verilator no_inline_task*/
     @(negedge clk);
@@ -371,6 +422,8 @@ module arl_tb_regs;
     if (regs_cp_config.cpl_base != {plain[5].value, plain[4].value}) fail("cpl_base output");
     if (regs_cp_config.cpl_size != plain[6].value) fail("cpl_size output");
     if (regs_cp_config.cpl_cons != plain[7].value) fail("cpl_cons output");
+    if (regs_cp_config.cmd_size_ok != size_supported(plain[2].value)) fail("cmd_size_ok output");
+    if (regs_cp_config.cpl_size_ok != size_supported(plain[6].value)) fail("cpl_size_ok output");
     if (regs_fe_scrub_interval != plain[9].value[7:0]) fail("scrub interval output");
 
     // Budget: 1..4, zero reads as one
@@ -382,6 +435,11 @@ module arl_tb_regs;
     if (regs_cp_config.tw_budget != 3'd3) fail("budget output 3");
     axil_write(RegTwBudget, 7);
     expect_read(RegTwBudget, 4, "budget 7");
+
+    // Supported ring sizes, so that the enables below are not refused
+    axil_write(RegCmdSize, 32'd16);
+    axil_write(RegCplSize, 32'd65536);
+    if (!regs_cp_config.cmd_size_ok || !regs_cp_config.cpl_size_ok) fail("supported sizes");
 
     // Enable and resume. Resume is one pulse and reads back as zero.
     axil_write(RegCtrl, 32'h1);
@@ -537,6 +595,32 @@ module arl_tb_regs;
     axil_write(RegIrqStatus, 32'h7);
     expect_read(RegErrStatus, 32'h0, "ERR_STATUS cleared after the meeting cases");
     expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS cleared after the meeting cases");
+
+    // Ring sizes: the reset value, sizes next to the supported range and inside it, a size that
+    // a byte strobe makes unsupported, and a size broken while enabled
+    axil_write(RegIrqEnable, 32'h2);
+    foreach (ring_size_cases[n]) begin
+      check_ring_sizes(ring_size_cases[n], 32'd8);
+      check_ring_sizes(32'd8, ring_size_cases[n]);
+    end
+    check_ring_sizes(32'd0, 32'd0);
+    axil_write(RegCmdSize, 32'h0001_0000);
+    axil_write(RegCmdSize, 32'h0000_0003, 4'h1);
+    expect_read(RegCmdSize, 32'h0001_0003, "CMD_SIZE after a low byte write");
+    if (regs_cp_config.cmd_size_ok) fail("cmd_size_ok after a low byte write");
+    check_ring_sizes(32'd65536, 32'd2);
+    axil_write(RegCtrl, 32'h1);
+    axil_write(RegCplSize, 32'd131072);
+    repeat (3) @(negedge clk);
+    if (!irq) fail("irq not raised for a size broken while enabled");
+    expect_read(RegErrStatus, 32'h10, "ERR_STATUS size broken while enabled");
+    axil_write(RegCplSize, 32'd4);
+    axil_write(RegErrStatus, 32'h10);
+    axil_write(RegIrqStatus, 32'h2);
+    expect_read(RegErrStatus, 32'h0, "ERR_STATUS size mended while enabled");
+    expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS size mended while enabled");
+    axil_write(RegCtrl, 32'h0);
+    axil_write(RegIrqEnable, 32'h0);
 
     // ECC counters against the event model
     axil_write(RegIrqEnable, 32'h4);

@@ -252,12 +252,12 @@ limit of a tool.
   of the block together with the interconnect recovers (`axi_manager` unit test, lost last beat).
   A beat whose ID names a client that has no burst outstanding is not detected and corrupts that
   client's burst count.
-- The block checks none of the ring registers that software writes. A CPL_SIZE written below the
-  completions not yet consumed makes the block write over them, a ring size that is not a power
-  of two from 2 to 65,536 (the reset value 0 included) can make it read commands and write
-  completions outside the rings, and a CMD_PROD moved back below the fetch position makes it fetch
-  and execute entries beyond CMD_PROD. The interface gives the rules that software must follow
-  (`doc/interface.rst`, Ring registers).
+- Of the ring registers that software writes, the block checks only the sizes: with CTRL.enable
+  at 1 and a size that is not a power of two from 2 to 65,536 (the reset value 0 included), the
+  command processor stays stopped and sets ERR_STATUS.ring_size. Two cases stay rules for
+  software (`doc/interface.rst`, Ring registers). A CPL_SIZE written below the completions not yet
+  consumed makes the block write over them, and a CMD_PROD moved back below the fetch position
+  makes it fetch and execute entries beyond CMD_PROD.
 - The spare allocator drops a recycle FIFO entry that reads back uncorrectable, so its block is
   lost until its page next goes back to the pool. A state word that reads back uncorrectable
   refuses the release or ignores the free that read it, which keeps the block and its page out of
