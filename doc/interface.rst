@@ -42,20 +42,25 @@ rst_n      in  1     Reset, active low. Asserted asynchronously and deasserted
                      `AXI ports at reset`_)
 ========== === ===== ================================================================
 
+The Reset column of the port tables below gives the value of each output while ``rst_n`` is low
+and until the output first changes after reset. An output marked "not reset" keeps whatever it
+held before the reset (unknown after power-up) and carries meaning only while its valid is high.
+
 Lookup request
 --------------
 
-========== === ===== ================================================================
-Port       Dir Width Meaning
-========== === ===== ================================================================
-req_valid  in  1     A request is offered
-req_ready  out 1     The block takes a request in this cycle
-req_vrf    in  12    VRF
-req_family in  1     0 for IPv4, 1 for IPv6
-req_addr   in  128   Destination address, IPv4 in [127:96] with [95:0] zero
-req_hash   in  16    Flow hash, used to pick an ECMP member
-req_tag    in  16    Opaque, returned with the result
-========== === ===== ================================================================
+========== === ===== ===== ===========================================================
+Port       Dir Width Reset Meaning
+========== === ===== ===== ===========================================================
+req_valid  in  1           A request is offered
+req_ready  out 1     0     The block takes a request in this cycle
+req_vrf    in  12          VRF
+req_family in  1           0 for IPv4, 1 for IPv6
+req_addr   in  128         Destination address, IPv4 in [127:96] ([95:0] ignored)
+                           (see `Keys and routes`_)
+req_hash   in  16          Flow hash, used to pick an ECMP member
+req_tag    in  16          Opaque, returned with the result
+========== === ===== ===== ===========================================================
 
 A request transfers on a rising edge at which ``req_valid`` and ``req_ready`` are both high.
 ``req_ready`` is computed from registered state only, so it never depends on ``req_valid`` in the
@@ -65,22 +70,24 @@ for it, and a request that is not accepted leaves no trace.
 ``req_ready`` is high exactly in the cycles that the slot scheduler gives to a lookup while a
 result credit is free (see `Result credits and throughput`_). It is low during reset, during
 init and in cycles taken by table writes, update slots or reserved scrub slots. For IPv4 the low
-96 bits of ``req_addr`` must be zero.
+96 bits of ``req_addr`` must be zero, and `Keys and routes`_ gives what a key that breaks this rule
+does.
 
 Lookup result
 -------------
 
-============ === ===== ================================================================
-Port         Dir Width Meaning
-============ === ===== ================================================================
-res_valid    out 1     A result is offered
-res_ready    in  1     The consumer takes the result in this cycle
-res_tag      out 16    ``req_tag`` of the request
-res_status   out 3     Result status, see below
-res_len      out 8     Length of the matched prefix, 0 for the default route or no match
-res_action   out 20    Action of the matched prefix or of the default route
-res_next_hop out 32    Next-hop record, 0 unless the status is forward
-============ === ===== ================================================================
+============ === ===== ========= ===========================================================
+Port         Dir Width Reset     Meaning
+============ === ===== ========= ===========================================================
+res_valid    out 1     0         A result is offered
+res_ready    in  1               The consumer takes the result in this cycle
+res_tag      out 16    not reset ``req_tag`` of the request
+res_status   out 3     not reset Result status, see below
+res_len      out 8     not reset Length of the matched prefix, 0 for the default route or no
+                                 match
+res_action   out 20    not reset Action of the matched prefix or of the default route
+res_next_hop out 32    not reset Next-hop record, 0 unless the status is forward
+============ === ===== ========= ===========================================================
 
 A result transfers on a rising edge at which ``res_valid`` and ``res_ready`` are both high. Once
 raised, ``res_valid`` stays high and the other ``res_*`` outputs stay stable until the result
@@ -132,39 +139,39 @@ The command processor reads the command ring and the lists, and writes completio
 128-bit AXI4 manager port. Its signals follow the AXI4 specification. Signals not listed (cache,
 protection, QoS, region, user, lock) are not present, and the host side must treat them as zero.
 
-============== === ===== ======================================
-Port           Dir Width Meaning
-============== === ===== ======================================
-m_axi_awid     out 4     Write address channel
-m_axi_awaddr   out 64
-m_axi_awlen    out 8
-m_axi_awsize   out 3     Always 4 (16-byte beats)
-m_axi_awburst  out 2     Always 1 (INCR)
-m_axi_awvalid  out 1
+============== === ===== ========= ======================================
+Port           Dir Width Reset     Meaning
+============== === ===== ========= ======================================
+m_axi_awid     out 4     0         Write address channel, always 0
+m_axi_awaddr   out 64    0
+m_axi_awlen    out 8     0
+m_axi_awsize   out 3     4         Always 4 (16-byte beats)
+m_axi_awburst  out 2     1         Always 1 (INCR)
+m_axi_awvalid  out 1     0
 m_axi_awready  in  1
-m_axi_wdata    out 128   Write data channel
-m_axi_wstrb    out 16
-m_axi_wlast    out 1
-m_axi_wvalid   out 1
+m_axi_wdata    out 128   not reset Write data channel
+m_axi_wstrb    out 16    0xFFFF    Always all ones
+m_axi_wlast    out 1     0
+m_axi_wvalid   out 1     0
 m_axi_wready   in  1
-m_axi_bid      in  4     Write response channel
+m_axi_bid      in  4               Write response channel
 m_axi_bresp    in  2
 m_axi_bvalid   in  1
-m_axi_bready   out 1
-m_axi_arid     out 4     Read address channel
-m_axi_araddr   out 64
-m_axi_arlen    out 8
-m_axi_arsize   out 3     Always 4 (16-byte beats)
-m_axi_arburst  out 2     Always 1 (INCR)
-m_axi_arvalid  out 1
+m_axi_bready   out 1     1         Always 1
+m_axi_arid     out 4     0         Read address channel
+m_axi_araddr   out 64    0
+m_axi_arlen    out 8     0
+m_axi_arsize   out 3     4         Always 4 (16-byte beats)
+m_axi_arburst  out 2     1         Always 1 (INCR)
+m_axi_arvalid  out 1     0
 m_axi_arready  in  1
-m_axi_rid      in  4     Read data channel
+m_axi_rid      in  4               Read data channel
 m_axi_rdata    in  128
 m_axi_rresp    in  2
 m_axi_rlast    in  1
 m_axi_rvalid   in  1
-m_axi_rready   out 1
-============== === ===== ======================================
+m_axi_rready   out 1     1         Always 1
+============== === ===== ========= ======================================
 
 The block uses one read ID per kind of host read and a single write ID. It keeps room for every
 beat that it has asked for, so ``m_axi_rready`` and ``m_axi_bready`` are always high.
@@ -192,27 +199,27 @@ as OKAY.
 AXI4-Lite subordinate
 ---------------------
 
-================ === ===== ======================================
-Port             Dir Width Meaning
-================ === ===== ======================================
-s_axil_awaddr    in  16    Write address, byte address
+================ === ===== ===== ======================================
+Port             Dir Width Reset Meaning
+================ === ===== ===== ======================================
+s_axil_awaddr    in  16          Write address, byte address
 s_axil_awvalid   in  1
-s_axil_awready   out 1
-s_axil_wdata     in  32    Write data
+s_axil_awready   out 1     0
+s_axil_wdata     in  32          Write data
 s_axil_wstrb     in  4
 s_axil_wvalid    in  1
-s_axil_wready    out 1
-s_axil_bresp     out 2     Write response, always OKAY
-s_axil_bvalid    out 1
+s_axil_wready    out 1     0
+s_axil_bresp     out 2     0     Write response, always OKAY
+s_axil_bvalid    out 1     0
 s_axil_bready    in  1
-s_axil_araddr    in  16    Read address, byte address
+s_axil_araddr    in  16          Read address, byte address
 s_axil_arvalid   in  1
-s_axil_arready   out 1
-s_axil_rdata     out 32    Read data
-s_axil_rresp     out 2     Read response, always OKAY
-s_axil_rvalid    out 1
+s_axil_arready   out 1     0
+s_axil_rdata     out 32    0     Read data
+s_axil_rresp     out 2     0     Read response, always OKAY
+s_axil_rvalid    out 1     0
 s_axil_rready    in  1
-================ === ===== ======================================
+================ === ===== ===== ======================================
 
 The write address and write data may arrive in either order. The block raises ``awready`` and
 ``wready`` together in a cycle in which both valids are high, and it handles one write and one read
@@ -225,11 +232,11 @@ OKAY.
 Interrupt
 ---------
 
-===== === ===== =====================================================
-Port  Dir Width Meaning
-===== === ===== =====================================================
-irq   out 1     Level interrupt, the OR of IRQ_STATUS & IRQ_ENABLE
-===== === ===== =====================================================
+===== === ===== ===== =====================================================
+Port  Dir Width Reset Meaning
+===== === ===== ===== =====================================================
+irq   out 1     0     Level interrupt, the OR of IRQ_STATUS & IRQ_ENABLE
+===== === ===== ===== =====================================================
 
 
 Lookup
@@ -243,6 +250,11 @@ address and a length (0 to 32 for IPv4, 0 to 128 for IPv6) in one VRF and family
 p as the half-open range [lb, hb) of keys, where lb is its address with the bits below the length
 cleared and hb = lb + 2^(W - length), with W = 32 for IPv4 and 128 for IPv6, computed in the
 family's own width. The top of space, hb = 2^W, is allowed.
+
+The key front end clears key[95:0] of an IPv4 lookup before the walk, so nonzero low bits are
+ignored and the result is that of key[127:96] alone. The update walker does the same for the
+address of an IPv4 add or delete, and it also clears the address bits below the route's length.
+An IPv6 key uses all 128 bits.
 
 A lookup of key K returns the longest route of its VRF and family that contains K. Routes of
 length 0 are the VRF's default route and are held in its root entry rather than in the trie. The
@@ -337,15 +349,15 @@ Offset Name              Access           Reset        Contents
 0x01C  SCRUB_INTERVAL    RW               0            Scrub slot reservation
 0x020  CMD_BASE_LO       RW               0            Command ring base [31:0]
 0x024  CMD_BASE_HI       RW               0            Command ring base [63:32]
-0x028  CMD_SIZE          RW               0            Command ring size in entries
+0x028  CMD_SIZE          RW               0            Command ring entries, a power of two
 0x02C  CMD_PROD          RW               0            Command producer index
 0x030  CMD_CONS          RO               0            Command consumer index
 0x040  CPL_BASE_LO       RW               0            Completion ring base [31:0]
 0x044  CPL_BASE_HI       RW               0            Completion ring base [63:32]
-0x048  CPL_SIZE          RW               0            Completion ring size in entries
+0x048  CPL_SIZE          RW               0            Completion ring entries, a power of two
 0x04C  CPL_PROD          RO               0            Completion producer index
 0x050  CPL_CONS          RW               0            Completion consumer index
-0x060  ERR_STATUS        W1C              0            Host access error log
+0x060  ERR_STATUS        W1C              0            Host access error log, refused ring sizes
 0x064  ERR_ADDR_LO       RO               0            Address of the failed access [31:0]
 0x068  ERR_ADDR_HI       RO               0            Address of the failed access [63:32]
 0x070  ECC_CORRECTED     RO, write clears 0            Corrected ECC events
@@ -387,9 +399,10 @@ CTRL
 ===== ====== ================================================================================
 Bits  Field  Meaning
 ===== ====== ================================================================================
-[0]   enable The command processor fetches and executes commands while this bit is 1.
-              Clearing it stops the processor before the next command, and a command already
-              executing runs to its completion.
+[0]   enable The command processor fetches and executes commands while this bit is 1 and
+              both ring sizes are supported (see `Ring registers`_). Clearing it stops the
+              processor before the next command, and a command already executing runs to its
+              completion.
 [1]   resume Writing 1 clears the halt. It clears the skipping state only when STATUS.idle
               is set (see `Skipping rule`_). Reads 0.
 ===== ====== ================================================================================
@@ -417,9 +430,10 @@ IRQ_STATUS and IRQ_ENABLE
 Bits  Field      Set when
 ===== ========== ========================================================================
 [0]   completion A completion entry has been written and CPL_PROD advanced
-[1]   error      The command processor halted on an AXI error response, or a read beat or write
+[1]   error      The command processor halted on an AXI error response, a read beat or write
                  response that fits none of the block's bursts was dropped
-                 (ERR_STATUS.unknown_rid)
+                 (ERR_STATUS.unknown_rid), or CTRL.enable is 1 with an unsupported ring size
+                 (ERR_STATUS.ring_size)
 [2]   ecc        An uncorrectable ECC event occurred on any read
 ===== ========== ========================================================================
 
@@ -451,15 +465,52 @@ Ring registers
 --------------
 
 CMD_BASE must be 64-byte aligned and CPL_BASE 16-byte aligned. CMD_SIZE and CPL_SIZE are powers of
-two from 2 to 65,536. The block takes an index modulo the size by masking it with size - 1, so
-other sizes are not supported. The four index registers are free-running 32-bit counts that wrap at
-2^32. Base and size registers must only be written while CTRL.enable is 0. CMD_PROD and CPL_CONS
-can be written at any time.
+two from 2 to 65,536, because the block takes an index modulo the size by masking it with
+size - 1. Other sizes, the reset value 0 included, are not supported. While CTRL.enable is 1 and
+either size is unsupported, the command processor stays stopped as it does with CTRL.enable at 0,
+and ERR_STATUS.ring_size and IRQ_STATUS.error are set. The completion writer also starts no burst
+while CPL_SIZE is unsupported, so completions that were waiting stay in the block. The block
+therefore never reads or writes host memory with an unsupported size. Such an enable changes no
+STATUS bit (quiet stays 0, since CTRL.enable is 1), and it still fixes the spare pool size (see
+`SPARE_POOL_SIZE`_). Once both sizes are supported, the processor starts as after any enable.
+
+The four index registers are free-running 32-bit counts that wrap at 2^32. Software writes
+CMD_BASE and CMD_SIZE only while CTRL.enable is 0, and CPL_BASE and CPL_SIZE only while
+STATUS.quiet is 1. CMD_PROD and CPL_CONS can be written at any time.
 
 The block checks neither index that software writes. It takes every index from CMD_CONS up to
-CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE. It takes
-CPL_SIZE - (CPL_PROD - CPL_CONS) as the free room of the completion ring, so CPL_CONS must never
-pass CPL_PROD.
+CMD_PROD as a command to fetch, so CMD_PROD - CMD_CONS must never exceed CMD_SIZE, and CMD_PROD
+only moves forward. Entries that were fetched while CMD_PROD was higher are still executed, and a
+CMD_PROD moved back below the block's fetch position makes the block fetch far beyond it. The
+block takes CPL_SIZE - (CPL_PROD - CPL_CONS) as the free room of the completion ring, so CPL_CONS
+must never pass CPL_PROD.
+
+**Base or size written with commands in flight.** The base and size registers read back what was
+written at once, but the two rings take them at different times.
+
+* The ring fetch takes CMD_BASE and CMD_SIZE when it starts over, which it does in every cycle in
+  which no command is executing and the command processor is stopped (CTRL.enable 0, STATUS.halted
+  1, STATUS.init_done 0 or a ring size unsupported). While the processor runs, a write has no
+  effect on the fetch. It goes on with the base and size taken at its last start, and the block
+  executes the entries already fetched. Once the processor is stopped and no command is executing,
+  the fetch drops every entry fetched ahead and every ring read still in flight, and from then on
+  command n is read at the new CMD_BASE + (n mod CMD_SIZE) * 64. A command that is executing keeps
+  its entry until it completes, so it is never affected. CMD_CONS keeps its value.
+* The completion writer sizes its next burst from CPL_SIZE and CPL_CONS in every cycle and takes
+  CPL_BASE when a burst starts, whatever CTRL.enable is, but it starts no burst while CPL_SIZE is
+  unsupported. A burst that has started is written where it started. Completions and reports that
+  still wait in the block when the registers change are written to the new ring, entry n at the
+  new CPL_BASE + (n mod CPL_SIZE) * 16. CPL_PROD keeps its value. A new CPL_SIZE below
+  CPL_PROD - CPL_CONS makes the free room wrap, and the block then writes over entries that
+  software has not yet consumed.
+
+With supported sizes neither case changes a table or stops the block, but completions can be lost
+to software. To move the rings, software clears CTRL.enable, waits until STATUS.quiet reads 1,
+writes the new bases and sizes, and sets CTRL.enable again. Command n then sits in entry n mod
+CMD_SIZE of the new command ring from n = CMD_CONS on, commands not yet executed included, and the
+next completion goes to entry CPL_PROD mod CPL_SIZE of the new completion ring. For example, with
+CMD_CONS and CMD_PROD both at 37, a new command ring of 16 entries takes the next command in entry
+5 (37 mod 16), and software then writes CMD_PROD as 38.
 
 ERR_STATUS and ERR_ADDR
 -----------------------
@@ -471,6 +522,7 @@ Bits   Field       Meaning
 [1]    list_fetch  An error response to a table-write, target or release list read
 [2]    cpl_write   An error response to a completion write
 [3]    unknown_rid A read beat or write response that fits none of the block's bursts was dropped
+[4]    ring_size   CTRL.enable is 1 while CMD_SIZE or CPL_SIZE is unsupported
 [9:8]  resp        The AXI response code (2 SLVERR, 3 DECERR)
 ====== =========== ======================================================
 
@@ -484,6 +536,12 @@ A beat or response that sets unknown_rid also sets IRQ_STATUS.error and leaves r
 the halt alone (see `Host protocol errors`_). ERR_STATUS shows the bit from the second cycle after
 the beat, and a clearing write that takes effect in the beat's cycle or in the next one leaves it
 set. A clearing write of the other bits that meets the report still clears them.
+
+ring_size is set in every cycle in which CTRL.enable is 1 and a ring size is unsupported, so a
+clearing write takes effect only after software clears CTRL.enable or writes supported sizes.
+The bit leaves resp, ERR_ADDR and the halt alone. For example, software that sets CTRL.enable
+right after reset, before it writes the ring registers, reads ERR_STATUS as 0x10. It then clears
+CTRL.enable, writes the ring registers, clears the bit and sets CTRL.enable again.
 
 ECC counters
 ------------
@@ -1376,6 +1434,10 @@ Lookup and command (window rule)          A lookup accepted before the command i
 Lookup and bulk load                      A bulk load is not atomic. A lookup in its window sees each
                                           entry either old or new, in any mix. Software loads memory
                                           that no lookup reaches and then commits.
+Lookup and table-write slot               Slot order decides. A lookup that enters the pipeline ahead
+                                          of the slot sees the old word at every level, and one that
+                                          enters behind it sees the new word, apart from a page-owner
+                                          entry, which is seen early as described above.
 Lookup and lookup                         Never reorder. Results leave in acceptance order.
 Two commands                              Executed in ring order. A command's first slot is issued
                                           after the previous command's last slot, and completions are
@@ -1390,6 +1452,9 @@ Table write and update token              Cannot overlap. The token's read pass 
 Table write and scrub write-back          The scrubber reads memory only, never a pending entry. Its
                                           write-back is dropped when a table-write slot, a write slot
                                           or a new pending entry touched the word after the scrub read.
+Commit release and add or delete          A commit's releases reach the allocator only while no add or
+                                          delete is executing and every table-write slot granted so far
+                                          is done, so a release never falls inside an update's pass.
 Release list and block grants             A release acts only when its owner tag, grant sequence number
                                           included, matches the block's owner. Otherwise it is refused,
                                           so a stale list can leak a block but never free a block twice.
@@ -1401,6 +1466,14 @@ Resume and a failed command               CTRL.resume re-fetches the command at 
                                           only when STATUS.idle is set.
 Completion write and CPL_CONS             The block compares against CPL_CONS as last written. A write
                                           that frees room lets the waiting completion proceed.
+Register write and command in flight      A register write never changes a command that is executing.
+                                          Clearing CTRL.enable lets it complete and starts no later
+                                          command, TW_BUDGET applies from the next table-write grant,
+                                          SPARE_POOL_SIZE no longer changes the pool once it is fixed,
+                                          and the ring registers act as `Ring registers`_ describes.
+Ring registers and waiting completions    Completions that wait in the block go to the ring that
+                                          CPL_BASE and CPL_SIZE name when their burst starts (see
+                                          `Ring registers`_).
 ========================================= ==============================================================
 
 A commit needs no more than one slot, so its node, length and pointer words change together for
@@ -1425,7 +1498,10 @@ rises. A reset clears every piece of control state:
 * the page owner table is cleared, so no spare page has an owner;
 * the allocator holds no block and every pool page is back in the pool, once init has cleared its
   RAMs, and the occupancy registers and their high-water marks restart from 0;
-* the scrubber starts again from table 0x00 address 0, with SCRUB_PASSES at 0.
+* the scrubber starts again from table 0x00 address 0, with SCRUB_PASSES at 0;
+* a statistics snapshot in progress is abandoned (STATS_CTRL reads 0), and the per-VRF counters
+  read zero once init has cleared them, like every other RAM;
+* ECC_CORRECTED, ECC_UNCORRECTABLE, IRQ_STATUS and ERR_STATUS restart from 0, and ``irq`` is low.
 
 No port accepts a transfer while the logic behind it is in reset. During reset ``req_ready``,
 ``res_valid``, ``irq``, every AXI4 manager valid and every AXI4-Lite ready and valid are low.
