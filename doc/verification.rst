@@ -720,6 +720,9 @@ measured on the build machine while other runs shared it (load about 30 on 8 cor
 The AXI manager's report of an unknown R ID added an output and a register, which the m05 and m12
 proofs now compare as well. Run again after that change, on the shared machine with the default
 ``sby`` options, they took 11 s and 96 s of process time, and the new m59 proof took 10 s.
+The read fault added registers to the AXI manager, which the m05, m12 and m59 proofs compare.
+Run again after it on a shared machine, they took 8.4 s, 82.3 s and 8.7 s of user time, and m24
+took 56.4 s.
 
 The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
 the harness assumes it by ``arl_alloc_neighbour_checker``, bound to the allocator in every top-level
