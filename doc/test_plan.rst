@@ -451,7 +451,13 @@ Row 27
 Row 28
    In its random traffic the axi_manager host model sends stray R beats with
    any RID, but only while no read burst is open, and each must be reported in
-   the next cycle and change nothing else. Directed cases follow, each of
+   the next cycle and change nothing else. It also interleaves the beats of
+   different IDs and now and then answers with latency 0, and none of these
+   beats may be reported. The test fails with fewer than 20 interleaved beats
+   or fewer than 10 bursts whose last beat meets the next address of its ID.
+   In ``zero_latency`` a host without stalls answers reads of 1 and 16 beats
+   of every client and two writes in the cycle after each handshake, with no
+   report. The other directed cases follow, each of
    which fails on the manager that predates the read fault. A beat with the
    ID of an idle client, two beats after the RLAST of the only burst, a write
    response with no write open and one before the last write beat must each

@@ -296,6 +296,10 @@ module arl_tb_axi_manager;
   logic reports_exact = 1'b1;
   int unsigned unknown_rid_reports = 0;
   int unsigned stray_client_ids = 0;
+  // Cycles in which a burst of one ID ends and the next address of that ID is accepted, and in
+  // which a write response comes with the last beat of the next write burst
+  int unsigned read_close_and_open = 0;
+  int unsigned response_and_last_beat = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -308,6 +312,14 @@ module arl_tb_axi_manager;
           || (m_axi_bvalid && m_axi_bready && u_host.b_stray_q);
       if (m_axi_rvalid && m_axi_rready && u_host.stray_q && m_axi_rid < ReadClients) begin
         stray_client_ids++;
+      end
+      if (m_axi_rvalid && m_axi_rready && !u_host.stray_q && m_axi_rlast && m_axi_arvalid
+          && m_axi_arready && m_axi_arid == m_axi_rid) begin
+        read_close_and_open++;
+      end
+      if (m_axi_bvalid && m_axi_bready && !u_host.b_stray_q && m_axi_wvalid && m_axi_wready
+          && m_axi_wlast) begin
+        response_and_last_beat++;
       end
     end else begin
       stray_taken_before = 1'b0;
@@ -778,6 +790,48 @@ module arl_tb_axi_manager;
     $display("the response of a write returned with BID 2: reported, no outcome, quiet low");
   endtask
 
+  // A host without stalls that answers at once: the first beat of a burst and a write response
+  // each come in the cycle right after their handshake, which is legal and must fit
+  task automatic case_zero_latency();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned beats_before;
+    int unsigned responses_before;
+    int unsigned stall_before;
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    beats_before = u_host.first_cycle_beats;
+    responses_before = u_host.first_cycle_responses;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    u_host.zero_latency_percent = 100;
+    for (int c = 0; c < ReadClients; c++) begin
+      expect_read(c, case_addr(c, 'h500), 1, 1);
+      read_request(c, case_addr(c, 'h500), 1);
+      wait_reads("zero latency");
+      expect_read(c, case_addr(c, 'h600), MaxBurstBeats, MaxBurstBeats);
+      read_request(c, case_addr(c, 'h600), MaxBurstBeats);
+      wait_reads("zero latency");
+    end
+    write_request(WriteArea + 64'h1400, 1);
+    wait_outcomes("zero latency", outcomes_before + 1);
+    write_request(WriteArea + 64'h1500, MaxBurstBeats);
+    wait_outcomes("zero latency", outcomes_before + 2);
+    check_reports("zero latency", reports_before, 0);
+    if (u_host.first_cycle_beats - beats_before < 2 * ReadClients
+        || u_host.first_cycle_responses - responses_before < 2) begin
+      fail($sformatf("zero latency: %0d first beats and %0d responses at once",
+                     u_host.first_cycle_beats - beats_before,
+                     u_host.first_cycle_responses - responses_before));
+    end
+    u_host.stall_percent = stall_before;
+    u_host.zero_latency_percent = 0;
+    $display("%0d first beats and %0d responses in the cycle after their handshake, none reported",
+             u_host.first_cycle_beats - beats_before,
+             u_host.first_cycle_responses - responses_before);
+  endtask
+
   // Sequence, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -786,6 +840,8 @@ module arl_tb_axi_manager;
     u_host.stall_percent = 30;
     u_host.min_latency   = 1;
     u_host.max_latency   = 60;
+    u_host.zero_latency_percent = 10;
+    u_host.interleave_percent = 25;
     u_host.stray_percent = (only_case == "") ? 8 : 0;
     u_host.stray_first_id = 0;
     // Error regions: one small range in each read area and two in the write area
@@ -853,6 +909,12 @@ module arl_tb_axi_manager;
                        u_host.stray_beats, u_host.stray_last_beats, stray_client_ids));
       end
       if (!axi_client_quiet) fail("manager not quiet after the traffic");
+      if (u_host.interleaved_beats < 20 || read_close_and_open < 10
+          || response_and_last_beat == 0) begin
+        fail($sformatf(
+             "too rare: %0d interleaved beats, %0d bursts ending at an address of their ID, %0d B with a WLAST",
+             u_host.interleaved_beats, read_close_and_open, response_and_last_beat));
+      end
       if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
         fail($sformatf(
              "quiet rose %0d times, low with only reads open %0d, with only write responses due %0d cycles",
@@ -864,11 +926,17 @@ module arl_tb_axi_manager;
                u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
       $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d with a client's ID",
                u_host.stray_beats, u_host.stray_last_beats, stray_client_ids);
+      $display("%0d interleaved beats, %0d first beats and %0d B at once, %0d bursts ending at an address of their ID, %0d B with a WLAST",
+               u_host.interleaved_beats, u_host.first_cycle_beats, u_host.first_cycle_responses,
+               read_close_and_open, response_and_last_beat);
     end
 
     // Directed cases, each from a quiet manager with no random strays
     u_host.stray_percent = 0;
+    u_host.interleave_percent = 0;
+    u_host.zero_latency_percent = 0;
     repeat (20) @(negedge clk);
+    if (only_case inside {"", "zero_latency"}) case_zero_latency();
     if (only_case inside {"", "no_burst"}) case_no_burst();
     if (only_case inside {"", "after_last"}) case_after_last();
     if (only_case inside {"", "stray_response"}) case_stray_response();

@@ -52,6 +52,11 @@ module arl_tb_host_memory (
   int unsigned stall_percent = 30;
   int unsigned min_latency = 1;
   int unsigned max_latency = 40;
+  // Chance in percent that a beat comes from any ID with a burst due rather than from the burst
+  // in progress, so that bursts of different IDs interleave beat by beat
+  int unsigned interleave_percent = 0;
+  // Chance in percent that a burst or a write response has latency 0
+  int unsigned zero_latency_percent = 0;
   int unsigned stray_percent = 0;
   int unsigned stray_first_id = 16;
   // When nonzero, the next last beat of a burst goes out with its RID XORed with this value
@@ -80,11 +85,15 @@ module arl_tb_host_memory (
   int unsigned max_reads_outstanding = 0;
   int unsigned stray_beats = 0;
   int unsigned stray_last_beats = 0;
+  int unsigned interleaved_beats = 0;
+  int unsigned first_cycle_beats = 0;
+  int unsigned first_cycle_responses = 0;
 
   typedef struct {
     longint unsigned addr;
     int unsigned beats;
     int unsigned id;
+    longint unsigned accept_cycle;
     longint unsigned ready_cycle;
   } burst_t;
 
@@ -103,6 +112,7 @@ module arl_tb_host_memory (
   typedef struct {
     int unsigned id;
     logic [1:0] resp;
+    longint unsigned accept_cycle;
     longint unsigned ready_cycle;
   } response_t;
 
@@ -150,6 +160,7 @@ module arl_tb_host_memory (
   endfunction
 
   function automatic int unsigned latency();
+    if (zero_latency_percent != 0 && ($urandom % 100) < zero_latency_percent) return 0;
     return min_latency + ($urandom % (max_latency - min_latency + 1));
   endfunction
 
@@ -169,34 +180,22 @@ module arl_tb_host_memory (
     end
   endfunction
 
-  // Read address. A reset is also the interconnect's, so every burst in flight is forgotten.
+  // Read address ready. The bursts are queued by the read data process below, so that a burst
+  // with latency 0 sends its first beat in the cycle right after its address handshake.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arready <= 1'b0;
-      for (int id = 0; id < 16; id++) read_queue[id].delete();
-      reads_outstanding = 0;
     end else begin
-      if (arvalid && arready) begin
-        burst_t burst;
-        check_burst(araddr, int'(arlen), arsize, arburst);
-        burst.addr = araddr;
-        burst.beats = int'(arlen) + 1;
-        burst.id = int'(arid);
-        burst.ready_cycle = cycle + latency();
-        read_queue[arid].push_back(burst);
-        read_bursts++;
-        reads_outstanding++;
-        if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
-      end
       arready <= !stall();
     end
   end
 
-  // Read data. Bursts of different IDs return in any order, the beats of one burst back to back.
-  // Stray beats change nothing of the bursts.
+  // Read data. Bursts of different IDs return in any order, and with interleave_percent set their
+  // beats interleave. The beats of one ID stay in order. Stray beats change nothing of the bursts.
+  // A reset is also the interconnect's, so every burst in flight is forgotten.
   logic active_q;
   int unsigned active_id_q;
-  int unsigned beat_q;
+  int unsigned id_beat[16];
   logic stray_q;
   int unsigned reads_open;
   int unsigned after_last_left;
@@ -206,8 +205,12 @@ module arl_tb_host_memory (
     if (!rst_n) begin
       rvalid   <= 1'b0;
       active_q <= 1'b0;
-      beat_q   <= 0;
       stray_q  <= 1'b0;
+      for (int id = 0; id < 16; id++) begin
+        read_queue[id].delete();
+        id_beat[id] = 0;
+      end
+      reads_outstanding = 0;
       rid      <= '0;
       rdata    <= '0;
       rresp    <= '0;
@@ -217,23 +220,41 @@ module arl_tb_host_memory (
     end else begin
       logic busy;
       logic real_taken;
+      logic fresh;
+      int unsigned fresh_id;
       busy = rvalid && !rready;
+      fresh = 1'b0;
       real_taken = rvalid && rready && !stray_q;
-      if (arvalid && arready) reads_open++;
+      if (arvalid && arready) begin
+        burst_t burst;
+        check_burst(araddr, int'(arlen), arsize, arburst);
+        burst.addr = araddr;
+        burst.beats = int'(arlen) + 1;
+        burst.id = int'(arid);
+        burst.accept_cycle = cycle;
+        burst.ready_cycle = cycle + latency();
+        read_queue[arid].push_back(burst);
+        read_bursts++;
+        reads_outstanding++;
+        if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
+        reads_open++;
+        fresh = (burst.ready_cycle == cycle) && (read_queue[arid].size() == 1);
+        fresh_id = int'(arid);
+      end
       if (real_taken) begin
         if (rlast) begin
           void'(read_queue[active_id_q].pop_front());
           active_q <= 1'b0;
           reads_outstanding--;
           reads_open--;
-          beat_q <= 0;
+          id_beat[active_id_q] = 0;
           if (beats_after_last != 0) begin
             after_last_left = beats_after_last;
             after_last_id = active_id_q;
             beats_after_last = 0;
           end
         end else begin
-          beat_q <= beat_q + 1;
+          id_beat[active_id_q]++;
         end
       end
       if (!busy) begin
@@ -271,13 +292,16 @@ module arl_tb_host_memory (
           int unsigned beat;
           found = 1'b0;
           id = active_id_q;
-          beat = real_taken ? beat_q + 1 : beat_q;
-          if (active_q && !(real_taken && rlast)) begin
+          // A burst of latency 0 just accepted goes first where the channel allows it
+          if (fresh && (!active_q || (real_taken && rlast) || interleave_percent != 0)) begin
+            found = 1'b1;
+            id = fresh_id;
+          end else if (active_q && !(real_taken && rlast)
+                       && ($urandom % 100) >= interleave_percent) begin
             found = 1'b1;
           end else begin
             int unsigned start;
             start = $urandom % 16;
-            beat  = 0;
             for (int k = 0; k < 16; k++) begin
               int unsigned candidate;
               candidate = (start + k) % 16;
@@ -291,6 +315,9 @@ module arl_tb_host_memory (
           end
           if (found) begin
             longint unsigned addr;
+            beat = id_beat[id];
+            if (active_q && !(real_taken && rlast) && id != active_id_q) interleaved_beats++;
+            if (beat == 0 && read_queue[id][0].accept_cycle == cycle) first_cycle_beats++;
             if (beat == 0 && cut_next_burst != 0 && cut_next_burst < read_queue[id][0].beats) begin
               read_queue[id][0].beats = cut_next_burst;
               cut_next_burst = 0;
@@ -325,10 +352,13 @@ module arl_tb_host_memory (
     end
   end
 
-  // Write address and data, with data taken only for an accepted address
+  // Write address and data, with data taken only for an accepted address, and the write response
+  // or a stray one. The response is queued and sent by the same process, so that a response with
+  // latency 0 comes in the cycle right after the last write beat.
   logic [1:0] write_resp_q;
   int unsigned write_beat_q;
   write_record_t pending_writes[$];
+  logic b_stray_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,6 +368,11 @@ module arl_tb_host_memory (
       write_resp_q <= 2'b00;
       write_queue.delete();
       pending_writes.delete();
+      bvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+      b_stray_q <= 1'b0;
+      response_queue.delete();
     end else begin
       if (awvalid && awready) begin
         burst_t burst;
@@ -345,6 +380,7 @@ module arl_tb_host_memory (
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.id = int'(awid);
+        burst.accept_cycle = cycle;
         burst.ready_cycle = 0;
         write_queue.push_back(burst);
         write_bursts++;
@@ -381,6 +417,7 @@ module arl_tb_host_memory (
           pending_writes.delete();
           response.id = write_queue[0].id;
           response.resp = resp;
+          response.accept_cycle = cycle;
           response.ready_cycle = cycle + latency();
           response_queue.push_back(response);
           void'(write_queue.pop_front());
@@ -393,20 +430,7 @@ module arl_tb_host_memory (
       end
       awready <= !stall();
       wready  <= !hold_wready && !stall() && (write_queue.size() != 0 || (awvalid && awready));
-    end
-  end
 
-  // Write response, or a stray one
-  logic b_stray_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bvalid <= 1'b0;
-      bid <= '0;
-      bresp <= '0;
-      b_stray_q <= 1'b0;
-      response_queue.delete();
-    end else begin
       if (bvalid && bready && !b_stray_q) begin
         void'(response_queue.pop_front());
       end
@@ -424,6 +448,7 @@ module arl_tb_host_memory (
             bid <= 4'(response_queue[0].id ^ bid_flip);
             bresp <= response_queue[0].resp;
             bid_flip = 0;
+            if (response_queue[0].accept_cycle == cycle) first_cycle_responses++;
           end
         end
       end
