@@ -13,7 +13,9 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Each row gives the
+of the list and release queues of the command processor, and rows 35 to 38
+from a review of the AXI manager's check of read beats and write responses
+against its bursts and of its read fault. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -237,3 +239,23 @@ yet.
      - low
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
+   * - 35
+     - The unit test's host model sent the beats of one burst back to back, so the fit check never saw the beat-by-beat interleaving of different read IDs that AXI4 allows. For example, client 0 and client 2 each have a 16-beat burst open and the host alternates their beats. Each beat must fit by its own client's ``rd_open_q``, beat offset and burst length, and nothing may be dropped or faulted. Worked through the RTL, every compare is per client, so no fault was found.
+     - low
+     - The host model can interleave. In the random traffic a quarter of the beats come from any ID with a burst due, and the test fails with fewer than 20 interleaved beats or fewer than 10 cycles in which a burst ends as the next address of its ID is accepted (``rd_open_q`` then holds).
+     - The axi_manager unit test, random traffic (seed 1: 1,448 interleaved beats, 35 such cycles, no report).
+   * - 36
+     - ``rd_open_q`` and ``b_due_q`` count from the address handshake and the last W beat, so a first R beat in the next cycle, or a B in the cycle after WLAST, fits. These are the earliest a legal host may answer, but the host model queued a burst one edge after its handshake and waited at least one more cycle, so it never sent them. A beat in the handshake cycle itself, or earlier, breaks AXI4 and is dropped as a beat with no burst open. With no other read open it causes no fault, so a one-beat burst whose only beat came that early never completes.
+     - low
+     - The host model queues a burst and a response in the process that answers it, and a latency of 0 is possible. The interface now lists the early beat among the cases that are not caught. The RTL is unchanged.
+     - The axi_manager unit test, case zero_latency: every client reads 1 and 16 beats and two writes are made from a host without stalls and with latency 0, which must give at least six first beats and two responses in the cycle after their handshake and no report. A copy that uses ``rd_open_q`` a cycle late and one that uses ``b_due_q`` a cycle late each fail it alone.
+   * - 37
+     - ``rd_fault_q`` is set at the edge after the misfitting beat, and ``ar_valid_q`` is loaded with ``!rd_fault_q``. An address loaded in the cycle of that beat therefore still goes out, though the interface said that no further read address is sent. Its host beats are dropped and reported, and its burst is ended with SLVERR beats of the manager's own, so no data of it is used. The checker's ``fault_address_held`` starts a cycle after the fault and does not see it.
+     - low
+     - The interface now says that an address already waiting or loaded in the cycle of the beat still goes out. The RTL is unchanged, because holding it back would put the fit compare in front of ``ar_valid_q`` as well.
+     - Not covered by a test. Found from the RTL.
+   * - 38
+     - No command processor test runs the read fault. Worked through ``arl_cmd_fetch`` and ``arl_cmd_exec``, the manager's SLVERR beats need no ready, because every queue reserves its room before it asks, and they arrive one per cycle, lowest client first, for every burst already recorded. A queue marks an entry in error if any of its beats is, and every executor state tests the entry's error bit (or ``targets_error``) before it decodes or posts the entry, so zero data is never used as a command. After CTRL.resume the queues ask again, the splitter records the bursts without raising ARVALID, and the executor halts again at the first entry. A restart's discard count stays right, because every requested beat still comes.
+     - low
+     - No change. A command processor case is still needed: cut a ring read with the host model's ``cut_next_burst`` and check the halt with ERR_STATUS 0x209, then resume and check a second halt with no AR handshake. Its bind of the manager checker sets no ``StrayReads``, so the case needs the host checks of the checker turned off for its duration.
+     - Planned: the cmd_proc unit test.

@@ -1552,11 +1552,12 @@ damaged ID or cut from its burst. Every later beat of that read would then land 
 and a list entry put together from them could write a wrong word into a table. So a read beat
 that does not fit, taken while any read burst of the block is open, puts the AXI4 manager into a
 read fault, which only a reset clears. From then on the manager takes no read data from the host,
-and every beat is dropped and reported. It sends no further read address. Instead it ends every
-read burst that it has issued, and every one it is asked for later, with beats of its own at the
-addresses those beats would have had, with SLVERR and zero data. The command processor then halts
-at the first ring, list or release entry that holds one of them, as on an SLVERR response (see
-`AXI error responses`_). ERR_STATUS shows ring_fetch or list_fetch with resp 2 next to unknown_rid,
+and every beat is dropped and reported. An address already waiting on the AR channel, or loaded
+in the cycle of the beat that caused the fault, still goes out, but no later one does. Instead it
+ends every read burst that it has issued, and every one it is asked for later, with beats of its
+own at the addresses those beats would have had, with SLVERR and zero data. The command
+processor then halts at the first ring, list or release entry that holds one of them, as on an
+SLVERR response (see `AXI error responses`_). ERR_STATUS shows ring_fetch or list_fetch with resp 2 next to unknown_rid,
 and ERR_ADDR holds the address of the first such beat of that entry. Entries that were complete
 before the fault came only from beats that fitted, so a bulk load keeps and writes them as usual.
 A read beat that does not fit while no read burst is open leaves the reads alone, and they go on
@@ -1569,9 +1570,12 @@ beats of the block's reads, so the block cannot be reset alone. Writing CTRL.res
 the halt fetches again, but every read then ends the same way, so the command processor halts
 again at the first entry.
 
-Two cases are not caught. A beat with the RID of another of the block's reads, sent while that
+Three cases are not caught. A beat with the RID of another of the block's reads, sent while that
 read has a burst open and with RLAST where that burst expects it, fits that read and is taken as
-its data. And a write response that does not fit leaves the writes alone, so if it was the
+its data. A beat that comes in the cycle of its burst's address handshake, or earlier, is dropped
+as one for a read with no burst open. When no other read is open and the burst has one beat, that
+read never completes. A longer burst still ends in a read fault, because its RLAST then comes one
+beat early. And a write response that does not fit leaves the writes alone, so if it was the
 response of one of the block's writes, sent with a damaged BID, that write never completes. The
 completion writer then waits for it without halting, CPL_PROD does not advance past its entries,
 STATUS.quiet stays clear, and software learns of it only from unknown_rid and the error
