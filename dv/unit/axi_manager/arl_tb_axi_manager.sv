@@ -821,9 +821,11 @@ module arl_tb_axi_manager;
     check_reports("zero latency", reports_before, 0);
     if (u_host.first_cycle_beats - beats_before < 2 * ReadClients
         || u_host.first_cycle_responses - responses_before < 2) begin
-      fail($sformatf("zero latency: %0d first beats and %0d responses at once",
-                     u_host.first_cycle_beats - beats_before,
-                     u_host.first_cycle_responses - responses_before));
+      fail($sformatf(
+           "zero latency: %0d first beats and %0d responses at once",
+           u_host.first_cycle_beats - beats_before,
+           u_host.first_cycle_responses - responses_before
+           ));
     end
     u_host.stall_percent = stall_before;
     u_host.zero_latency_percent = 0;
@@ -913,7 +915,10 @@ module arl_tb_axi_manager;
           || response_and_last_beat == 0) begin
         fail($sformatf(
              "too rare: %0d interleaved beats, %0d bursts ending at an address of their ID, %0d B with a WLAST",
-             u_host.interleaved_beats, read_close_and_open, response_and_last_beat));
+             u_host.interleaved_beats,
+             read_close_and_open,
+             response_and_last_beat
+             ));
       end
       if (quiet_rises < 3 || quiet_low_reads_only == 0 || quiet_low_responses_only == 0) begin
         fail($sformatf(
@@ -926,9 +931,10 @@ module arl_tb_axi_manager;
                u_host.read_bursts, u_host.write_bursts, u_host.max_reads_outstanding);
       $display("%0d stray R beats dropped and reported, %0d with RLAST, %0d with a client's ID",
                u_host.stray_beats, u_host.stray_last_beats, stray_client_ids);
-      $display("%0d interleaved beats, %0d first beats and %0d B at once, %0d bursts ending at an address of their ID, %0d B with a WLAST",
-               u_host.interleaved_beats, u_host.first_cycle_beats, u_host.first_cycle_responses,
-               read_close_and_open, response_and_last_beat);
+      $display(
+          "%0d interleaved beats, %0d first beats and %0d B at once, %0d bursts ending at an address of their ID, %0d B with a WLAST",
+          u_host.interleaved_beats, u_host.first_cycle_beats, u_host.first_cycle_responses,
+          read_close_and_open, response_and_last_beat);
     end
 
     // Directed cases, each from a quiet manager with no random strays

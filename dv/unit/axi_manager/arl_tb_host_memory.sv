@@ -206,15 +206,15 @@ module arl_tb_host_memory (
       rvalid   <= 1'b0;
       active_q <= 1'b0;
       stray_q  <= 1'b0;
+      rid      <= '0;
+      rdata    <= '0;
+      rresp    <= '0;
+      rlast    <= 1'b0;
       for (int id = 0; id < 16; id++) begin
         read_queue[id].delete();
         id_beat[id] = 0;
       end
       reads_outstanding = 0;
-      rid      <= '0;
-      rdata    <= '0;
-      rresp    <= '0;
-      rlast    <= 1'b0;
       reads_open = 0;
       after_last_left = 0;
     end else begin
