@@ -254,6 +254,10 @@ limit of a tool.
   that has a burst open is taken as that read's data, and a write response with a damaged BID
   leaves its completion write open, so the completion writer waits without halting (`axi_manager`
   unit test, cases `lost_last` and `wrong_bid`, `make unit U=axi_manager`).
+- A host that breaks AXI4 by returning the only beat of a one-beat read no later than that read's
+  address handshake, while no other read is open, leaves that read waiting for ever with
+  STATUS.quiet clear. ERR_STATUS.unknown_rid reports it (`doc/interface.rst`, Host protocol
+  errors, design review row 36).
 - Of the ring registers that software writes, the block checks only the sizes: with CTRL.enable
   at 1 and a size that is not a power of two from 2 to 65,536 (the reset value 0 included), the
   command processor stays stopped and sets ERR_STATUS.ring_size. Two cases stay rules for
