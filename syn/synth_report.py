@@ -174,7 +174,29 @@ def print_timing(title, header, rows):
     print()
 
 
+def cells_only(work):
+    """Module and cell counts of a netlist-only run, without areas or timing."""
+    with open(os.path.join(work, "split", "manifest.json")) as text:
+        manifest = json.load(text)
+    total, _, cells = read_stat(work, manifest)
+    resources = read_resources(os.path.join(work, "synth_resources.txt"))
+    macros = {name: count for name, count in cells.items() if MACRO.match(name)}
+    macro_count = sum(macros.values())
+    instances = sum(entry["instances"] for entry in manifest)
+    print(f"Modules:        {len(manifest)} distinct modules synthesized once each, "
+          f"for {instances} instances")
+    print(f"Cells:          {total:,} ({total - macro_count:,} standard cells, "
+          f"{macro_count:,} macros)")
+    for key, value in resources.items():
+        print(f"Synthesis {key + ':':20s}{value}")
+    for name, count in sorted(macros.items()):
+        print(f"  {name:22s} {count:7d}")
+
+
 def main():
+    if sys.argv[1] == "--cells":
+        cells_only(sys.argv[2])
+        return
     work = sys.argv[1]
     libs = os.environ["ARL_LIBS"].split()
     with open(os.path.join(work, "split", "manifest.json")) as text:

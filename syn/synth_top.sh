@@ -3,6 +3,8 @@
 # usage: syn/synth_top.sh <build dir>
 # ARL_SYNTH_JOBS sets the parallel module runs (4), ARL_SYNTH_TIMEOUT the minutes allowed to one
 # module (90), and ARL_SYNTH_SKIP=1 reuses the module netlists already in the build directory.
+# ARL_SYNTH_LAYOUT_SIZE=1 elaborates at the layout size, and ARL_SYNTH_NETLIST_ONLY=1 stops after
+# the linked netlist with its cell count, leaving out the timing.
 set -euo pipefail
 
 if [ $# -ne 1 ]; then
@@ -15,10 +17,13 @@ work=$(realpath "$1")
 root=$(realpath "$(dirname "$0")/..")
 jobs=${ARL_SYNTH_JOBS:-4}
 timeout_minutes=${ARL_SYNTH_TIMEOUT:-90}
+size_define=
+[ "${ARL_SYNTH_LAYOUT_SIZE:-0}" = 1 ] && size_define="-D ARL_LAYOUT_SIZE"
 export TMPDIR=/tmp
 
 flow() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES=1 "$@"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES=1 \
+    ARL_SIZE_DEFINE="$size_define" "$@"
 }
 flow_value() {
   flow UNIT=arl_top WORK_HOME="$work/top" -s "print-$1" | sed -n "s/^$1: //p"
@@ -44,7 +49,7 @@ synth_module() {
   mv "$work/split/$module.rtlil" "$results/1_1_yosys_canonicalize.rtlil"
   if timeout "${timeout_minutes}m" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES=1 \
-    UNIT="$module" WORK_HOME="$home" do-yosys >"$home/synth.log" 2>&1; then
+    ARL_SIZE_DEFINE="$size_define" UNIT="$module" WORK_HOME="$home" do-yosys >"$home/synth.log" 2>&1; then
     echo "$module done"
   else
     echo "$module FAILED, see $home/synth.log"
@@ -52,7 +57,7 @@ synth_module() {
   fi
 }
 export -f synth_module flow
-export work root timeout_minutes
+export work root timeout_minutes size_define
 
 if [ "${ARL_SYNTH_SKIP:-0}" != 1 ]; then
   rm -rf "$work/split" "$work/modules"
@@ -83,6 +88,11 @@ while read -r module; do
   module_netlist=$(ls "$work/modules/$module"/results/*/*/*/1_2_yosys.v)
   cat "$module_netlist" >>"$netlist"
 done <"$work/module_order.txt"
+
+if [ "${ARL_SYNTH_NETLIST_ONLY:-0}" = 1 ]; then
+  python3 "$root/syn/synth_report.py" --cells "$work" | tee "$work/report.txt"
+  exit "${PIPESTATUS[0]}"
+fi
 
 # Timing as synthesized, then with the macro nets buffered by gain. The two runs take 13 GB or
 # more each, so they run one after the other.
