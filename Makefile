@@ -35,7 +35,7 @@ UNIT_EXTRA_FLAGS := $(if $(COVERAGE),$(COVERAGE_FLAGS))
 UNIT_EXTRA_RUN := $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/unit_$(U).dat)
 
 .PHONY: lint elab test coverage mutants unit model sizing cases synth-unit synth place-level pnr \
-	pnr-report gate-reset time-instance formal
+	pnr-report gate-reset gate-top gate-reset-top time-instance formal
 
 # Verilator -Wall and slang on the shipped build; waivers are inline with their reasons
 lint:
@@ -147,6 +147,20 @@ gate-reset:
 			>$(BUILD)/pnr/synth_$$unit.log 2>&1 || { tail -20 $(BUILD)/pnr/synth_$$unit.log; exit 1; }; \
 	done
 	python3 syn/gate_reset.py $(BUILD)/pnr $(GATE_UNITS)
+
+# The whole block at the layout size, synthesized module by module and linked (syn/synth_top.sh),
+# with the ASAP7 cell models and the macro models through one top-level test in Verilator, outside
+# CI. The netlist is made again only when a source of the synthesis has changed.
+gate-top:
+	syn/gate_top.sh $(BUILD)/gate_top
+
+# The same netlist, with its cells written as gates, in Icarus from unknown state, failing on an
+# unknown control output after reset, outside CI
+gate-reset-top:
+	syn/gate_top.sh $(BUILD)/gate_top netlist
+	syn/gate_top.sh $(BUILD)/gate_top gates
+	python3 syn/gate_reset.py --netlist $(BUILD)/gate_top/gates/arl_top_gates.v arl_top \
+		$(BUILD)/gate_top/reset
 
 # One instance of arl_top timed alone from the netlists of make synth, outside CI
 time-instance:

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Reset check of synthesized layout-unit netlists in Icarus, from unknown state.
+"""Reset check of synthesized netlists in Icarus, from unknown state.
 
 usage: syn/gate_reset.py <make pnr work folder> <unit> [<unit> ...]
+       syn/gate_reset.py --netlist <netlist> <top module> <work folder>
 """
 import os
 import re
@@ -20,20 +21,29 @@ CONTROL_OUTPUTS = (
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
 HALF_PERIOD_NS = 0.938
+# Limit of the build and of the run of a whole-block netlist, each
+TOP_LIMIT_SECONDS = 3600
 
 
 class CheckError(Exception):
     pass
 
 
-def top_ports(netlist):
-    """Top module name and its (direction, width, name) ports from a flat Yosys netlist."""
+def top_ports(netlist, top=None):
+    """Top module name and its (direction, width, name) ports from a Yosys netlist, which is one
+    flat module unless the top is named."""
     with open(netlist) as handle:
         text = handle.read()
     modules = re.findall(r"^module\s+(\S+?)\s*\(", text, re.M)
-    if len(modules) != 1:
-        raise CheckError(f"{netlist} holds {len(modules)} modules, expected one flat module")
-    body = text[text.index("module "):text.index("endmodule")]
+    if top is None:
+        if len(modules) != 1:
+            raise CheckError(f"{netlist} holds {len(modules)} modules, expected one flat module")
+        start = text.index("module ")
+    else:
+        if modules.count(top) != 1:
+            raise CheckError(f"{netlist} defines {top} {modules.count(top)} times, expected once")
+        start = re.search(rf"^module\s+{re.escape(top)}\s*\(", text, re.M).start()
+    body = text[start:text.index("endmodule", start)]
     ports = []
     for direction, msb, lsb, name in re.findall(
             r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;", body, re.M):
@@ -41,7 +51,7 @@ def top_ports(netlist):
         ports.append((direction, width, name))
     if not ports:
         raise CheckError(f"no ports found in {netlist}")
-    return modules[0], ports
+    return top or modules[0], ports
 
 
 def testbench(top, ports):
@@ -90,9 +100,15 @@ def check_unit(root, work, unit):
     netlist = os.path.join(work, "results", PLATFORM_PATH, unit, "1_2_yosys.v")
     if not os.path.isfile(netlist):
         raise CheckError(f"missing {netlist}")
-    top, ports = top_ports(netlist)
+    checked = simulate(root, netlist, None, os.path.join(work, "gate_reset", unit), 1800)
+    return f"{unit:14s} {len(checked):3d} outputs known after reset: {' '.join(checked)}"
+
+
+def simulate(root, netlist, top, folder, limit):
+    """Build and run the reset testbench of one netlist, each step within limit seconds; the
+    control outputs it checked."""
+    top, ports = top_ports(netlist, top)
     text, checked = testbench(top, ports)
-    folder = os.path.join(work, "gate_reset", unit)
     os.makedirs(folder, exist_ok=True)
     bench = os.path.join(folder, "arl_gate_reset_tb.v")
     with open(bench, "w") as handle:
@@ -107,25 +123,39 @@ def check_unit(root, work, unit):
                os.path.join(root, "dv", "unit", "sram_sp_macro", "arl_asap7_macro_models.sv")]
     simulation = os.path.join(folder, "sim.vvp")
     build = subprocess.run(["iverilog", "-g2012", "-o", simulation, "-s", "arl_gate_reset_tb",
-                            *sources], capture_output=True, text=True, timeout=1800)
+                            *sources], capture_output=True, text=True, timeout=limit)
     with open(os.path.join(folder, "build.log"), "w") as handle:
         handle.write(build.stdout + build.stderr)
     if build.returncode != 0:
         raise CheckError(f"iverilog failed, see {folder}/build.log")
-    run = subprocess.run(["vvp", "-n", simulation], capture_output=True, text=True, timeout=1800)
+    run = subprocess.run(["vvp", "-n", simulation], capture_output=True, text=True, timeout=limit)
     with open(os.path.join(folder, "run.log"), "w") as handle:
         handle.write(run.stdout + run.stderr)
     verdicts = [line for line in run.stdout.splitlines() if line.startswith("GATE RESET")]
     if run.returncode != 0 or len(verdicts) != 1 or not verdicts[0].startswith("GATE RESET PASSED"):
         unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
         raise CheckError(f"{len(unknown)} unknown values or no verdict, see {folder}/run.log")
-    return f"{unit:14s} {len(checked):3d} outputs known after reset: {' '.join(checked)}"
+    return checked
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit(__doc__.strip())
     root = os.path.realpath(os.path.join(os.path.dirname(__file__), ".."))
+    if len(sys.argv) == 5 and sys.argv[1] == "--netlist":
+        netlist, top, folder = sys.argv[2:]
+        try:
+            checked = simulate(root, os.path.realpath(netlist), top, os.path.realpath(folder),
+                               TOP_LIMIT_SECONDS)
+        except (CheckError, OSError, subprocess.SubprocessError) as error:
+            print(f"{top:14s} FAILED: {error}", flush=True)
+            sys.exit(1)
+        if len(checked) != len(CONTROL_OUTPUTS):
+            missing = sorted(set(CONTROL_OUTPUTS) - set(checked))
+            print(f"{top:14s} FAILED: no output port {' '.join(missing)}", flush=True)
+            sys.exit(1)
+        print(f"{top:14s} {len(checked):3d} outputs known after reset: {' '.join(checked)}")
+        return
+    if len(sys.argv) < 3 or sys.argv[1].startswith("-"):
+        sys.exit(__doc__.strip())
     work = os.path.realpath(sys.argv[1])
     failed = False
     for unit in sys.argv[2:]:
