@@ -144,3 +144,70 @@ All 13 control outputs were known after reset in every sampled cycle. On a copy 
 testbench with ``rst_n`` held high from the start, the same check failed with 96 unknown values
 (``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` in all 32 cycles). The check covers the units one at a time, with their inputs at zero,
 not the whole block with its units driving each other.
+
+Whole-block netlist checks
+==========================
+
+Two checks run on one netlist of the whole block at the layout size, outside CI. ``syn/gate_top.sh``
+makes it with ``syn/synth_top.sh`` (``ARL_SYNTH_LAYOUT_SIZE=1`` and ``ARL_SYNTH_NETLIST_ONLY=1``, three
+module runs side by side), so each distinct module is synthesized once and the netlists are linked
+into ``build/gate_top/synth/arl_top.v``. The netlist is made again only when a file of ``rtl/``, the
+flow configuration or the synthesis scripts has changed.
+
+Neither simulator takes that netlist with the platform's Verilog cell models on this machine.
+Verilator passed 7 GB and Icarus 5 GB within a minute, and on the register block alone Verilator
+wrote about 2 KB of C++ per cell for the UDP flops and timing checks of those models. So ``syn/gate_top.sh`` runs every module of the netlist through Yosys on its own,
+with the cells read from the platform's Liberty files (typical corner, RVT) and flattened into it,
+and writes it back as gates (``build/gate_top/gates/arl_top_gates.v``). Instances of other modules
+and of the macros are kept, and the macros are simulated with the project's models. Note that the
+flops of these gate models take an unknown asynchronous set or reset as inactive, where the
+platform's models give an unknown output.
+
+``make gate-top`` simulates the gates in Verilator with the testbench of ``dv/gate``, which drives
+only the block's ports. It reuses the CPU model, host memory, lookup source, result consumer,
+scoreboard and port checker of ``dv/tb``, and it binds no checker and loads nothing directly. The
+test (``gate_top``) runs as follows:
+
+#. Reset, ``STATUS.init_done`` and the ring setup.
+#. Bulk loads through the command ring of random resolver tables (256 next hops, 16 ECMP groups)
+   and of the ``corner`` case image (446 entries, VRFs 0, 1, 3, 5 and 4095 in both families).
+#. 600 lookups, half of them with the consumer stalling at random.
+#. An add of 10.11.12.0/24 in VRF 0, then 600 lookups.
+#. A delete of the same route, then 600 lookups.
+
+Every result is compared with the reference model. Each phase must include lookups of both
+families in at least three VRFs of the case, and after each update some lookups must get an answer
+that the update changed. ``ARL_GATE_RTL=1 syn/gate_top.sh build/gate_top`` runs the same test on the
+RTL at the layout size with the macro models, and ``ARL_GATE_NETLIST`` points the script at another
+netlist, such as a copy with a planted fault.
+
+``make gate-reset-top`` simulates the same gates in Icarus with ``syn/gate_reset.py``, as
+``make gate-reset`` does for each unit. Every flop and macro starts unknown, ``rst_n`` is held low
+for four cycles with every other input at zero, and the 13 control outputs are sampled on 32
+falling edges after the release.
+
+Results so far, from runs on an 8-core machine shared with other work:
+
+================================ ==================================================================
+Step                             Result
+================================ ==================================================================
+netlist (``syn/synth_top.sh``)   1,199,245 cells (1,198,967 standard cells and 278 macros: 226
+                                 ``fakeram7_2048x39``, 32 ``fakeram7_256x256`` and 20
+                                 ``fakeregfile_128x64``), 216 distinct modules for 428 instances,
+                                 63 minutes with three module runs, 0.42 GB at most
+gate models                      216 modules, 3.5 million lines, 5.5 minutes
+``gate_top`` on the RTL          passed with seeds 1 to 4, 1,800 lookups in about 23,300 cycles
+``make gate-top``                not run to the end: the Verilator build of the gates was stopped at
+                                 5.7 GB after 47 s, with 2 GB of the machine left
+``make gate-reset-top``          not run to the end: ``iverilog`` was stopped at 4.1 GB after 30 s
+================================ ==================================================================
+
+Both whole-block runs need more memory than the machine had free while other runs held it, and
+neither has a figure for its peak yet. Faults planted in a copy of the whole netlist have
+therefore not been run either. What was run in their place:
+
+- The test on a copy of the testbench whose reference model expects every next hop with its
+  lowest bit flipped, built against the RTL, failed on 1,532 of its 1,800 lookups.
+- The reset check of a named top, run on the gate models of ``arl_regs`` and ``arl_error_log``
+  alone, found its six control outputs known. A copy with ``irq`` tied to an unknown value failed
+  with 32 unknown values.
