@@ -116,6 +116,8 @@ Plain `make test` is the faster form for daily work.
 | `make pnr [LAYOUT_UNIT=<unit>]` | place and route of every unit of `arl_top` at the layout size, or of one, with one sign-off line per unit, outside CI (see `doc/layout.rst`) |
 | `make pnr-report` | the sign-off lines of every layout unit from the runs already made, failing on a unit not run or not signed off |
 | `make gate-reset` | the synthesized netlists of the layout units that drive the control outputs, in Icarus from unknown state, failing on an unknown control output after reset, outside CI |
+| `make gate-top` | the whole block at the layout size, synthesized module by module (`syn/synth_top.sh`) with its cells written as gates from the ASAP7 Liberty files, through one top-level test in Verilator (`dv/gate`): ring loads, lookups in both families, an add and a delete, outside CI (see `doc/layout.rst`) |
+| `make gate-reset-top` | the same gates in Icarus from unknown state, failing on an unknown control output after reset, outside CI |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Python 3.11
 (standard library only), and ccache, which `.ci/run` installs when it is missing. The synthesis,
@@ -214,8 +216,18 @@ limit of a tool.
   -142.9 ps of hold on 975 endpoints and stops the same way after 1,978 hold buffers, still -26.2
   ps short at `stats_counters_q`. Modelling the insertion delay in the port budgets (a clock
   latency for the flops outside the unit) is a change of the constraints and has not been made.
-- No synthesized netlist has run a top-level test. `make gate-reset` checks only that four unit
-  netlists leave reset with their control outputs known.
+- No synthesized netlist has run a top-level test. `make gate-top` and `make gate-reset-top` exist
+  but have not run to the end: at the layout size the whole block is 1,199,245 cells after
+  synthesis (216 distinct modules, 63 minutes with three module runs, above the 40 minutes aimed
+  at), and the Verilator build of its gates was stopped at 5.7 GB after 47 s and iverilog at 4.1
+  GB after 30 s, on a machine shared with other runs. Their peaks are unknown, and no fault planted
+  in a copy of the whole netlist has been run. The test itself, `gate_top`, passes on the RTL at
+  the layout size with seeds 1 to 4 (`ARL_GATE_RTL=1`). `make gate-reset` checks only that four
+  unit netlists leave reset with their control outputs known.
+- The whole-block gate checks simulate gates written from the ASAP7 Liberty functions, not the
+  platform's Verilog cell models, whose netlist form passed 7 GB in Verilator and 5 GB in Icarus.
+  These gate flops treat an unknown asynchronous set or reset as inactive, so the reset check is
+  weaker on an unknown reset net.
 - Lint, elab and test take 14.1 minutes on two cores, above the ten-minute aim, and the whole CI
   run 35.5 minutes, above half an hour (5.0 and 12.9 minutes on eight cores). Most of the two-core
   test phase is the top-level build (about 5 minutes), the top-level tests on the coverage build
