@@ -609,6 +609,18 @@ every FIFO with entries of a returned page and passes over current heads. An ent
 uncorrectable is dropped like a stale one, so its block is lost until its page next goes back to
 the pool.
 
+Every entry of the flop buffer carries its stale verdict in a flag of its own, so the decision and
+the pops read a flop and compare no generation. The flag is set as an entry comes in from the
+ring with a generation other than its page's, or reads back uncorrectable. It is also set, for
+every entry already in the buffer or coming in, in the cycle in which its page goes back to the
+pool, because the page's generation moves in the next cycle. A pushed block is current, and a
+moved entry keeps the flag of the head that it leaves. A page's generation moves only with a
+return, and the parking rule below keeps it from wrapping to the value of a waiting entry, so a
+flag is never cleared. We keep the flag because the compare used to sit in front of the pop,
+with the head's page number selecting one of 64 generations, and the pop decides the ring's read
+enable and whether the scrub read may take the ring's read port (``alloc_hold_taken``). That
+path did not meet the clock. The compare now follows the ring's read data into the flag.
+
 The parking rule needs to know which pages have entries waiting. Each FIFO counts its pushes in a
 14-bit number (``push_number_q``), and every page holds, per FIFO, a waiting flag and the push
 number of its newest entry (``page_waiting_q``, ``page_newest_q``). A push sets the flag and the

@@ -40,6 +40,8 @@ package arl_alloc_pkg;
     logic [GenerationWidth-1:0] generation;
   } recycle_entry_t;
 
+  typedef logic [SparePages-1:0][GenerationWidth-1:0] generation_table_t;
+
   // Block state word. Tentative and in-grace blocks are stored as not owned, because the grant
   // and grace lists hold them and no release may match them.
   typedef struct packed {

@@ -78,6 +78,11 @@ module arl_spare_alloc
   logic [SparePages-1:0][GenerationWidth-1:0] page_returns_q;
   logic [SparePages-1:0][SpareLevels-1:0] page_waiting_q;
 
+  // Page return
+  logic return_found;
+  logic [SparePageWidth-1:0] return_page;
+  logic page_return;
+
   // Current page of every level
   logic [SpareLevels-1:0] current_valid_q;
   logic [SpareLevels-1:0][SparePageWidth-1:0] current_page_q;
@@ -107,12 +112,17 @@ module arl_spare_alloc
   logic [SpareLevels-1:0] fifo_recirculate;
   logic [SpareLevels-1:0] fifo_push;
   logic [SpareLevels-1:0] fifo_pop;
+  logic [SpareLevels-1:0] fifo_push_stale;
   logic [SpareLevels-1:0] fifo_head_valid;
   recycle_entry_t [SpareLevels-1:0] fifo_head;
+  // The head's error flag is folded into its stale flag, and only the checker reads it alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SpareLevels-1:0] fifo_head_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SpareLevels-1:0] fifo_head_marked;
   logic [SpareLevels-1:0] fifo_next_valid;
   recycle_entry_t [SpareLevels-1:0] fifo_next;
-  logic [SpareLevels-1:0] fifo_next_error;
+  logic [SpareLevels-1:0] fifo_next_marked;
   logic [SpareLevels-1:0] fifo_head_stale;
   logic [SpareLevels-1:0] fifo_empty;
   logic [SpareLevels-1:0][FifoCountWidth-1:0] fifo_count;
@@ -137,36 +147,41 @@ module arl_spare_alloc
         && (blocks_fifo_push.level == SpareLevelWidth'(level + 1));
     assign fifo_push[level] = level_push[level] || fifo_recirculate[level];
 
+    // A moved entry takes the verdict of the head that it leaves
+    assign fifo_push_stale[level] = fifo_recirculate[level] && fifo_head_stale[level];
+
     arl_spare_alloc_fifo #(
         .TableId({UnitAlloc, 4'(MemAllocFifoFirst + 4'(level))})
     ) u_fifo (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .push        (fifo_push[level]),
-        .push_entry  (push_entry),
-        .pop         (fifo_pop[level]),
-        .head_valid  (fifo_head_valid[level]),
-        .head_entry  (fifo_head[level]),
-        .head_error  (fifo_head_error[level]),
-        .next_valid  (fifo_next_valid[level]),
-        .next_entry  (fifo_next[level]),
-        .next_error  (fifo_next_error[level]),
-        .empty       (fifo_empty[level]),
-        .count       (fifo_count[level]),
-        .scrub_access(scrub_access),
-        .init_done   (fifo_init_done[level]),
-        .ecc_event   (fifo_ecc_event[level]),
-        .scrub_event (fifo_scrub_event[level]),
-        .scrub_taken (scrub_taken[level+1])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push           (fifo_push[level]),
+        .push_entry     (push_entry),
+        .push_stale     (fifo_push_stale[level]),
+        .pop            (fifo_pop[level]),
+        .page_generation(page_generation_q),
+        .page_return    (page_return),
+        .return_page    (return_page),
+        .head_valid     (fifo_head_valid[level]),
+        .head_entry     (fifo_head[level]),
+        .head_error     (fifo_head_error[level]),
+        .head_stale     (fifo_head_marked[level]),
+        .next_valid     (fifo_next_valid[level]),
+        .next_entry     (fifo_next[level]),
+        .next_stale     (fifo_next_marked[level]),
+        .empty          (fifo_empty[level]),
+        .count          (fifo_count[level]),
+        .scrub_access   (scrub_access),
+        .init_done      (fifo_init_done[level]),
+        .ecc_event      (fifo_ecc_event[level]),
+        .scrub_event    (fifo_scrub_event[level]),
+        .scrub_taken    (scrub_taken[level+1])
     );
 
     // An entry whose page went back to the pool since it was pushed is stale. An entry that
-    // read back uncorrectable is treated the same way and dropped.
-    logic [GenerationWidth-1:0] head_page_generation;
-
-    assign head_page_generation = page_generation_q[block_page(fifo_head[level].block)];
-    assign fifo_head_stale[level] = fifo_head_valid[level]
-        && (fifo_head_error[level] || (fifo_head[level].generation != head_page_generation));
+    // read back uncorrectable is treated the same way and dropped. The FIFO keeps both in a
+    // flop beside the entry, so the pop and the decision see no generation compare.
+    assign fifo_head_stale[level] = fifo_head_valid[level] && fifo_head_marked[level];
   end
 
   // Pages at and above the pool size belong to software. The size changes only during init, so
@@ -280,8 +295,6 @@ module arl_spare_alloc
       end
     end
 
-    // The head's stale check arrives last, so it only chooses between a drop and a grant. It
-    // reaches the scrub taken output through the FIFO's refill read.
     assign fifo_pop[index] = fifo_recirculate[index] || (fifo_head_valid[index]
         && (fifo_head_stale[index] ? (draining_q[index] || purge_q[index])
         : (request_valid_q && (level == LevelIndexWidth'(index)))));
@@ -290,8 +303,6 @@ module arl_spare_alloc
   // Page return, in cycles without a decision so that a take and a return never meet
   logic [SparePages-1:0] page_current;
   logic [SparePages-1:0] page_returnable;
-  logic return_found;
-  logic [SparePageWidth-1:0] return_page;
 
   always_comb begin
     for (int page = 0; page < SparePages; page++) begin
@@ -313,8 +324,6 @@ module arl_spare_alloc
       end
     end
   end
-
-  logic page_return;
 
   assign page_return = return_found && !request_valid_q;
 
@@ -458,16 +467,11 @@ module arl_spare_alloc
   recycle_entry_t move_pick_entry;
 
   for (genvar index = 0; index < SpareLevels; index++) begin : gen_move
-    logic [GenerationWidth-1:0] next_page_generation;
     logic next_current;
 
     assign fifo_recirculate[index] = move_q[index] && !blocks_fifo_push.valid && !request_valid_q;
 
-    // The head's own stale check is reused, so the head's page number drives one generation
-    // mux only
-    assign next_page_generation = page_generation_q[block_page(fifo_next[index].block)];
-    assign next_current = fifo_next_valid[index] && !fifo_next_error[index]
-        && (fifo_next[index].generation == next_page_generation);
+    assign next_current = fifo_next_valid[index] && !fifo_next_marked[index];
 
     assign move_candidate[index] = fifo_recirculate[index] ? fifo_next[index] : fifo_head[index];
     assign move_candidate_current[index] = fifo_recirculate[index] ? next_current

@@ -1,9 +1,11 @@
 // Recycle FIFO of one spare level.
 // The entries sit in a RAM ring buffer with SECDED, and the oldest three are kept in a flop head
 // buffer, so the head is valid whenever the FIFO holds an entry and one entry can be popped every
-// cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer. The ring is
-// cleared after reset and scrubbed through its own port in cycles that leave the RAM ports free.
-// A ring position outside the waiting entries is dead to the scrubber.
+// cycle. A push into a FIFO with nothing in RAM goes straight into the head buffer. Every entry in
+// the head buffer carries its stale verdict in a flop: the generation is compared as the entry
+// comes in, and a page return marks the held entries of that page. The ring is cleared after
+// reset and scrubbed through its own port in cycles that leave the RAM ports free. A ring position
+// outside the waiting entries is dead to the scrubber.
 module arl_spare_alloc_fifo
   import arl_pkg::*;
   import arl_alloc_pkg::*;
@@ -14,24 +16,29 @@ module arl_spare_alloc_fifo
     localparam int unsigned PtrWidth = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            push,
-    input  recycle_entry_t                  push_entry,
-    input  logic                            pop,
-    output logic                            head_valid,
-    output recycle_entry_t                  head_entry,
-    output logic                            head_error,
-    output logic                            next_valid,
-    output recycle_entry_t                  next_entry,
-    output logic                            next_error,
-    output logic                            empty,
-    output logic           [CountWidth-1:0] count,
-    input  access_slot_t                    scrub_access,
-    output logic                            init_done,
-    output ecc_event_t                      ecc_event,
-    output ecc_event_t                      scrub_event,
-    output logic                            scrub_taken
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   push,
+    input  recycle_entry_t                         push_entry,
+    input  logic                                   push_stale,
+    input  logic                                   pop,
+    input  generation_table_t                      page_generation,
+    input  logic                                   page_return,
+    input  logic              [SparePageWidth-1:0] return_page,
+    output logic                                   head_valid,
+    output recycle_entry_t                         head_entry,
+    output logic                                   head_error,
+    output logic                                   head_stale,
+    output logic                                   next_valid,
+    output recycle_entry_t                         next_entry,
+    output logic                                   next_stale,
+    output logic                                   empty,
+    output logic              [    CountWidth-1:0] count,
+    input  access_slot_t                           scrub_access,
+    output logic                                   init_done,
+    output ecc_event_t                             ecc_event,
+    output ecc_event_t                             scrub_event,
+    output logic                                   scrub_taken
 );
 
   localparam int unsigned EntryWidth = $bits(recycle_entry_t);
@@ -39,9 +46,11 @@ module arl_spare_alloc_fifo
   localparam int unsigned HeadEntries = 3;
   localparam int unsigned HeadCountWidth = 2;
 
+  // The stale flag includes the error flag
   typedef struct packed {
     recycle_entry_t entry;
     logic error;
+    logic stale;
   } head_slot_t;
 
   // Occupancy
@@ -83,20 +92,41 @@ module arl_spare_alloc_fifo
   assign room_after_pop = (32'(head_count_q) + 32'(read_pending_q)) < HeadEntries + 1;
   assign read_issue = (ram_count_q != '0) && (room_now || (pop_accept && room_after_pop));
 
+  // Stale verdicts. A return in this cycle moves its page to a new generation in the next, so it
+  // marks the entries of that page as they are written. An entry read from the ring is compared
+  // with its page's generation on its way into the head buffer, which keeps the compare off the
+  // pop.
+  head_slot_t [HeadEntries-1:0] head_kept;
+  logic [SparePageWidth-1:0] read_page;
+  logic [SparePageWidth-1:0] push_page;
+  logic read_stale;
+  logic push_stale_now;
+
+  assign read_page = block_page(read_entry.block);
+  assign push_page = block_page(push_entry.block);
+  assign read_stale = read_uncorrectable || (read_entry.generation != page_generation[read_page])
+      || (page_return && (read_page == return_page));
+  assign push_stale_now = push_stale || (page_return && (push_page == return_page));
+
   always_comb begin
-    head_d = head_q;
+    for (int unsigned slot = 0; slot < HeadEntries; slot++) begin
+      head_kept[slot] = head_q[slot];
+      head_kept[slot].stale = head_q[slot].stale ||
+          (page_return && (block_page(head_q[slot].entry.block) == return_page));
+    end
+    head_d = head_kept;
     head_count_d = head_count_q;
     if (pop_accept) begin
       for (int unsigned slot = 0; slot < HeadEntries - 1; slot++) begin
-        head_d[slot] = head_q[slot+1];
+        head_d[slot] = head_kept[slot+1];
       end
       head_count_d = head_count_d - HeadCountWidth'(1);
     end
     if (read_pending_q) begin
-      head_d[head_count_d] = '{entry: read_entry, error: read_uncorrectable};
+      head_d[head_count_d] = '{entry: read_entry, error: read_uncorrectable, stale: read_stale};
       head_count_d = head_count_d + HeadCountWidth'(1);
     end else if (push_head) begin
-      head_d[head_count_d] = '{entry: push_entry, error: 1'b0};
+      head_d[head_count_d] = '{entry: push_entry, error: 1'b0, stale: push_stale_now};
       head_count_d = head_count_d + HeadCountWidth'(1);
     end
   end
@@ -129,7 +159,7 @@ module arl_spare_alloc_fifo
 
   // Head buffer data needs no reset, head_count_q says which slots hold entries
   always_ff @(posedge clk) begin
-    if (pop_accept || read_pending_q || push_head) begin
+    if (pop_accept || read_pending_q || push_head || page_return) begin
       head_q <= head_d;
     end
   end
@@ -137,9 +167,10 @@ module arl_spare_alloc_fifo
   assign head_valid = head_count_q != '0;
   assign head_entry = head_q[0].entry;
   assign head_error = head_q[0].error;
+  assign head_stale = head_q[0].stale;
   assign next_valid = head_count_q > HeadCountWidth'(1);
   assign next_entry = head_q[1].entry;
-  assign next_error = head_q[1].error;
+  assign next_stale = head_q[1].stale;
   assign empty = count_q == '0;
   assign count = count_q;
 

@@ -28,6 +28,9 @@ module arl_spare_alloc_checker
     input logic                  [    SpareLevels-1:0]                      fifo_head_stale,
     input recycle_entry_t        [    SpareLevels-1:0]                      fifo_head,
     input logic                  [    SpareLevels-1:0]                      fifo_head_error,
+    input logic                  [    SpareLevels-1:0]                      fifo_next_valid,
+    input recycle_entry_t        [    SpareLevels-1:0]                      fifo_next,
+    input logic                  [    SpareLevels-1:0]                      fifo_next_marked,
     input recycle_entry_t                                                   push_entry,
     input logic                  [    SpareLevels-1:0][ FifoCountWidth-1:0] fifo_count,
     input logic                  [     SparePages-1:0]                      page_owned_q,
@@ -197,6 +200,23 @@ module arl_spare_alloc_checker
     ) - $past(
         32'(fifo_pop[level])
     ));
+
+    // The stale flags kept in the head buffer agree with the generation compare that they replace
+    head_verdict_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_head_valid[level] |->
+        fifo_head_stale[level] == (fifo_head_error[level]
+        || fifo_head[level].generation != page_generation_q[block_page(
+        fifo_head[level].block
+    )]))
+    else $error("level %0d FIFO head's stale flag differs from its generation", level + 1);
+
+    next_verdict_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fifo_next_valid[level] && !fifo_next_marked[level] |->
+        fifo_next[level].generation == page_generation_q[block_page(
+        fifo_next[level].block
+    )])
+    else $error("level %0d FIFO entry behind the head marked current but stale", level + 1);
 
     drain_pops_a :
     assert property (@(posedge clk) disable iff (!rst_n)

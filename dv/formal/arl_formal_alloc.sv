@@ -733,6 +733,26 @@ module arl_formal_alloc
     always_comb begin
       fifo_no_error_a : (* proof_part = "fifos" *) assert (!rst_n || !head_error);
     end
+
+    // Every held entry's stale flag is the generation compare
+    logic head_marks_right;
+
+    always_comb begin
+      head_marks_right = 1'b1;
+      for (int slot = 0; slot < 3; slot++) begin
+        if (slot < int'(head_count) && u_alloc.gen_fifo[index].u_fifo.head_q[slot].stale
+            != (u_alloc.gen_fifo[index].u_fifo.head_q[slot].entry.generation
+            != u_alloc.page_generation_q[block_page(
+                u_alloc.gen_fifo[index].u_fifo.head_q[slot].entry.block
+            )])) begin
+          head_marks_right = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      fifo_marks_a : (* proof_part = "fifos" *) assert (!rst_n || head_marks_right);
+    end
     always_comb begin
       fifo_idle_a : (* proof_part = "fifos" *) assert (!rst_n || started_q || count == '0);
     end
