@@ -590,7 +590,9 @@ pool, and its blocks are handed out from block 0 upward, so a given request sequ
 yields the same blocks. Taking a page writes its owner entry on ``alloc_mem_owner_write`` in the
 cycle of the answer. A page goes back to the pool in a cycle without a decision, once its live
 count is zero and it is not its level's current page, so a take and a return never need the
-owner-write port in the same cycle.
+owner-write port in the same cycle. A request that finds no block while such a page waits for
+its cycle is answered wait, as for a block in grace (``return_found`` in the decision), because
+the retry waits for the return and then finds the page in the pool.
 
 Only pages below ``regs_pool_size`` can be picked from the pool. The comparison of each page
 number with the size is registered into a 64-bit mask, which keeps it off the decision path,

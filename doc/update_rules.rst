@@ -285,15 +285,21 @@ stale head only while a purge runs or is about to start, or when the head
 reads back uncorrectable.
 
 When the request finds no block in any of the three places but some block is
-in grace, the answer is wait. When the FIFO head is stale, the answer is
+in grace or on its way to a FIFO, or some page is due to go back to the pool,
+the answer is wait. When the FIFO head is stale, the answer is
 stale, and the allocator also pops stale heads from that FIFO, one per cycle,
 until the head is current or the FIFO is empty. In both cases the walker drops
 the pass, returns any tentative grant, and runs the same command again from
 its first read slot once the allocator is ready for the retry. It is ready
 when no block is in grace or on its way to a FIFO, no page is due to go back
 to the pool or went back in the cycle before, and no drain or purge runs. Rebuild needed is given only when no current FIFO entry, no unused
-block of the current page, no pool page (parked or not) and no block in grace
-exists.
+block of the current page, no pool page (parked or not), no page due back and
+no block in grace exists. A page is due back from the cycle after the push of
+its last live block until the allocator returns it, which happens in the first
+cycle without a decision. For example, level 1 gives back the last block of
+page 5 while every other page is owned, and a level 2 request is decided in
+the next cycle. Page 5 is not in the pool yet, so the request is answered
+wait, and the retry takes page 5.
 
 A command is answered stale at most once for stale entries. Its retry starts
 with no stale entry in any FIFO, and nothing in the retried pass can return a

@@ -269,7 +269,9 @@ module arl_spare_alloc
         take_page = 1'b1;
       end else if (parked_found) begin
         answer = AllocStale;
-      end else if (blocks_waiting) begin
+      end else if (blocks_waiting || return_found) begin
+        // A page that is due back counts like a block on its way. Its return waits for a cycle
+        // without a decision, and the retry waits for the return.
         answer = AllocWait;
       end
     end

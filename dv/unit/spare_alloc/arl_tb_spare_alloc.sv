@@ -1137,6 +1137,63 @@ module arl_tb_spare_alloc;
     quiet();
   endtask
 
+  // Directed: with no pool page left, level 2 asks in the cycle after the push of the last live
+  // block of a level 1 page, before the allocator has returned that page. The answer must be
+  // wait, not empty, and the retry takes the page.
+  task automatic directed_returning_page();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    int page;
+    int blocks[$];
+    fill_level(0);
+    quiet();
+    page = -1;
+    for (int candidate = 0; candidate < pool_size && page < 0; candidate++) begin
+      if (page_owner[candidate] == 1 && current_page[0] != candidate) page = candidate;
+    end
+    if (page < 0 || current_page[1] >= 0 || fifo[1].size() != 0) begin
+      fail("returning page: no level 1 page to give back beside an idle level 2");
+      return;
+    end
+    for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+      if (state[block] == Owned) blocks.push_back(block);
+    end
+    if (blocks.size() != PageBlocks) begin
+      fail($sformatf("returning page: page %0d holds %0d owned blocks", page, blocks.size()));
+      return;
+    end
+
+    // Every block but the last goes back, then the last one with the request behind it
+    for (int index = 0; index < PageBlocks - 1; index++) begin
+      release_block(blocks[index], owner_tag[blocks[index]]);
+    end
+    quiet();
+    command_seq++;
+    release_block(blocks[PageBlocks-1], owner_tag[blocks[PageBlocks-1]]);
+    tick();
+    tick();
+    if (u_alloc.blocks_fifo_push.valid !== 1'b1
+        || int'(u_alloc.blocks_fifo_push.block) != blocks[PageBlocks-1]) begin
+      fail("returning page: the last block is not pushed two cycles after its release");
+    end
+    walk_alloc_request[1] = '{valid: 1'b1, tag: random_tag(1)};
+    expected_responses.push_back('{cycle: cycle + 2, port: 1, answer: AllocWait, block: 0});
+    idle(4);
+    cancel();
+    wait_retry_ready();
+
+    command_seq++;
+    request(1, answer);
+    if (answer != AllocGranted || current_page[1] != page) begin
+      fail($sformatf("returning page: the retry did not take page %0d", page));
+    end
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
   // Scrub stimulus, the ports' events and the words they touch
   localparam int StateCodeWidth = ecc_code_width($bits(arl_alloc_pkg::block_word_t));
   localparam int EntryCodeWidth = ecc_code_width($bits(arl_alloc_pkg::recycle_entry_t));
@@ -1992,6 +2049,9 @@ module arl_tb_spare_alloc;
     run_purge_cases();
     start_pool(Pages);
     run_purge_full();
+    start_pool(2);
+    directed_returning_page();
+    check_quiet("returning page");
     start_pool(0);
     run_empty_pool();
 
