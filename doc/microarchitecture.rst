@@ -591,7 +591,9 @@ pool, and its blocks are handed out from block 0 upward, so a given request sequ
 yields the same blocks. Taking a page writes its owner entry on ``alloc_mem_owner_write`` in the
 cycle of the answer. A page goes back to the pool in a cycle without a decision, once its live
 count is zero and it is not its level's current page, so a take and a return never need the
-owner-write port in the same cycle.
+owner-write port in the same cycle. A request that finds no block while such a page waits for
+its cycle is answered wait, as for a block in grace (``return_found`` in the decision), because
+the retry waits for the return and then finds the page in the pool.
 
 Only pages below ``regs_pool_size`` can be picked from the pool. The comparison of each page
 number with the size is registered into a 64-bit mask, which keeps it off the decision path,
@@ -609,6 +611,18 @@ stale heads until the head is current or the FIFO is empty. The purge below does
 every FIFO with entries of a returned page and passes over current heads. An entry that reads back
 uncorrectable is dropped like a stale one, so its block is lost until its page next goes back to
 the pool.
+
+Every entry of the flop buffer carries its stale verdict in a flag of its own, so the decision and
+the pops read a flop and compare no generation. The flag is set as an entry comes in from the
+ring with a generation other than its page's, or reads back uncorrectable. It is also set, for
+every entry already in the buffer or coming in, in the cycle in which its page goes back to the
+pool, because the page's generation moves in the next cycle. A pushed block is current, and a
+moved entry keeps the flag of the head that it leaves. A page's generation moves only with a
+return, and the parking rule below keeps it from wrapping to the value of a waiting entry, so a
+flag is never cleared. We keep the flag because the compare used to sit in front of the pop,
+with the head's page number selecting one of 64 generations, and the pop decides the ring's read
+enable and whether the scrub read may take the ring's read port (``alloc_hold_taken``). That
+path did not meet the clock. The compare now follows the ring's read data into the flag.
 
 The parking rule needs to know which pages have entries waiting. Each FIFO counts its pushes in a
 14-bit number (``push_number_q``), and every page holds, per FIFO, a waiting flag and the push
