@@ -273,26 +273,26 @@ Units alone
      - 2ab8b7d or older
      - 899.4 ps
      - 179.7 ps
-   * - allocator, worst path between registers (buffered: return page register to purge end register)
+   * - allocator, worst path between registers (buffered: ``current_page_q`` to ``page_generation_q``)
      - ``arl_spare_alloc``
-     - f2196cf
-     - 467.8 ps
-     - 335.8 ps
+     - 72d5f62
+     - 377.5 ps
+     - 276.6 ps
    * - allocator recycle FIFOs (worst of three)
      - same
-     - f2196cf
-     - 531.7 ps
-     - 245.0 ps
+     - 72d5f62
+     - 346.0 ps
+     - 214.7 ps
    * - allocator block state and pass lists
      - same
-     - f2196cf
-     - 377.1 ps
-     - 342.5 ps
-   * - allocator output ``alloc_hold_taken`` (FIFO head, stale check, pop, refill read, scrub read)
+     - 72d5f62
+     - 334.9 ps
+     - 203.2 ps
+   * - allocator output ``alloc_hold_taken`` (from the request index, head stale flags)
      - same
-     - f2196cf
-     - 0.1 ps
-     - -74.0 ps
+     - 72d5f62
+     - 405.5 ps
+     - 368.9 ps
    * - spare node page read (macro, tile mux, hold, 64-way page mux)
      - ``arl_spare_mem``, hierarchical, area script
      - e458fcd or older
@@ -454,7 +454,7 @@ Spare allocator). The FIFO's refill read also takes the late pop as a select onl
 As synthesized, the worst figure went from -195.5 ps (FIFO head to ``alloc_hold_taken``) to 0.1 ps
 (the same path). On the tree just before the purge the same target gave 144.9 ps at worst
 inside the allocator and -85.1 ps on the output path, which therefore missed before the purge as
-well. It still misses, which the README lists as a known issue.
+well.
 
 The path of ``alloc_hold_taken`` runs from a FIFO head's page number through the generation mux,
 the stale compare and the pop to the FIFO's refill read, which decides whether the scrub read may
@@ -463,5 +463,13 @@ number, which selects 64 generations, and one on the refill read, which enables 
 macros. An earlier run of nearly the same RTL (the move's pick with its own generation mux for
 the head, and the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the
 period on the output, and the path has not been timed inside ``arl_top``.
+
+The head's stale check then moved off the pop. Every entry of a recycle FIFO's head buffer now
+carries a stale flag, set by the generation compare as it comes in from the ring and by its page's
+return, so the pop, the ring's read enable and ``alloc_hold_taken`` start at registers (see
+``doc/microarchitecture.rst``, Spare allocator). Measured by ``make synth-unit
+UNIT=arl_spare_alloc``, buffered, the output went from -74.0 ps on 21986e9 to 368.9 ps on 72d5f62,
+and every endpoint group meets the clock (least 203.2 ps, in the block state, whose RTL did not
+change, so the swing from 342.5 ps is the run's own variation).
 
 

@@ -150,7 +150,7 @@ and arguments.
 | command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 21986e9, 2026-12-21 | yes |
 | held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 21986e9, 2026-12-21 | yes |
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, 23 of 110 endpoint groups fail, worst -710.7 ps (command processor, reworked since), -470.8 ps (spare memory), -127.2 ps (level 5) | `make synth` (its buffered steps run by hand) | 71c796e, 2026-12-21 | no |
-| clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: `alloc_hold_taken` -74.0 ps and the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports | `make synth-unit` | f2196cf and 949705d, 2026-12-21 | no |
+| clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
 | layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 2 of 17 units signed off (`scrubber`, `update_walker`), 2 stopped in clock tree synthesis on hold, 13 not placed | `make pnr` | 4cfbb16 or older, 2026-12-21 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in the netlists of the four units that drive them | `make gate-reset` | 4cfbb16 or older, 2026-12-21 | yes, unit by unit |
@@ -195,10 +195,6 @@ limit of a tool.
   and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`), while the
   worst path into the page macros inside `arl_top` on 71c796e is -559.0 ps as synthesized and
   -470.8 ps buffered (see `doc/timing.rst`, Spare memory).
-- `alloc_hold_taken` misses the clock by 74.0 ps buffered in `make synth-unit
-  UNIT=arl_spare_alloc` (85.1 ps before the purge, 385.3 ps with the purge's first form). Two
-  buffer chains on the FIFO head's page number and on the refill read take about 440 ps of the
-  path, and it has not been timed inside `arl_top` (see `doc/timing.rst`, Spare allocator).
 - `make pnr` has signed off 2 of its 17 units, `scrubber` and `update_walker` (see
   `doc/layout.rst`). Nine more are synthesized at the layout size and have not been placed, and
   `fixed_level2` to `fixed_level5` have not been synthesized at it. By the flow's figure of 18 GB
@@ -297,10 +293,6 @@ limit of a tool.
   `arl_alloc_neighbour_checker` asserts only that no release falls inside a pass. The allocator's
   checker asserts the bound itself against the sequence number of the retried command. An entry
   that reads back uncorrectable costs one more stale answer.
-- A block request of one level in the one cycle between another level's last push of a page and
-  that page's return to the pool sees no pool page, so with nothing in grace it is answered
-  rebuild needed although the page returns in the next cycle. This predates the purge. With the
-  walker's timing we believe it cannot be reached from the command ring, and no test reaches it.
 - Parked pages are reached only through a shortcut. The `spare_alloc` unit test loads page 0's
   return count with 254 through a write into the allocator, because with the purge at every return
   none of its stimulus keeps entries of a page waiting through 254 returns. We know of no command
