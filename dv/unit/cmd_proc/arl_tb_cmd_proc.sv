@@ -1419,7 +1419,8 @@ module arl_tb_cmd_proc;
 
       // This cycle's handshakes, taken at the next rising edge
       if (m_axi_arvalid && m_axi_arready) axi_reads_open++;
-      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+      // A stray beat of the host model ends no burst
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && !u_host.stray_q) begin
         axi_reads_open--;
         last_response_cycle = cycle;
       end
@@ -1447,6 +1448,11 @@ module arl_tb_cmd_proc;
     end
     if (!status[4]) fail($sformatf("%s: STATUS.quiet never set (STATUS %h)", what, status));
   endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Read fault cases
+
+  `include "arl_tb_cmd_proc_read_fault.svh"
 
   // ---------------------------------------------------------------------------------------------
   // Test sequence
@@ -2163,6 +2169,10 @@ module arl_tb_cmd_proc;
              releases_seen, refusals_seen, reports_checked);
     $display("list window reopened behind a stop %0d times, release window behind one %0d times",
              list_reopened, release_behind_list);
+
+    // A host that breaks AXI4, each fault ended by a reset of the block
+    read_fault_cases();
+    if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
     if (failures == 0) begin
       $display("TEST PASSED cmd_proc");
       $finish;
@@ -2187,8 +2197,26 @@ bind arl_cmd_proc arl_cmd_proc_checker #(
 
 bind arl_cmd_fetch arl_cmd_fetch_checker #(.Depth(Depth)) u_checker (.*);
 
+// The checker of a legal host runs outside the read fault cases. Those cases send beats that fit
+// no burst on purpose, which its r_known and r_last checks would flag, so during them it is held
+// in reset and a second instance with StrayReads set runs instead. That instance keeps every other
+// check and adds those of the manager's drop, report and read fault. The two swap only while the
+// block is in reset, when neither has anything to track.
 bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding)
-) u_checker (.*);
+) u_checker (
+    .*,
+    .rst_n(rst_n && !arl_tb_cmd_proc.host_breaks_axi)
+);
+
+bind arl_axi_manager arl_axi_manager_checker #(
+    .ReadClients   (ReadClients),
+    .MaxBurstBeats (MaxBurstBeats),
+    .MaxOutstanding(MaxOutstanding),
+    .StrayReads    (1'b1)
+) u_stray_checker (
+    .*,
+    .rst_n(rst_n && arl_tb_cmd_proc.host_breaks_axi)
+);

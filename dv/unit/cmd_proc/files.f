@@ -4,6 +4,7 @@
 -MAKEFLAGS OPT_FAST=-O0
 -MAKEFLAGS OPT_SLOW=-O0
 -MAKEFLAGS OPT_GLOBAL=-O0
++incdir+dv/unit/cmd_proc
 rtl/arl_pkg.sv
 rtl/arl_walk_pkg.sv
 rtl/arl_ctrl_pkg.sv
