@@ -257,5 +257,5 @@ yet.
    * - 38
      - No command processor test runs the read fault. Worked through ``arl_cmd_fetch`` and ``arl_cmd_exec``, the manager's SLVERR beats need no ready, because every queue reserves its room before it asks, and they arrive one per cycle, lowest client first, for every burst already recorded. A queue marks an entry in error if any of its beats is, and every executor state tests the entry's error bit (or ``targets_error``) before it decodes or posts the entry, so zero data is never used as a command. After CTRL.resume the queues ask again, the splitter records the bursts without raising ARVALID, and the executor halts again at the first entry. A restart's discard count stays right, because every requested beat still comes.
      - low
-     - No change. A command processor case is still needed: cut a ring read with the host model's ``cut_next_burst`` and check the halt with ERR_STATUS 0x209, then resume and check a second halt with no AR handshake. Its bind of the manager checker sets no ``StrayReads``, so the case needs the host checks of the checker turned off for its duration.
-     - Planned: the cmd_proc unit test.
+     - No change. The cmd_proc unit test now runs the read fault. During those cases its legal-host instance of the manager checker is held in reset and a second instance with ``StrayReads`` set runs instead.
+     - The cmd_proc unit test, read fault cases: the last beat of a ring read and of a bulk load's and a commit's list read returned with a wrong RID, each halt followed by a resume that halts again without ARVALID and by a reset, and stray beats with no read open. A copy of the manager without the read fault fails the ring and list cases.

@@ -535,6 +535,35 @@ Row 34
    window reopens behind a stop that still waits in the stage and a release
    window opens behind one.
 
+Row 38
+   The cmd_proc unit test ends with cases in which the host model breaks AXI4
+   on purpose. Each read fault is ended by a reset of the block and the host
+   model together, and ordinary commands must then complete.
+
+   * Two stray beats come while no read is open, RID 9 with RLAST and RID 0
+     without. ERR_STATUS must read 0x8 with IRQ_STATUS.error and ``irq`` set,
+     the block must not halt, and the commands that follow must complete.
+   * The last beat of the ring read of a bulk load comes back with RID 4. The
+     block must halt with ERR_STATUS 0x209, ERR_ADDR at that beat and CMD_CONS
+     at the bulk load, with IRQ_STATUS.error and ``irq`` set. Nothing may be
+     posted, and no completion or other host write may follow.
+   * The last beat of the first list burst of a six-entry bulk load, and of a
+     three-target commit, comes back with RID 5 instead of 1. The halt must
+     show ERR_STATUS 0x20A with ERR_ADDR at that beat. The bulk load must have
+     posted exactly the entries before the one that holds the beat, and the
+     commit nothing. With seeds 1 to 5 the bulk load's dropped beat is list
+     beat 8 to 15, so it keeps one to three entries.
+
+   After each halt on a read fault, CTRL.resume must halt again at the same
+   command with ERR_STATUS 0x201 and ERR_ADDR at the first beat of its ring
+   entry, and ARVALID must stay low. For these cases the testbench holds the
+   legal-host instance of arl_axi_manager_checker in reset and runs a second
+   instance with ``StrayReads`` set, which keeps every other check and adds
+   those of the drop, the report and the fault beats. The two swap only while
+   the block is in reset. A copy of the manager that never enters the read
+   fault fails the ring and list cases, which never halt, and a copy that
+   enters it on every stray beat fails the first case.
+
 Update rate with page returns
 -----------------------------
 
