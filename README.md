@@ -258,7 +258,9 @@ limit of a tool.
   changes no burst count (`doc/interface.rst`, Host protocol errors). A read beat that does not fit
   while a read is open puts the manager into a read fault: it ends every read with its own SLVERR
   beats, the command processor halts, and only a reset of the block together with the interconnect
-  recovers. Two cases are still not caught. A beat with the RID of another of the block's reads
+  recovers. The command processor's halt, its second halt after CTRL.resume without a read
+  address, and the reset are checked in the `cmd_proc` unit test (read fault cases, `make unit
+  U=cmd_proc`, seeds 1 to 5 pass). Two cases are still not caught. A beat with the RID of another of the block's reads
   that has a burst open is taken as that read's data, and a write response with a damaged BID
   leaves its completion write open, so the completion writer waits without halting (`axi_manager`
   unit test, cases `lost_last` and `wrong_bid`, `make unit U=axi_manager`).
