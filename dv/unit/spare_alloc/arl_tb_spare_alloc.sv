@@ -1992,6 +1992,8 @@ module arl_tb_spare_alloc;
     run_purge_cases();
     start_pool(Pages);
     run_purge_full();
+    start_pool(Pages);
+    run_purge_longest();
     start_pool(0);
     run_empty_pool();
 

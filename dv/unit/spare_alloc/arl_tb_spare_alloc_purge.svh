@@ -29,6 +29,73 @@
     end
   end
 
+  // Retry wait behind purges, as the update rules bound it: M + E + D + 3 cycles from the cancel
+  // or from the cycle after the wait's last page return
+  localparam int PurgeWaitMargin = 3;
+
+  // E is the longest run of entries that a purge still passes over, up to and including its
+  // end, and M the current entries in those runs, which the purges still have to move
+  task automatic purge_ahead(output int longest, output int moves);
+    /*verilator no_inline_task*/
+    logic [arl_alloc_pkg::FifoCountWidth-1:0] distance;
+    longest = 0;
+    moves = 0;
+    for (int level = 0; level < Levels; level++) begin
+      if (u_alloc.purge_q[level] === 1'b1) begin
+        distance = u_alloc.purge_last_q[level] - u_alloc.pop_number[level];
+        if (int'(distance) + 1 > fifo[level].size()) begin
+          fail($sformatf("purge wait: level %0d purge ends %0d entries on, the model holds %0d",
+                         level + 1, int'(distance) + 1, fifo[level].size()));
+        end
+        if (int'(distance) + 1 > longest) longest = int'(distance) + 1;
+        for (int index = 0; index <= int'(distance) && index < fifo[level].size(); index++) begin
+          if (entry_current(fifo[level][index])) moves++;
+        end
+      end
+    end
+  endtask
+
+  // Wait for the retry after a cancel and fail if it comes later than the bound. Every block
+  // push in the wait (D) adds a cycle, and a page return starts the count again.
+  task automatic timed_retry_wait(string where, output int waited, output int allowed,
+                                  output int longest, output int moves);
+    /*verilator no_inline_task*/
+    int start = cycle;
+    int deadline;
+    int pushes = 0;
+    int restart_longest;
+    int restart_moves;
+    bit returned = 1'b0;
+    if (grace_group_sizes.size() != 0) begin
+      fail($sformatf("%s: a grace period is open at the cancel", where));
+    end
+    purge_ahead(longest, moves);
+    deadline = cycle + moves + longest + PurgeWaitMargin;
+    while (alloc_walker_retry_ready !== 1'b1) begin
+      tick();
+      if (returned) begin
+        purge_ahead(restart_longest, restart_moves);
+        if (cycle - 1 + restart_moves + restart_longest + PurgeWaitMargin + pushes > deadline) begin
+          deadline = cycle - 1 + restart_moves + restart_longest + PurgeWaitMargin + pushes;
+        end
+      end
+      returned = u_alloc.return_q === 1'b1;
+      if (u_alloc.blocks_fifo_push.valid === 1'b1) begin
+        pushes++;
+        deadline++;
+      end
+      if (cycle - start > 100_000) begin
+        fail($sformatf("%s: retry ready never rose", where));
+        break;
+      end
+    end
+    waited  = cycle - start;
+    allowed = deadline - start;
+    if (waited > allowed) begin
+      fail($sformatf("%s: retry waited %0d cycles, the bound allows %0d", where, waited, allowed));
+    end
+  endtask
+
   // Whole pages of a level that it owns and no longer fills
   function automatic void whole_pages(int level, ref int pages[$]);
     pages.delete();
@@ -204,6 +271,9 @@
     int page_z = -1;
     int stale_answers = 0;
     int waited;
+    int allowed = 0;
+    int longest = 0;
+    int moves = 0;
     fill_level(0);
     quiet();
     if (level_live[0] != Blocks) begin
@@ -286,9 +356,7 @@
         break;
       end
       cancel();
-      waited = cycle;
-      wait_retry_ready();
-      purge_retry_wait = cycle - waited;
+      timed_retry_wait("purge full", purge_retry_wait, allowed, longest, moves);
     end
     quiet();
     grace_end();
@@ -300,7 +368,96 @@
       fail($sformatf("purge full: page %0d still counts %0d returns", page_r,
                      u_alloc.page_returns_q[page_r]));
     end
-    $display("purge full: retry waited %0d cycles for the purges", purge_retry_wait);
+    $display("purge full: retry waited %0d cycles, %0d entries and %0d moves ahead, bound %0d",
+             purge_retry_wait, longest, moves, allowed);
+  endtask
+
+  // Directed: the longest purge of one FIFO. Level 1 holds every block and gives back 32 whole
+  // pages, its current page and all but one block of each other page, a block of a returning
+  // page and one of a kept page in turn, so stale and current entries alternate over the whole
+  // FIFO. The releases push in every cycle, which holds off every move, so the purge still has
+  // almost the whole FIFO ahead when they end. A level 1 command then meets a stale head, and
+  // its retry must come within the bound.
+  task automatic directed_purge_longest();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    owner_tag_t tag;
+    int stale_blocks[$];
+    int current_blocks[$];
+    int returned_pages = 0;
+    int current;
+    int waited;
+    int allowed;
+    int longest;
+    int moves;
+    fill_level(0);
+    quiet();
+    if (level_live[0] != Blocks) begin
+      fail($sformatf("purge longest: level 1 owns %0d blocks", level_live[0]));
+      return;
+    end
+    current = current_page[0];
+    for (int page = 0; page < Pages; page++) begin
+      if (page != current && returned_pages < Pages / 2) begin
+        returned_pages++;
+        for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+          stale_blocks.push_back(block);
+        end
+      end else begin
+        for (int block = page * PageBlocks; block < (page + 1) * PageBlocks; block++) begin
+          if (page == current || block != (page + 1) * PageBlocks - 1) begin
+            current_blocks.push_back(block);
+          end
+        end
+      end
+    end
+    foreach (stale_blocks[index]) begin
+      release_block(stale_blocks[index], owner_tag[stale_blocks[index]]);
+      if (index < current_blocks.size()) begin
+        release_block(current_blocks[index], owner_tag[current_blocks[index]]);
+      end
+    end
+
+    // Request when a current head is picked with a stale entry behind it, so that the decision
+    // two cycles on meets the stale entry at the head
+    waited = 0;
+    while (!(landings.size() == 0 && u_alloc.blocks_fifo_push.valid === 1'b0
+             && u_alloc.move_pick[0] === 1'b1 && u_alloc.fifo_recirculate[0] === 1'b0
+             && fifo[0].size() > 1 && !entry_current(fifo[0][1]))) begin
+      tick();
+      if (++waited > 64) begin
+        fail("purge longest: no pick of a current head after the releases");
+        return;
+      end
+    end
+    command_seq++;
+    tag = random_tag(0);
+    request_tagged(0, tag, answer);
+    if (answer != AllocStale) begin
+      fail($sformatf("purge longest: the command was answered %s", answer.name()));
+    end
+    idle(6);
+    cancel();
+    timed_retry_wait("purge longest", waited, allowed, longest, moves);
+
+    // The case must stay what it is meant to be, a full FIFO with every other entry current and a
+    // wait close to the bound
+    if (longest < Blocks - 2 * PageBlocks || moves < Blocks / 2 - 2 * PageBlocks
+        || waited + PageBlocks < allowed) begin
+      fail($sformatf("purge longest: %0d entries and %0d moves ahead, wait %0d of %0d cycles",
+                     longest, moves, waited, allowed));
+    end
+    request_tagged(0, tag, answer);
+    if (answer != AllocGranted) begin
+      fail($sformatf("purge longest: the retry was answered %s", answer.name()));
+    end
+    idle(6);
+    settle();
+    quiet();
+    grace_end();
+    check_quiet("purge longest");
+    $display("purge longest: retry waited %0d cycles, %0d entries and %0d moves ahead, bound %0d",
+             waited, longest, moves, allowed);
   endtask
 
   // Directed: a move while the FIFO holds two entries. Level 1 gives back all of page C but
@@ -366,6 +523,13 @@
     if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
     fill_all();
     check_quiet("purge full, refilled");
+  endtask
+
+  task automatic run_purge_longest();
+    /*verilator no_inline_task*/
+    directed_purge_longest();
+    release_all(100);
+    if (total_live != 0) fail($sformatf("model still holds %0d blocks", total_live));
   endtask
 
   // The purge cases above must have reached every branch of the end rule
