@@ -225,8 +225,8 @@ yet.
    * - 32
      - Level 1 gives back all 8,192 of its blocks, its current page first, so its FIFO holds 8,192 entries when the purge starts. A level 1 add that meets a stale head while the purge drops the entries of the old pages is answered stale, and its retry waits 6,681 cycles (12.5 µs) for the purge to end, which is about 12 update periods at one update per 533 cycles. A page return during the wait can extend the purge further. No document gives the longest wait, and the checker's limit of 65,536 cycles per purge is not derived from the design.
      - low
-     - Open. The wait costs no lookup slot, and the drain that the purge replaces cost a whole pass for each run of stale entries. The longest wait still has to be stated, together with whether one update every 533 cycles can be kept up when commands meet long purges.
-     - The spare_alloc unit test, case purge full: one stale answer for the command, and the wait is printed. No limit on the wait is checked.
+     - The update rules now bound the wait. No request is decided in it, so every cycle either picks a current entry to move or pops the head of every FIFO under purge, and the retry is ready at most M + E + D + 3 cycles after the cancel or after the wait's last page return. E is the longest run of entries that a purge still passes over, M the current entries in those runs, and D the blocks pushed in the wait. Only the cancelled grants of the dropped pass can push or return a page in a wait, because releases belong to commands of their own and the previous grace end comes with the previous completion. At the shipped sizes this is at most 16,392 cycles (30.8 µs), and at most 12,296 for a purge of one FIFO alone. The RTL is unchanged. The wait costs no lookup slot, but it holds the command ring for up to about 31 update periods of 533 cycles. How often commands can meet such purges, and so whether one update every 533 cycles is kept up over many commands, is not derived, and no test measures the update rate under purges. The checker's limit of 65,536 cycles per purge is unchanged, because a purge outside a wait can be held up by release pushes for as long as a commit releases.
+     - The spare_alloc unit test, cases purge full and purge longest. Both check the wait against M + E + D + 3, with E and M counted in the model FIFOs at the cancel. Purge longest alternates stale and current entries over 8,161 entries of the level 1 FIFO, and with seeds 1 to 3 its retry waits 12,214 cycles against a bound of 12,217 (purge full waits 6,681 against 6,683). A copy in which a stale head is dropped only in a cycle after one without a pop, built without the bound checker, fails both cases with seed 1 (16,308 cycles against 12,219, and 14,745 against 7,375). With the checker, ``purge_pops_a`` stops the same copy at cycle 1,659.
    * - 33
      - The equivalence proof of mutant m24 assumes that a prefetch queue sees a restart before its limit leaves zero. Since the window stage, the list and release queues take their restart and limit from ``list_restart_q``, ``list_limit_q``, ``release_restart_q`` and ``release_limit_q``, but the checker still asserted the rule on the executor's signals a cycle earlier. The rule holds because the stage is a plain delay that resets to zero. A copy with ``list_limit_q`` reset to 1 requests a list entry at address 0 before any restart, and the old assertions cannot see it.
      - low

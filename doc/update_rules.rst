@@ -314,6 +314,56 @@ page 3 entry behind it. It runs again once the purge has passed over the 255
 entries, one per cycle in which nothing else holds the FIFO, and takes six
 page 7 entries.
 
+The retry can wait for a long purge, and we bound that wait as follows. A
+purge drops a stale head in the cycle it reaches the head. A current head is
+picked in one cycle and moved in the next, and while it moves, the entry
+behind it can be picked, so a run of k current entries takes k + 1 cycles.
+One entry is picked per cycle over all three FIFOs, the lowest level first.
+No request is decided while the walker waits, so in every cycle of the wait
+either an entry is picked or every FIFO under purge pops its head. The retry
+is therefore ready at most
+
+    W = M + E + D + 3
+
+cycles after the cancel. E is the most entries that one purge still has to
+pass over, its end included, and M is the number of current entries among
+them in all FIFOs, each of which must be moved. D is the number of blocks
+pushed during the wait, because a push takes the cycle of a move and the move
+is picked again. The 3 cycles cover a purge that starts one cycle after its
+return and a drain that ends one cycle after the last pop.
+
+A page that goes back to the pool during the wait can move the end of a purge
+out to the tail of its FIFO, and the count then starts again from the cycle
+after that return. Such a return needs a push that leaves a page without a
+live block. Releases never fall in a wait, because a release list belongs to
+a commit, which is a command of its own, and the previous command's grace end
+comes with its completion, before the next command starts. The only pushes
+of a wait are therefore the grants of the dropped pass that the cancel gives
+back, five at most, pushed one per cycle right after the cancel.
+
+A FIFO holds each block at most once, and a block is current in one FIFO at
+most, so at the shipped sizes E and M are at most 8,192 each and D is at most
+5. A wait is then at most 16,392 cycles (30.8 µs at 533 MHz) after the cancel
+or after the last return in it. In one FIFO alone a current entry costs an
+extra cycle only at the start of a run, and at most 4,096 runs fit into 8,192
+entries, so a purge of one FIFO keeps a retry waiting for at most 12,296
+cycles. The larger figure needs purges in two FIFOs whose current entries
+compete for the picks, and no test builds that case.
+
+For example, level 1 holds all 8,192 blocks and gives back 32 whole pages,
+its current page, and all but one block of each of its other 31 pages, a
+block of a returning page and a block of a kept page in turn. Its FIFO then
+holds 8,161 entries in which stale and current ones alternate, and
+the release pushes hold off every move until the last one. A level 1 add that
+meets a stale head right after the releases is cancelled with E = 8,153 and
+M = 4,061, and its retry is ready 12,214 cycles (22.9 µs) after the cancel,
+which is about 23 update periods of 533 cycles.
+
+The bound rests on the allocator's present timing: a stale head dropped in
+every cycle, a move in the cycle after its pick, and a purge that starts one
+cycle after its return. A step that takes one cycle more changes the terms,
+for example to 2E + M when a stale drop takes two cycles.
+
 Grants are tentative until the verdict. A block freed by a token enters its
 level's recycle FIFO only after that token's write slot B has left the last
 stage, and only then does it stop counting as live. No lookup that read the old
