@@ -2052,6 +2052,8 @@ module arl_tb_spare_alloc;
     start_pool(2);
     directed_returning_page();
     check_quiet("returning page");
+    start_pool(Pages);
+    run_purge_longest();
     start_pool(0);
     run_empty_pool();
 
