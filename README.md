@@ -245,11 +245,13 @@ limit of a tool.
   page's delete. If all 18 adds of the window retried once, the window would lose 236 slots and
   give 0.99114 results per cycle, which was computed and not measured. The test cannot count
   purges, since no port that it probes shows one.
-- The update rate when commands meet a long purge is not measured. A command that meets a stale
-  head while a purge runs waits for the whole purge before its retry. In the `spare_alloc` unit
-  test, level 1 gives back all 8,192 blocks and a level 1 command waits 6,681 cycles (12.5 µs,
-  about 12 update periods at one update per 533 cycles). No document gives the longest wait, and a
-  later return can extend the purge (design review row 32).
+- The update rate when commands meet a long purge is not measured. A command answered stale waits
+  for every running purge before its retry, up to M + E + D + 3 cycles (`doc/update_rules.rst`),
+  at most 16,392 cycles (30.8 µs) at the shipped sizes and 12,296 for a purge of one FIFO. The
+  `spare_alloc` unit test's case purge longest measures 12,214 cycles (22.9 µs, about 23 update
+  periods of 533 cycles) against its bound of 12,217 (`make unit U=spare_alloc`). The case with
+  current entries in two FIFOs competing for picks is not built, and how often commands meet such
+  purges is not derived.
 
 ### Weaknesses
 
