@@ -557,9 +557,9 @@ module arl_cmd_exec
   // It restarts at the consumer index between commands so that a halt or a ring change re-reads
   // from there.
   //
-  // The fetch loads its base and mask only at a restart, that is while ring_run is low. We take
-  // the size check a cycle late, so the restart in the cycle in which a supported size arrives
-  // loads that size before the fetch runs.
+  // The fetch loads its base and mask only at a restart, that is while ring_run is low. We also
+  // take the size check a cycle late, so the restart in the cycle in which a supported size
+  // arrives loads that size before the fetch runs.
   logic ring_sizes_ok_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -570,7 +570,8 @@ module arl_cmd_exec
     end
   end
 
-  assign ring_run = regs_cp_config.enable && ring_sizes_ok_q && all_init_done && !halted_q;
+  assign ring_run = regs_cp_config.enable && regs_cp_config.cmd_size_ok
+      && regs_cp_config.cpl_size_ok && ring_sizes_ok_q && all_init_done && !halted_q;
   assign ring_restart = !ring_run && (state_q == StateIdle);
   assign ring_base = {regs_cp_config.cmd_base[HostAddrWidth-1:6], 6'd0};
   assign ring_index = cons_q;

@@ -288,7 +288,8 @@ module arl_cmd_proc_checker
   cpl_size_ok_follows :
   assert property (regs_cp_config.cpl_size_ok == size_supported(regs_cp_config.cpl_size));
   ring_run_sizes_ok :
-  assert property (ring_run |-> $past(regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok));
+  assert property (ring_run |-> regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok
+                   && $past(regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok));
   ring_fetch_mask_supported :
   assert property (u_ring_fetch.fetch_axi_req_valid |-> size_supported(
       u_ring_fetch.mask_q + 1'b1

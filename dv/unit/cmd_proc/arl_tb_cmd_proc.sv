@@ -641,6 +641,21 @@ module arl_tb_cmd_proc;
     end
   end
 
+  // Every host access stays in its ring or the list area while ring_window_check is set
+  logic ring_window_check = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && ring_window_check && m_axi_arvalid
+        && !(m_axi_araddr >= CmdBase && m_axi_araddr < CmdBase + CmdSize * 64)
+        && m_axi_araddr < ListArea) begin
+      fail($sformatf("read at %h outside the command ring and the lists", m_axi_araddr));
+    end
+    if (rst_n && ring_window_check && m_axi_awvalid
+        && !(m_axi_awaddr >= CplBase && m_axi_awaddr < CplBase + CplSize * 16)) begin
+      fail($sformatf("write at %h outside the completion ring", m_axi_awaddr));
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // CPU model: AXI4-Lite accesses, driven at the falling edge and sampled before the rising edge
 
@@ -1587,6 +1602,79 @@ module arl_tb_cmd_proc;
         reg_write(RegCtrl, 32'h1);
         wait_drained({what, ": mended"});
       end
+    end
+
+    // Ring sizes broken and mended with CTRL.enable left at 1. The command that is executing
+    // finishes, and the ring stops behind it. The mended CMD_SIZE must reach the fetch before its
+    // first read, because the fetch loaded the mask of size 0 while it was stopped. Completions
+    // held back by a CPL_SIZE of 0 with the ring full would otherwise be written past its end.
+    begin
+      logic [31:0] cons_held;
+      int unsigned reads_held;
+      int unsigned writes_held;
+      longint unsigned start;
+      ring_window_check = 1'b1;
+
+      // CMD_SIZE 0 while a bulk load runs
+      bulk(24);
+      start = cycle;
+      while (expected_slots.size() > 20 && cycle - start < 20000) @(negedge clk);
+      if (expected_slots.size() > 20) fail("bulk load never started");
+      reg_write(RegCmdSize, 32'd0);
+      simple(OpFence, CplDone, 1'b1);
+      bulk(2, -1, 1'b1);
+      publish();
+      start = cycle;
+      while ((expected_slots.size() > 2 || expected_completions.size() > 2)
+             && cycle - start < 20000) begin
+        @(negedge clk);
+      end
+      if (expected_slots.size() != 2 || expected_completions.size() != 2) begin
+        fail($sformatf("CMD_SIZE 0 while running: %0d slots and %0d completions left, not 2 and 2",
+                       expected_slots.size(), expected_completions.size()));
+      end
+      reg_read(RegCmdCons, cons_held);
+      reads_held = u_host.read_bursts;
+      repeat (300) @(negedge clk);
+      expect_read(RegCmdCons, cons_held, "CMD_SIZE 0 while running: CMD_CONS");
+      expect_read(RegErrStatus, 32'h10, "CMD_SIZE 0 while running: ERR_STATUS");
+      if (u_host.read_bursts != reads_held) fail("CMD_SIZE 0 while running: ring read");
+      if (cons_held < 2 * CmdSize) fail("CMD_CONS too low for a size 0 mask to leave the ring");
+
+      // Mended while enabled
+      reg_write(RegCmdSize, CmdSize);
+      reg_write(RegErrStatus, 32'h10);
+      reg_write(RegIrqStatus, 32'h2);
+      wait_drained("CMD_SIZE mended while enabled");
+      expect_read(RegErrStatus, 32'h0, "CMD_SIZE mended while enabled: ERR_STATUS");
+
+      // CPL_SIZE 0 with the completion ring full and completions waiting
+      consume = 1'b0;
+      repeat (12) simple(OpFence, CplDone);
+      start = cycle;
+      do begin
+        repeat (20) @(negedge clk);
+        reg_read(RegCplProd, value);
+      end while (value - cpl_cons < CplSize && cycle - start < 20000);
+      repeat (300) @(negedge clk);
+      if (value - cpl_cons != CplSize) fail("completion ring never filled");
+      reg_write(RegCplSize, 32'd0);
+      writes_held = u_host.write_bursts;
+      repeat (500) @(negedge clk);
+      if (u_host.write_bursts != writes_held) fail("CPL_SIZE 0: completion written");
+      expect_read(RegCplProd, value, "CPL_SIZE 0: CPL_PROD");
+      expect_read(RegErrStatus, 32'h10, "CPL_SIZE 0: ERR_STATUS");
+      reg_read(RegStatus, value);
+      if (value[1] || value[3] || value[4]) fail($sformatf("CPL_SIZE 0: STATUS %h", value));
+
+      // Mended, then consumed
+      reg_write(RegCplSize, CplSize);
+      reg_write(RegErrStatus, 32'h10);
+      reg_write(RegIrqStatus, 32'h2);
+      consume = 1'b1;
+      wait_drained("CPL_SIZE mended while enabled");
+      expect_read(RegErrStatus, 32'h0, "CPL_SIZE mended while enabled: ERR_STATUS");
+      ring_window_check = 1'b0;
     end
 
     // Unknown opcodes complete with bad command and do not start skipping, so the commands behind
