@@ -13,7 +13,9 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Each row gives the
+of the list and release queues of the command processor, and rows 35 to 38
+from a review of the clear of an IPv4 lookup key's low bits and of the ring
+size check of the command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -237,3 +239,23 @@ yet.
      - low
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
+   * - 35
+     - An IPv4 lookup with key[95:0] all ones. The front end clears the bits in front of the request register, and every fixed and spare level, the resolver and the statistics take the key from the one slot chain behind it, so none sees the raw bits, and the latency stays 61. The interface still said under Lookup request that the bits must be zero, while Keys and routes says that they are ignored.
+     - low
+     - The request text now says that the bits are ignored. The RTL is unchanged.
+     - The key_front_end unit test (IPv4 keys with key[95:0] all ones) and ``ipv4_key_clear_a``. A copy without the clear fails the assertion with seed 1. A copy that clears at the stage-2 register passes, and it is equivalent, because stage 1 reads the key only as the target of a scrub slot. No top-level test drives IPv4 keys with low bits set.
+   * - 36
+     - CMD_SIZE is written 0 while CTRL.enable is 1 and a bulk load runs. ``ring_run`` took only the size flags of the cycle before, so it stayed high for one cycle with an unsupported size, and the executor could start a prefetched command in that cycle. The fetch kept its old supported mask, so no access left the ring, but the interface says that the processor stays stopped.
+     - low
+     - ``ring_run`` also takes the flags of the current cycle. The checker asserts both cycles.
+     - The cmd_proc unit test, case CMD_SIZE 0 while a bulk load runs, which fails ``ring_run_sizes_ok`` without the fix.
+   * - 37
+     - CMD_SIZE goes from 0 back to 16 with CTRL.enable held at 1 and CMD_CONS above 32, and CPL_SIZE goes to 0 while a full completion ring holds completions back in the block. The first fetch must use the new mask and no completion may be written until CPL_SIZE is mended. The design does both, but the unit test mended sizes only with CTRL.enable at 0 and never with completions waiting, so copies without the one-cycle delay of ``ring_run`` or without the burst gate passed it.
+     - low
+     - No design change. The cmd_proc unit test now has both cases, and it fails unless every read stays in the command ring or the lists and every write in the completion ring.
+     - The cmd_proc unit test. The copy without the delay fails ``ring_run_sizes_ok`` and the copy without the gate fails ``completion_burst_size_ok``, both with seed 1.
+   * - 38
+     - Software enables the block with the reset sizes and follows the recovery in the interface's example. It clears ERR_STATUS.ring_size but not IRQ_STATUS.error, so ``irq`` stays high after the block runs.
+     - low
+     - The example clears IRQ_STATUS.error as well.
+     - The regs unit test clears both bits after every refused enable.

@@ -70,8 +70,7 @@ for it, and a request that is not accepted leaves no trace.
 ``req_ready`` is high exactly in the cycles that the slot scheduler gives to a lookup while a
 result credit is free (see `Result credits and throughput`_). It is low during reset, during
 init and in cycles taken by table writes, update slots or reserved scrub slots. For IPv4 the low
-96 bits of ``req_addr`` must be zero, and `Keys and routes`_ gives what a key that breaks this rule
-does.
+96 bits of ``req_addr`` are ignored (see `Keys and routes`_).
 
 Lookup result
 -------------
@@ -534,7 +533,8 @@ ring_size is set in every cycle in which CTRL.enable is 1 and a ring size is uns
 clearing write takes effect only after software clears CTRL.enable or writes supported sizes.
 The bit leaves resp, ERR_ADDR and the halt alone. For example, software that sets CTRL.enable
 right after reset, before it writes the ring registers, reads ERR_STATUS as 0x10. It then clears
-CTRL.enable, writes the ring registers, clears the bit and sets CTRL.enable again.
+CTRL.enable, writes the ring registers, clears ERR_STATUS.ring_size and IRQ_STATUS.error, and sets
+CTRL.enable again.
 
 The block reads with RID 0 to 2 only. A beat with any other RID breaks AXI4, but the block still
 takes it with RREADY high, so that the bus keeps moving, and then drops it. Its RLAST ends no

@@ -519,6 +519,27 @@ Row 34
    window reopens behind a stop that still waits in the stage and a release
    window opens behind one.
 
+Row 35
+   The key_front_end unit test sends 300 cycles of IPv4 lookups with key[95:0]
+   all ones, and every lookup slot must leave with those bits clear. The bound
+   arl_key_front_end_checker asserts the same on every IPv4 lookup slot.
+
+Rows 36 and 37
+   The cmd_proc unit test keeps CTRL.enable at 1 throughout. It writes
+   CMD_SIZE as 0 while a bulk load of 24 entries runs, and the bulk load must
+   complete while a fence and a bulk load queued behind it wait with CMD_CONS
+   held and no ring read for 300 cycles. CMD_SIZE then goes back to 16 with
+   CMD_CONS above 32, and the queued commands must run. Next the consumer
+   stops, twelve fences fill the completion ring of 8 entries and hold the
+   rest back, and CPL_SIZE is written as 0. For 500 cycles no completion may
+   be written, and STATUS.halted, STATUS.idle and STATUS.quiet must be clear.
+   CPL_SIZE then goes back to 8, the consumer starts again, and every
+   completion must arrive in order. ERR_STATUS must read 0x10 while a size is
+   0. Throughout, every read must fall in the command ring or the list area
+   and every write in the completion ring. The bound arl_cmd_proc_checker
+   asserts that ``ring_run`` is high only with both size flags set in its own
+   cycle and in the one before.
+
 Update rate with page returns
 -----------------------------
 
