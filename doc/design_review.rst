@@ -13,7 +13,7 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor, and rows 35 to 38
+of the list and release queues of the command processor, and rows 35 to 39
 from a review of the clear of an IPv4 lookup key's low bits and of the ring
 size check of the command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
@@ -259,3 +259,8 @@ yet.
      - low
      - The example clears IRQ_STATUS.error as well.
      - The regs unit test clears both bits after every refused enable.
+   * - 39
+     - Software clears CTRL.enable and writes CMD_SIZE as 0 while ARREADY is held low, the manager holds two ring reads and the ring queue offers a third. The restart loads the mask of size 0 while the third read, formed with the old mask, stays offered, so ``ring_fetch_mask_supported`` failed although every address stays in the old ring.
+     - low
+     - The assertion checks the mask as a request is loaded. The RTL is unchanged.
+     - The cmd_proc unit test, case ring reads held by ARREADY across the size write, which fails the old assertion with seed 1.

@@ -540,6 +540,12 @@ Rows 36 and 37
    asserts that ``ring_run`` is high only with both size flags set in its own
    cycle and in the one before.
 
+Row 39
+   The cmd_proc unit test holds ARREADY low, publishes three fences one by
+   one, clears CTRL.enable and writes CMD_SIZE as 0. The ring queue must still
+   offer its third read five cycles later. CMD_SIZE then goes back to 16, the
+   block is enabled again with ARREADY free, and the fences must complete.
+
 Update rate with page returns
 -----------------------------
 

@@ -290,10 +290,10 @@ module arl_cmd_proc_checker
   ring_run_sizes_ok :
   assert property (ring_run |-> regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok
                    && $past(regs_cp_config.cmd_size_ok && regs_cp_config.cpl_size_ok));
+  // A request is checked as it is loaded, because one already offered stays offered across a
+  // restart that loads an unsupported mask, and its address was formed with the old one
   ring_fetch_mask_supported :
-  assert property (u_ring_fetch.fetch_axi_req_valid |-> size_supported(
-      u_ring_fetch.mask_q + 1'b1
-  ));
+  assert property (u_ring_fetch.request_load |-> size_supported(u_ring_fetch.mask_q + 1'b1));
   completion_burst_size_ok :
   assert property (u_cmd_complete.batch_start |-> size_supported(regs_cp_config.cpl_size));
 

@@ -1674,6 +1674,23 @@ module arl_tb_cmd_proc;
       consume = 1'b1;
       wait_drained("CPL_SIZE mended while enabled");
       expect_read(RegErrStatus, 32'h0, "CPL_SIZE mended while enabled: ERR_STATUS");
+
+      // Ring reads held by ARREADY while software disables the block and writes CMD_SIZE as 0.
+      // The manager takes two of the three fences' reads, and the ring queue keeps offering the
+      // third, which was formed with the old mask.
+      u_host.stall_percent = 100;
+      repeat (3) begin
+        simple(OpFence, CplDone);
+        repeat (30) @(negedge clk);
+      end
+      reg_write(RegCtrl, 32'h0);
+      reg_write(RegCmdSize, 32'd0);
+      repeat (5) @(negedge clk);
+      if (!u_dut.u_ring_fetch.fetch_axi_req_valid) fail("no ring read held across the size write");
+      u_host.stall_percent = 25;
+      reg_write(RegCmdSize, CmdSize);
+      reg_write(RegCtrl, 32'h1);
+      wait_drained("ring read held across a size write");
       ring_window_check = 1'b0;
     end
 
