@@ -823,15 +823,16 @@ mutant m24 assumes it.
 
 The register block checks each ring size as it is written and passes the result with the
 configuration (``cmd_size_ok`` and ``cpl_size_ok``). The executor runs the ring only when both
-flags were set in the previous cycle too. The ring queue takes its mask at a restart, which
+flags are set and were set in the previous cycle too. The ring queue takes its mask at a restart, which
 happens only while the ring is not running, so the one-cycle delay lets the restart in the cycle
 in which a supported size arrives load that size before the first request. The completion writer
 starts no burst while ``cpl_size_ok`` is clear. It needs no delay, because it masks with the
 CPL_SIZE of the cycle in which the burst starts. The register block sets ERR_STATUS.ring_size and
 IRQ_STATUS.error in every cycle in which CTRL.enable is set and a flag is clear. The command
-processor's checker asserts that the flags follow the size registers, that the ring queue makes
-requests only with a supported mask, and that a completion burst starts only with a supported
-CPL_SIZE.
+processor's checker asserts that the flags follow the size registers, that the ring queue loads
+a request only with a supported mask, and that a completion burst starts only with a supported
+CPL_SIZE. A request offered before a restart stays offered across it, and its address was
+formed with the mask in force when it was loaded.
 
 Scrubber
 --------
