@@ -853,6 +853,14 @@ read is not held. This is the rule of the update semantics that a write-back nev
 word over a newer one. The level controllers feed their new pending entries into the port's
 ``touch_valid``/``touch_addr`` vector, which has one lane per writer.
 
+A fixed level presents a parked entry as a touch one cycle after the park, from the entry
+registers in ``arl_level_write``. At level 5 the walk stage's action address is ready late in the
+park cycle, and the port's compare, its write-back decision and the decode of the 1,854 action
+tiles do not fit behind it. The later touch is safe because the write slot that applies the entry
+is a touch of the same word again, and it comes long after the park (the write request is raised
+at H+10 of the update timeline). A word held before the park may therefore be written back in
+the park cycle, which leaves the corrected old word in place until the write slot overwrites it.
+
 Only one word is held per memory. The register takes a new word in the cycle in which the old
 one is written back or dropped, so a run of scrub slots that corrects every word it reads writes
 every one of them back. A correction that finishes while another word still waits for a free slot

@@ -3,8 +3,8 @@
 // Holds the table-write buffer of each table of the level and the two pending entries that the
 // walk stage parks for an update. Every table gets one write port: a pending entry when its write
 // slot (A or B) passes the table's access point, else the buffered word whose seq matches the
-// table-write slot there. The written and parked addresses also go to the scrub ports, so that a
-// scrub write-back never lands over a newer word.
+// table-write slot there. The written addresses, and the parked ones a cycle after the park, also
+// go to the scrub ports, so that a scrub write-back never lands over a newer word.
 module arl_level_write
   import arl_pkg::*;
 #(
@@ -34,7 +34,7 @@ module arl_level_write
     input logic walk_mem_clear,
     input logic [1:0] walk_mem_child_park,
     input arl_walk_pkg::fixed_child_entry_t [1:0] walk_mem_child_entry,
-    // Leaf words exist at the last level only, and elsewhere only their addresses are watched
+    // Leaf words exist at the last level only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [1:0] walk_mem_leaf_park,
     input arl_walk_pkg::fixed_leaf_entry_t [1:0] walk_mem_leaf_entry,
@@ -87,13 +87,23 @@ module arl_level_write
   logic [NodeWordWidth-1:0] node_pending_data;
   logic [NodeRamWidth-1:0] node_pending_addr;
 
+  // A parked entry touches the scrub ports from the entry registers, one cycle after the park.
+  // The action address of a park is ready late in its cycle, and at level 5 the port's compare and
+  // the decode of 1,854 action tiles do not fit behind it. The write slot that applies the entry
+  // touches the word again, so the later touch still keeps every write-back off the new word.
+  logic [1:0] child_parked_q;
+  logic [1:0] leaf_parked_q;
+  logic [1:0][NodeRamWidth-1:0] leaf_parked_addr;
+
   // Entries are parked during the read pass and applied long after it, so the order below only
   // settles a clear against a park in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_pending_q  <= '0;
       action_pending_q <= '0;
+      child_parked_q   <= '0;
     end else begin
+      child_parked_q <= walk_mem_child_park;
       for (int unsigned entry = 0; entry < 2; entry++) begin
         if (walk_mem_clear) begin
           child_pending_q[entry]  <= 1'b0;
@@ -163,7 +173,9 @@ module arl_level_write
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         leaf_pending_q <= '0;
+        leaf_parked_q  <= '0;
       end else begin
+        leaf_parked_q <= walk_mem_leaf_park;
         for (int unsigned entry = 0; entry < 2; entry++) begin
           if (walk_mem_clear) begin
             leaf_pending_q[entry] <= 1'b0;
@@ -186,8 +198,14 @@ module arl_level_write
 
     assign node_pending_data = {leaf_entry_q[leaf_apply[1]].ext, leaf_entry_q[leaf_apply[1]].node};
     assign node_pending_addr = NodeRamWidth'(leaf_entry_q[leaf_apply[1]].node_addr);
+
+    for (genvar entry = 0; entry < 2; entry++) begin : gen_leaf_parked_addr
+      assign leaf_parked_addr[entry] = NodeRamWidth'(leaf_entry_q[entry].node_addr);
+    end
   end else begin : gen_no_leaf_pending
     assign leaf_pending_q = '0;
+    assign leaf_parked_q = '0;
+    assign leaf_parked_addr = '0;
     assign node_pending_data = '0;
     assign node_pending_addr = '0;
   end
@@ -233,10 +251,10 @@ module arl_level_write
   assign write_mem_node_addr = node_pending_write ? node_pending_addr
       : NodeRamWidth'(node_head_addr);
 
-  assign write_scrub_touch_valid[NodeTable] = {walk_mem_leaf_park, node_pending_write, node_write};
+  assign write_scrub_touch_valid[NodeTable] = {leaf_parked_q, node_pending_write, node_write};
   assign write_scrub_touch_addr[NodeTable] = {
-    TouchAddrWidth'(walk_mem_leaf_entry[1].node_addr),
-    TouchAddrWidth'(walk_mem_leaf_entry[0].node_addr),
+    TouchAddrWidth'(leaf_parked_addr[1]),
+    TouchAddrWidth'(leaf_parked_addr[0]),
     TouchAddrWidth'(node_pending_addr),
     TouchAddrWidth'(node_head_addr)
   };
@@ -329,10 +347,10 @@ module arl_level_write
   logic [Touches-2:0] child_touch_valid;
   logic [Touches-2:0][TouchAddrWidth-1:0] child_touch_addr;
 
-  assign child_touch_valid = {walk_mem_child_park, child_pending_write};
+  assign child_touch_valid = {child_parked_q, child_pending_write};
   assign child_touch_addr = {
-    TouchAddrWidth'(walk_mem_child_entry[1].node_addr),
-    TouchAddrWidth'(walk_mem_child_entry[0].node_addr),
+    TouchAddrWidth'(child_entry_q[1].node_addr),
+    TouchAddrWidth'(child_entry_q[0].node_addr),
     TouchAddrWidth'(child_entry_q[child_pending_entry].node_addr)
   };
 
@@ -388,14 +406,13 @@ module arl_level_write
       : ActionRamWidth'(action_head_addr);
 
   assign write_scrub_touch_valid[ActionTable] = {
-    walk_mem_child_park & {walk_mem_child_entry[1].action_valid,
-        walk_mem_child_entry[0].action_valid},
+    child_parked_q & {child_entry_q[1].action_valid, child_entry_q[0].action_valid},
     action_pending_write,
     action_write
   };
   assign write_scrub_touch_addr[ActionTable] = {
-    TouchAddrWidth'(walk_mem_child_entry[1].action_addr),
-    TouchAddrWidth'(walk_mem_child_entry[0].action_addr),
+    TouchAddrWidth'(child_entry_q[1].action_addr),
+    TouchAddrWidth'(child_entry_q[0].action_addr),
     TouchAddrWidth'(child_entry_q[action_pending_entry].action_addr),
     TouchAddrWidth'(action_head_addr)
   };
