@@ -1095,6 +1095,12 @@ for everything else) whatever its total depth. Each owner then raises ``init_don
 combines them into ``all_init_done``, which is STATUS.init_done, gates every slot launch, and lets
 the command processor start fetching.
 
+The command processor registers ``all_init_done`` before its executor sees it, because the AND
+spans every unit of the block. The ring prefetch therefore starts one cycle after STATUS.init_done
+rises with CTRL.enable already set. Nothing waits on that cycle, since the flag rises once after
+reset and holds, and the registers fix the spare pool size in the first cycle with both set, which
+is never later than the first cycle in which the ring runs.
+
 
 Timing
 ======

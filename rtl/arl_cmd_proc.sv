@@ -181,6 +181,18 @@ module arl_cmd_proc
   logic                                                             resume_idle;
   logic                                                             axi_quiet;
   logic                                                             axi_unknown_rid;
+  logic                                                             all_init_done_q;
+
+  // The init flag is the AND of every unit's RAM clears across the block, and it rises once after
+  // reset and holds, so it is registered here before it starts the ring prefetch. The ring starts
+  // a cycle later, and the registers have fixed the pool size by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      all_init_done_q <= 1'b0;
+    end else begin
+      all_init_done_q <= all_init_done;
+    end
+  end
 
   arl_axi_manager #(
       .ReadClients   (ReadClients),
@@ -363,7 +375,7 @@ module arl_cmd_proc
       .regs_cp_config           (regs_cp_config),
       .regs_cp_resume           (regs_cp_resume),
       .regs_cp_resume_idle      (resume_idle),
-      .all_init_done            (all_init_done),
+      .all_init_done            (all_init_done_q),
       .regs_pool_size           (regs_pool_size),
       .ring_run                 (ring_run),
       .ring_restart             (ring_restart),
