@@ -273,6 +273,26 @@ Units alone
      - 2ab8b7d or older
      - 899.4 ps
      - 179.7 ps
+   * - level 5 walk stage into the action tiles' chip enables (other RAM wrappers reduced to their ports, 40 % port budgets)
+     - ``arl_top.g_fixed[5].u_fixed_level`` from the module netlists of ``make synth``, ``syn/top_timing.tcl``
+     - 71c796e, then 11c8952 (``arl_level_write`` synthesized again)
+     - not taken
+     - -127.2 ps, then 433.7 ps (engine slot register to action tile 1,507's chip enable)
+   * - level 5 length and pointer RAMs, and node RAM from the level's registers
+     - same
+     - 11c8952
+     - not taken
+     - 461.0 ps, 323.4 ps and 332.5 ps
+   * - level 5 slot input (``prev_slot``, 750 ps input budget) into the node tiles' chip enables
+     - same
+     - 71c796e, then 11c8952
+     - not taken
+     - -304.0 ps, then -274.3 ps
+   * - ``all_init_done`` at its whole-block arrival (269.6 ps) into the command processor
+     - ``arl_cmd_proc``
+     - 21986e9, then ae7bfb1
+     - 830.9 ps, then ends at ``all_init_done_q``
+     - 789.9 ps (no path to a fetch address), then 1576.4 ps
    * - allocator, worst path between registers (buffered: ``current_page_q`` to ``page_generation_q``)
      - ``arl_spare_alloc``
      - 72d5f62
