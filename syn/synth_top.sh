@@ -3,6 +3,8 @@
 # usage: syn/synth_top.sh <build dir>
 # ARL_SYNTH_JOBS sets the parallel module runs (4), ARL_SYNTH_TIMEOUT the minutes allowed to one
 # module (90), and ARL_SYNTH_SKIP=1 reuses the module netlists already in the build directory.
+# ARL_SYNTH_INSTANCE=arl_top.<path> synthesizes only the modules of that instance and below and
+# stops there, for make time-instance on the same instance.
 set -euo pipefail
 
 if [ $# -ne 1 ]; then
@@ -67,11 +69,25 @@ if [ "${ARL_SYNTH_SKIP:-0}" != 1 ]; then
   python3 -c 'import json, sys
 for entry in sorted(json.load(open(sys.argv[1])), key=lambda entry: -entry["lines"]):
     print(entry["module"])' "$work/split/manifest.json" >"$work/module_order.txt"
+  if [ -n "${ARL_SYNTH_INSTANCE:-}" ]; then
+    instance_modules=" $(python3 "$root/syn/subtree.py" "$work/split/manifest.json" \
+      "$ARL_SYNTH_INSTANCE") "
+    while read -r module; do
+      if [[ $instance_modules == *" $module "* ]]; then
+        echo "$module"
+      fi
+    done <"$work/module_order.txt" >"$work/instance_order.txt"
+    mv "$work/instance_order.txt" "$work/module_order.txt"
+  fi
   /usr/bin/time -v -o "$work/synth_resources.txt" \
     xargs -P "$jobs" -I{} bash -c 'synth_module {}' <"$work/module_order.txt" \
     >"$work/module_runs.txt" 2>&1 ||
     { grep FAILED "$work/module_runs.txt" >&2; echo "module synthesis failed" >&2; exit 1; }
   echo "synthesis wall time: $(($(date +%s) - start)) s" >>"$work/synth_resources.txt"
+fi
+if [ -n "${ARL_SYNTH_INSTANCE:-}" ]; then
+  echo "modules of $ARL_SYNTH_INSTANCE synthesized, see make time-instance"
+  exit 0
 fi
 
 # Linked netlist of the whole block, from every distinct module's netlist. The whole-block cell
