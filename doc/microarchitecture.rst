@@ -1038,15 +1038,23 @@ its node and action page as a one-hot register when it is loaded. The spare tabl
 register and shows the next head a cycle ahead. From that next head we register the page
 one-hot and the target level of the node and action heads, looked up in the owner table as it
 will be after the cycle's owner writes. The owner write that the same slot will apply is the next
-owner head when it carries the same seq, because no other owner write can. A queue head of level
-2 or 3 decodes its page from the queue register. In the slot's cycle a page write enable is then
-the AND of the slot kind with a registered one-hot and an OR over the three levels. Both entries
-A and B are encoded while they wait, so the slot only picks a code.
+owner head when it carries the same seq, because no other owner write can. The per-level queues
+of levels 2 and 3 (and of level 1 for actions) work the same way. Each keeps its oldest write in a
+head register, with the page one-hot registered beside it, and the rest in a FIFO behind it, so
+the slot's seq compare starts from a flop and no FIFO read mux lies in the slot's cycle. In the
+slot's cycle a page write enable is then the AND of the slot kind with a registered one-hot and
+an OR over the three levels. Both entries A and B are encoded while they wait, so the slot only
+picks a code.
 
 The scrub side follows the same idea. A scrub port's page hit is decoded from the scrub slot's
 target and from the held address in parallel with the port's checks, and the port's page return
 select is loaded in every free slot, because the mux output is used only after a scrub read.
-None of this moves an access in time. A write still lands in its slot's cycle at its level's
+A scrub read or write-back must leave a page alone in a cycle in which another level writes it,
+which can happen when the page changed owner while the write waited. The spare memory does not
+take that from the pages' decoded write hits. It compares the scrub page with the page bits of
+each of the nine write sources, which are all flops, and ANDs in the sources' fire bits last, so
+the slot kind reaches the port's decision through two gates. The owner check of a level's node and
+action reads is built the same way. None of this moves an access in time. A write still lands in its slot's cycle at its level's
 access point, a table write is at its queue head the cycle after it was posted, and every read
 and scrub access takes the cycle it took before.
 

@@ -105,12 +105,12 @@ module arl_spare_mem
   // Pages
   logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
   logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages];
-  // The page read hits are looked at by the checker only
+  // The page hits are looked at by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SparePages-1:0] page_node_read;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SparePages-1:0] page_node_write;
   logic [SparePages-1:0] page_action_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   arl_spare_pages u_pages (
       .clk                 (clk),
@@ -150,6 +150,29 @@ module arl_spare_mem
     end
     return level == 0;
   endfunction
+
+  // A write source that fires in this cycle lands on the page. This is the page's write hit as
+  // the pages decode it, but taken from the sources' own address flops, so the late fire bits of
+  // the slot only meet the page compares in a last AND-OR.
+  function automatic logic page_written(
+      input logic [SparePageWidth-1:0] page, input logic [SpareWriteSources-1:0] source_valid,
+      input logic [SpareWriteSources-1:0][SparePageWidth-1:0] source_page);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned source = 0; source < SpareWriteSources; source++) begin
+      hit = hit || (source_valid[source] && (source_page[source] == page));
+    end
+    return hit;
+  endfunction
+
+  logic [SpareWriteSources-1:0][SparePageWidth-1:0] node_source_page;
+  logic [SpareWriteSources-1:0][SparePageWidth-1:0] action_source_page;
+
+  for (genvar source = 0; source < SpareWriteSources; source++) begin : gen_source_page
+    assign node_source_page[source] = node_source_addr[source][SpareNodeWidth-1-:SparePageWidth];
+    assign action_source_page[source] =
+        action_source_addr[source][SpareActionAddrWidth-1-:SparePageWidth];
+  end
 
   localparam int unsigned ScrubTouches = SpareWriteSources + 2 * SpareLevels;
 
@@ -212,16 +235,26 @@ module arl_spare_mem
 
     assign node_read_allowed = scrubs_page(
         level, node_read_page, owner_q
-    ) && !page_node_write[node_read_page];
+    ) && !page_written(
+        node_read_page, node_source_valid, node_source_page
+    );
     assign node_write_allowed = scrubs_page(
         level, node_held_addr[SpareNodeWidth-1-:SparePageWidth], owner_q
-    ) && !page_node_write[node_held_addr[SpareNodeWidth-1-:SparePageWidth]];
+    ) && !page_written(
+        node_held_addr[SpareNodeWidth-1-:SparePageWidth], node_source_valid, node_source_page
+    );
     assign action_read_allowed = scrubs_page(
         level, action_read_page, owner_q
-    ) && !page_action_write[action_read_page];
+    ) && !page_written(
+        action_read_page, action_source_valid, action_source_page
+    );
     assign action_write_allowed = scrubs_page(
         level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
-    ) && !page_action_write[action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]];
+    ) && !page_written(
+        action_held_addr[SpareActionAddrWidth-1-:SparePageWidth],
+        action_source_valid,
+        action_source_page
+    );
 
     // Scrub page decode. The return select is loaded in every free slot, and a cycle without
     // a scrub read leaves its mux output unused, so the select needs no wait for the read checks.
@@ -339,7 +372,10 @@ module arl_spare_mem
 
     assign node_page_s0 = level_mem_node_req[level].node[SpareNodeWidth-1-:SparePageWidth];
     assign node_owner_ok_s0 = level_mem_node_req[level].valid
-        && (owner_q[node_page_s0] == OwnEntry) && !page_node_write[node_page_s0];
+        && (owner_q[node_page_s0] == OwnEntry)
+        && !page_written(
+        node_page_s0, node_source_valid, node_source_page
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -451,7 +487,9 @@ module arl_spare_mem
     assign action_page_s5 = level_mem_action_req[level].addr[SpareActionRowWidth+:SparePageWidth];
     assign action_owner_ok_s5 = level_mem_action_req[level].valid
         && (owner_q[action_page_s5] == OwnEntry)
-        && !page_action_write[action_page_s5];
+        && !page_written(
+        action_page_s5, action_source_valid, action_source_page
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -298,72 +298,146 @@ module arl_spare_write_queue
   assign node_candidate[0][SourceTable] = node_head_write;
   assign node_candidate_pages[0][SourceTable] = node_head_pages_q;
 
+  // A level's queue keeps its oldest write in a head register with the page decoded, and the rest
+  // in a FIFO behind it, so the slot's seq compare and page enables start from flops. A write
+  // pushed into an empty queue is at the head in the next cycle, as in a show-ahead FIFO.
+  localparam int unsigned BehindDepth = TableWriteBufferDepth - 1;
+
+  // Head and FIFO state of every queue, for the checker. Level 1 has no node queue.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SpareLevels-1:0] node_queue_head_valid;
+  logic [SpareLevels-1:0] node_queue_fifo_empty;
+  logic [SpareLevels-1:0] action_queue_head_valid;
+  logic [SpareLevels-1:0] action_queue_fifo_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign node_queue_head_valid[0] = 1'b0;
+  assign node_queue_fifo_empty[0] = 1'b1;
+
   for (genvar level = 1; level < SpareLevels; level++) begin : gen_node_pending
     logic push;
-    logic empty;
+    logic head_valid_q;
+    spare_node_write_t head_q;
+    logic [SparePages-1:0] head_pages_q;
+    logic head_leaving;
+    logic head_from_fifo;
+    logic head_from_push;
+    logic fifo_push;
+    logic fifo_empty;
+    spare_node_write_t fifo_head;
+    spare_node_write_t next_head;
     // The table-write budget keeps this FIFO from filling, and its checker flags an overflow
     /* verilator lint_off UNUSEDSIGNAL */
-    logic full;
-    logic [$clog2(TableWriteBufferDepth+1)-1:0] count;
+    logic fifo_full;
+    logic [$clog2(BehindDepth+1)-1:0] fifo_count;
     /* verilator lint_on UNUSEDSIGNAL */
-    spare_node_write_t head;
 
     assign push = node_take && (node_target_q == LevelIndexWidth'(level));
-    assign node_fire[level][SourceTable] = level_mem_node_req[level].table_write && !empty
-        && (head.seq == level_mem_node_req[level].seq);
-    assign node_candidate[level][SourceTable] = head;
-    assign node_candidate_pages[level][SourceTable] = page_select(
-        head.node[SpareNodeWidth-1-:SparePageWidth]
-    );
+    assign node_fire[level][SourceTable] = level_mem_node_req[level].table_write && head_valid_q
+        && (head_q.seq == level_mem_node_req[level].seq);
+    assign node_candidate[level][SourceTable] = head_q;
+    assign node_candidate_pages[level][SourceTable] = head_pages_q;
+
+    assign node_queue_head_valid[level] = head_valid_q;
+    assign node_queue_fifo_empty[level] = fifo_empty;
+    assign head_leaving = !head_valid_q || node_fire[level][SourceTable];
+    assign head_from_fifo = head_leaving && !fifo_empty;
+    assign head_from_push = head_leaving && fifo_empty && push;
+    assign fifo_push = push && !head_from_push;
+    assign next_head = head_from_fifo ? fifo_head : node_head_write;
 
     arl_fifo #(
         .Width(NodeWriteWidth),
-        .Depth(TableWriteBufferDepth)
+        .Depth(BehindDepth)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (push),
+        .push     (fifo_push),
         .push_data(node_head_write),
-        .full     (full),
-        .pop      (node_fire[level][SourceTable]),
-        .pop_data (head),
-        .empty    (empty),
-        .count    (count)
+        .full     (fifo_full),
+        .pop      (head_from_fifo),
+        .pop_data (fifo_head),
+        .empty    (fifo_empty),
+        .count    (fifo_count)
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else begin
+        head_valid_q <= !head_leaving || head_from_fifo || head_from_push;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_from_fifo || head_from_push) begin
+        head_q <= next_head;
+        head_pages_q <= page_select(next_head.node[SpareNodeWidth-1-:SparePageWidth]);
+      end
+    end
   end
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_action_pending
     logic push;
-    logic empty;
+    logic head_valid_q;
+    spare_action_write_t head_q;
+    logic [SparePages-1:0] head_pages_q;
+    logic head_leaving;
+    logic head_from_fifo;
+    logic head_from_push;
+    logic fifo_push;
+    logic fifo_empty;
+    spare_action_write_t fifo_head;
+    spare_action_write_t next_head;
     // The table-write budget keeps this FIFO from filling, and its checker flags an overflow
     /* verilator lint_off UNUSEDSIGNAL */
-    logic full;
-    logic [$clog2(TableWriteBufferDepth+1)-1:0] count;
+    logic fifo_full;
+    logic [$clog2(BehindDepth+1)-1:0] fifo_count;
     /* verilator lint_on UNUSEDSIGNAL */
-    spare_action_write_t head;
 
     assign push = action_take && (action_target_q == LevelIndexWidth'(level));
-    assign action_fire[level][SourceTable] = level_mem_action_req[level].table_write && !empty
-        && (head.seq == level_mem_action_req[level].seq);
-    assign action_candidate[level][SourceTable] = head;
-    assign action_candidate_pages[level][SourceTable] = page_select(
-        head.addr[SpareActionAddrWidth-1-:SparePageWidth]
-    );
+    assign action_fire[level][SourceTable] = level_mem_action_req[level].table_write
+        && head_valid_q && (head_q.seq == level_mem_action_req[level].seq);
+    assign action_candidate[level][SourceTable] = head_q;
+    assign action_candidate_pages[level][SourceTable] = head_pages_q;
+
+    assign action_queue_head_valid[level] = head_valid_q;
+    assign action_queue_fifo_empty[level] = fifo_empty;
+    assign head_leaving = !head_valid_q || action_fire[level][SourceTable];
+    assign head_from_fifo = head_leaving && !fifo_empty;
+    assign head_from_push = head_leaving && fifo_empty && push;
+    assign fifo_push = push && !head_from_push;
+    assign next_head = head_from_fifo ? fifo_head : action_head_write;
 
     arl_fifo #(
         .Width(ActionWriteWidth),
-        .Depth(TableWriteBufferDepth)
+        .Depth(BehindDepth)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (push),
+        .push     (fifo_push),
         .push_data(action_head_write),
-        .full     (full),
-        .pop      (action_fire[level][SourceTable]),
-        .pop_data (head),
-        .empty    (empty),
-        .count    (count)
+        .full     (fifo_full),
+        .pop      (head_from_fifo),
+        .pop_data (fifo_head),
+        .empty    (fifo_empty),
+        .count    (fifo_count)
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else begin
+        head_valid_q <= !head_leaving || head_from_fifo || head_from_push;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_from_fifo || head_from_push) begin
+        head_q <= next_head;
+        head_pages_q <= page_select(next_head.addr[SpareActionAddrWidth-1-:SparePageWidth]);
+      end
+    end
   end
 
   // Pending writes of the update token, entry A and entry B per level. Write slot A applies entry

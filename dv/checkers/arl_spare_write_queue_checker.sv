@@ -23,7 +23,11 @@ module arl_spare_write_queue_checker
     input spare_node_write_t [SpareLevels-1:0] node_write,
     input logic [SpareLevels-1:0][SparePages-1:0] node_write_pages,
     input spare_action_write_t [SpareLevels-1:0] action_write,
-    input logic [SpareLevels-1:0][SparePages-1:0] action_write_pages
+    input logic [SpareLevels-1:0][SparePages-1:0] action_write_pages,
+    input logic [SpareLevels-1:0] node_queue_head_valid,
+    input logic [SpareLevels-1:0] node_queue_fifo_empty,
+    input logic [SpareLevels-1:0] action_queue_head_valid,
+    input logic [SpareLevels-1:0] action_queue_fifo_empty
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -69,6 +73,17 @@ module arl_spare_write_queue_checker
     one_action_source_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(action_fire[level]))
     else $error("spare level %0d: two action writes in one cycle", level + 1);
+
+    // A level's queued table writes never wait behind an empty head register
+    node_head_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !node_queue_head_valid[level] |-> node_queue_fifo_empty[level])
+    else $error("spare level %0d: queued node write behind an empty head", level + 1);
+
+    action_head_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !action_queue_head_valid[level] |-> action_queue_fifo_empty[level])
+    else $error("spare level %0d: queued action write behind an empty head", level + 1);
 
     // The decoded pages are those of the written address
     node_pages_a :
