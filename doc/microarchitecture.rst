@@ -1049,12 +1049,24 @@ picks a code.
 The scrub side follows the same idea. A scrub port's page hit is decoded from the scrub slot's
 target and from the held address in parallel with the port's checks, and the port's page return
 select is loaded in every free slot, because the mux output is used only after a scrub read.
-A scrub read or write-back must leave a page alone in a cycle in which another level writes it,
-which can happen when the page changed owner while the write waited. The spare memory does not
-take that from the pages' decoded write hits. It compares the scrub page with the page bits of
-each of the nine write sources, which are all flops, and ANDs in the sources' fire bits last, so
-the slot kind reaches the port's decision through two gates. The owner check of a level's node and
-action reads is built the same way. None of this moves an access in time. A write still lands in its slot's cycle at its level's
+
+A scrub read or write-back can meet a write of another level on its page, which needs a write
+to a page that its level does not own, as while the page changes owner. The write wins at the
+page port, so the spare memory's scrub ports are built with LateBlock set. A port issues its
+access from its own slot and the owner check alone, and a block input cancels the access in the
+port's own state later in the same cycle. A blocked read is dropped as if it had not been
+allowed, so its word is left for the next pass, and a blocked write-back keeps its word for a
+later free slot. The other levels' slot kinds therefore never reach a page macro through a scrub
+port's decision. The block comes from the nine write sources, whose page bits are flops, with
+their fire bits ANDed in last. This is the same hit that the pages decode, which the spare
+memory's checker asserts, and the owner check of a level's node and action reads uses it too.
+
+Two things differ from a port that waits for the checks. A blocked read still takes its slot, so
+a write-back that could have used that slot waits for the next one. A write-back is also issued
+in a cycle in which a new pending entry touches its word. The word is then dropped as before, and
+the entry's write lands after it.
+
+None of this moves an access in time. A write still lands in its slot's cycle at its level's
 access point, a table write is at its queue head the cycle after it was posted, and every read
 and scrub access takes the cycle it took before.
 

@@ -255,7 +255,9 @@ Row f
    writes and pending-entry touches, and the fixed_level unit test checks a
    write-back, and one dropped after a table write, in each of its four
    memories. The bound arl_scrubber_checker flags any write-back after a touch
-   of its word. ``update_scrub_pending`` gives the scrubber every other slot
+   of its word. For the spare memory's ports, which can issue a write-back that
+   a late block or a touch in the same cycle cancels, it checks the write-backs
+   that took effect. ``update_scrub_pending`` gives the scrubber every other slot
    and the idle lookup cycles while adds, deletes and adds that fail after the
    low bound parked its words run with lookups at full rate.
 

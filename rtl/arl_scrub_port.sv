@@ -9,12 +9,17 @@
 // can wait, set WaitForWriteBack and take no read until the last one has been decoded and its
 // write-back has gone, so none of their corrections is lost. An uncorrectable word that the owner
 // marks dead in the read cycle is written back as the cleared word, so it is logged only once.
+//
+// A memory whose owner lets another writer pre-empt the port at the memory sets LateBlock. The
+// port then issues its access from the allowed inputs alone, and the blocked inputs, which may
+// come late in the cycle, cancel it in the port's own state only.
 module arl_scrub_port #(
     parameter  int unsigned       Width            = 64,
     parameter  int unsigned       Depth            = 1024,
     parameter  logic        [7:0] TableId          = 8'h00,
     parameter  int unsigned       Touches          = 1,
     parameter  bit                WaitForWriteBack = 1'b0,
+    parameter  bit                LateBlock        = 1'b0,
     localparam int unsigned       CodeWidth        = arl_pkg::ecc_code_width(Width),
     localparam int unsigned       AddrWidth        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -27,6 +32,9 @@ module arl_scrub_port #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 read_allowed,
     input  logic                                                 write_allowed,
+    // With LateBlock, the access issued in this cycle lost the memory to a higher-priority write
+    input  logic                                                 read_blocked = 1'b0,
+    input  logic                                                 write_blocked = 1'b0,
     // The word read in this cycle holds no live data. Memories on the lookup path have none.
     input  logic                                                 read_dead = 1'b0,
     // Writes and new pending entries of the owner
@@ -58,22 +66,36 @@ module arl_scrub_port #(
   endfunction
 
   // Read at the access point
+  logic                 read_issue_s0;
+  logic                 write_issue_s0;
   logic                 read_s0;
   logic                 write_s0;
+  logic                 held_touched;
   logic [AddrWidth-1:0] read_addr_s0;
 
   assign read_addr_s0 = AddrWidth'(access.target.addr);
   logic read_busy;
 
-  assign read_s0 = access.free && (access.target.table_id == table_id_t'(TableId)) && read_allowed
-      && !read_busy;
-  assign write_s0 = held_valid && access.free && !read_s0 && write_allowed && !touched(
-      touch_valid, touch_addr, held_addr
-  );
+  assign held_touched = touched(touch_valid, touch_addr, held_addr);
+  assign read_issue_s0 = access.free && (access.target.table_id == table_id_t'(TableId))
+      && read_allowed && !read_busy;
 
-  assign port_mem_read = read_s0;
-  assign port_mem_write = write_s0;
-  assign port_mem_addr = write_s0 ? held_addr : read_addr_s0;
+  // A late-blocked port issues a write-back even when a touch drops it in the same cycle. Such a
+  // touch is either a write on the same page, which wins at the memory, or a new pending entry,
+  // whose write lands after the old word.
+  if (LateBlock) begin : gen_late_block
+    assign write_issue_s0 = held_valid && access.free && !read_issue_s0 && write_allowed;
+  end else begin : gen_early_block
+    assign write_issue_s0 = held_valid && access.free && !read_issue_s0 && write_allowed
+        && !held_touched;
+  end
+
+  assign read_s0 = read_issue_s0 && !read_blocked;
+  assign write_s0 = write_issue_s0 && !write_blocked && !held_touched;
+
+  assign port_mem_read = read_issue_s0;
+  assign port_mem_write = write_issue_s0;
+  assign port_mem_addr = write_issue_s0 ? held_addr : read_addr_s0;
 
   // Read data register
   logic                 read_s1_q;
@@ -176,7 +198,7 @@ module arl_scrub_port #(
 
   // The register takes a new word when it is empty or its word leaves in this cycle, so back-to-back
   // scrub slots lose no correction
-  assign held_leaving = held_valid && (write_s0 || touched(touch_valid, touch_addr, held_addr));
+  assign held_leaving = held_valid && (write_s0 || held_touched);
   assign hold_s3 = read_s3_q && fix_s3_q && (!held_valid || held_leaving) && !(dirty_s3_q || touched(
       touch_valid, touch_addr, addr_s3_q
   ));

@@ -204,6 +204,10 @@ module arl_spare_mem
     logic node_write_allowed;
     logic action_read_allowed;
     logic action_write_allowed;
+    logic node_read_blocked;
+    logic node_write_blocked;
+    logic action_read_blocked;
+    logic action_write_blocked;
 
     assign node_read_page = level_mem_node_access[level].target.addr[SpareNodeWidth-1-:SparePageWidth];
     assign action_read_page =
@@ -233,24 +237,25 @@ module arl_spare_mem
       assign action_touch_addr[LoadB] = level_mem_pending[writer].entry_b.action_addr;
     end
 
-    assign node_read_allowed = scrubs_page(
-        level, node_read_page, owner_q
-    ) && !page_written(
-        node_read_page, node_source_valid, node_source_page
-    );
+    // The owner check decides a scrub access. A write of another level to the same page in the
+    // same cycle, possible only while the page changes owner, wins at the page port and blocks
+    // the access late, so the slot kind never reaches the macro through the port's decision.
+    assign node_read_allowed = scrubs_page(level, node_read_page, owner_q);
     assign node_write_allowed = scrubs_page(
         level, node_held_addr[SpareNodeWidth-1-:SparePageWidth], owner_q
-    ) && !page_written(
-        node_held_addr[SpareNodeWidth-1-:SparePageWidth], node_source_valid, node_source_page
     );
-    assign action_read_allowed = scrubs_page(
-        level, action_read_page, owner_q
-    ) && !page_written(
-        action_read_page, action_source_valid, action_source_page
-    );
+    assign action_read_allowed = scrubs_page(level, action_read_page, owner_q);
     assign action_write_allowed = scrubs_page(
         level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
-    ) && !page_written(
+    );
+    assign node_read_blocked = page_written(node_read_page, node_source_valid, node_source_page);
+    assign node_write_blocked = page_written(
+        node_held_addr[SpareNodeWidth-1-:SparePageWidth], node_source_valid, node_source_page
+    );
+    assign action_read_blocked = page_written(
+        action_read_page, action_source_valid, action_source_page
+    );
+    assign action_write_blocked = page_written(
         action_held_addr[SpareActionAddrWidth-1-:SparePageWidth],
         action_source_valid,
         action_source_page
@@ -298,16 +303,19 @@ module arl_spare_mem
 
     /* verilator lint_off PINCONNECTEMPTY */
     arl_scrub_port #(
-        .Width  (SpareNodeWordWidth),
-        .Depth  (SpareNodes),
+        .Width(SpareNodeWordWidth),
+        .Depth(SpareNodes),
         .TableId(NodeTableId),
-        .Touches(ScrubTouches)
+        .Touches(ScrubTouches),
+        .LateBlock(1'b1)
     ) u_node_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_node_access[level]),
         .read_allowed  (node_read_allowed),
         .write_allowed (node_write_allowed),
+        .read_blocked  (node_read_blocked),
+        .write_blocked (node_write_blocked),
         .touch_valid   (node_touch_valid),
         .touch_addr    (node_touch_addr),
         .port_mem_read (scrub_node_read[level]),
@@ -321,16 +329,19 @@ module arl_spare_mem
     );
 
     arl_scrub_port #(
-        .Width  (ActionWidth),
-        .Depth  (SpareNodes * SpareBlockNodes),
+        .Width(ActionWidth),
+        .Depth(SpareNodes * SpareBlockNodes),
         .TableId(ActionTableId),
-        .Touches(ScrubTouches)
+        .Touches(ScrubTouches),
+        .LateBlock(1'b1)
     ) u_action_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_action_access[level]),
         .read_allowed  (action_read_allowed),
         .write_allowed (action_write_allowed),
+        .read_blocked  (action_read_blocked),
+        .write_blocked (action_write_blocked),
         .touch_valid   (action_touch_valid),
         .touch_addr    (action_touch_addr),
         .port_mem_read (scrub_action_read[level]),

@@ -16,6 +16,8 @@ bind arl_scrub_port arl_scrubber_checker #(
     .port_mem_read (port_mem_read),
     .port_mem_write(port_mem_write),
     .port_mem_addr (port_mem_addr),
+    .read_done     (read_s0),
+    .write_done    (write_s0),
     .held_valid    (held_valid),
     .scrub_event   (scrub_event)
 );

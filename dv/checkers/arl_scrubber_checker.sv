@@ -21,11 +21,22 @@ module arl_scrubber_checker
     input logic                                        port_mem_read,
     input logic                                        port_mem_write,
     input logic         [AddrWidth-1:0]                port_mem_addr,
+    // Accesses that took effect, which a late block can cancel after the port issued them
+    input logic                                        read_done,
+    input logic                                        write_done,
     input logic                                        held_valid,
     input ecc_event_t                                  scrub_event
 );
 
   // Access rules
+  read_done_issued_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_done |-> port_mem_read)
+  else $error("scrub read took effect without being issued");
+
+  write_done_issued_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_done |-> port_mem_write)
+  else $error("scrub write-back took effect without being issued");
+
   one_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(port_mem_read && port_mem_write))
   else $error("scrub read and write-back in one cycle");
@@ -70,14 +81,14 @@ module arl_scrubber_checker
           touched_since_read[int'(touch_addr[index])] = 1'b1;
         end
       end
-      if (port_mem_write) begin
+      if (write_done) begin
         if (!touched_since_read.exists(int'(port_mem_addr))) begin
           $error("write-back of word %0d that was never read", port_mem_addr);
         end else if (touched_since_read[int'(port_mem_addr)]) begin
           $error("write-back of word %0d after a write since its scrub read", port_mem_addr);
         end
       end
-      if (port_mem_read) begin
+      if (read_done) begin
         touched_since_read[int'(port_mem_addr)] = 1'b0;
         for (int unsigned index = 0; index < Touches; index++) begin
           if (touch_valid[index] && touch_addr[index] == port_mem_addr) begin
@@ -90,7 +101,7 @@ module arl_scrubber_checker
 
   // Test plan cover point: a corrected word is written back
   plan_scrub_write_back :
-  cover property (@(posedge clk) disable iff (!rst_n) port_mem_write);
+  cover property (@(posedge clk) disable iff (!rst_n) write_done);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -5,15 +5,20 @@ module arl_spare_mem_checker
 (
     // The crossbar properties look at the page bits of each request
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input spare_node_req_t  [SpareLevels-1:0]                     level_mem_node_req,
-    input spare_node_resp_t [SpareLevels-1:0]                     mem_level_node_resp,
-    input spare_owner_t     [ SparePages-1:0]                     owner_q,
-    input logic             [SpareLevels-1:0]                     node_write_valid,
-    input logic             [SpareLevels-1:0][SpareNodeWidth-1:0] node_write_node,
-    input logic             [ SparePages-1:0]                     page_node_read,
-    input logic             [ SparePages-1:0]                     page_node_write
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input spare_node_req_t  [      SpareLevels-1:0]                     level_mem_node_req,
+    input spare_node_resp_t [      SpareLevels-1:0]                     mem_level_node_resp,
+    input spare_owner_t     [       SparePages-1:0]                     owner_q,
+    input logic             [      SpareLevels-1:0]                     node_write_valid,
+    input logic             [      SpareLevels-1:0][SpareNodeWidth-1:0] node_write_node,
+    input logic             [       SparePages-1:0]                     page_node_read,
+    input logic             [       SparePages-1:0]                     page_node_write,
+    input logic             [       SparePages-1:0]                     page_action_write,
+    input logic             [SpareWriteSources-1:0]                     node_source_valid,
+    input logic             [SpareWriteSources-1:0][SparePageWidth-1:0] node_source_page,
+    input logic             [SpareWriteSources-1:0]                     action_source_valid,
+    input logic             [SpareWriteSources-1:0][SparePageWidth-1:0] action_source_page
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -49,6 +54,31 @@ module arl_spare_mem_checker
           != node_write_node[second][SpareNodeWidth-1-:SparePageWidth])
       else $error("node writes of levels %0d and %0d on one page", first + 1, second + 1);
     end
+  end
+
+  // The scrub blocks and the owner checks take a page's write hit from the write sources. It must
+  // be the hit that the pages decode, because only a page write wins over a scrub access there.
+  for (genvar page = 0; page < SparePages; page++) begin : gen_page
+    logic node_hit;
+    logic action_hit;
+
+    always_comb begin
+      node_hit   = 1'b0;
+      action_hit = 1'b0;
+      for (int source = 0; source < SpareWriteSources; source++) begin
+        node_hit |= node_source_valid[source] && node_source_page[source] == SparePageWidth'(page);
+        action_hit |= action_source_valid[source]
+            && action_source_page[source] == SparePageWidth'(page);
+      end
+    end
+
+    node_write_hit_a :
+    assert property (@(posedge clk) disable iff (!rst_n) page_node_write[page] == node_hit)
+    else $error("page %0d: node write hit differs from the write sources", page);
+
+    action_write_hit_a :
+    assert property (@(posedge clk) disable iff (!rst_n) page_action_write[page] == action_hit)
+    else $error("page %0d: action write hit differs from the write sources", page);
   end
 
   for (genvar level = 0; level < SpareLevels; level++) begin : gen_level

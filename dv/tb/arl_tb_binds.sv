@@ -47,7 +47,12 @@ bind arl_spare_mem arl_spare_mem_checker u_spare_mem_checker (
     .node_write_valid   (node_write_valid),
     .node_write_node    ({node_write[2].node, node_write[1].node, node_write[0].node}),
     .page_node_read     (page_node_read),
-    .page_node_write    (page_node_write)
+    .page_node_write    (page_node_write),
+    .page_action_write  (page_action_write),
+    .node_source_valid  (node_source_valid),
+    .node_source_page   (node_source_page),
+    .action_source_valid(action_source_valid),
+    .action_source_page (action_source_page)
 );
 
 bind arl_spare_walk arl_spare_walk_checker #(
