@@ -105,12 +105,12 @@ module arl_spare_mem
   // Pages
   logic [SpareNodeCodeWidth-1:0] page_node_rdata[SparePages];
   logic [SpareActionCodeWidth-1:0] page_action_rdata[SparePages];
-  // The page read hits are looked at by the checker only
+  // The page hits are looked at by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SparePages-1:0] page_node_read;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SparePages-1:0] page_node_write;
   logic [SparePages-1:0] page_action_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   arl_spare_pages u_pages (
       .clk                 (clk),
@@ -151,6 +151,29 @@ module arl_spare_mem
     return level == 0;
   endfunction
 
+  // A write source that fires in this cycle lands on the page. This is the page's write hit as
+  // the pages decode it, but taken from the sources' own address flops, so the late fire bits of
+  // the slot only meet the page compares in a last AND-OR.
+  function automatic logic page_written(
+      input logic [SparePageWidth-1:0] page, input logic [SpareWriteSources-1:0] source_valid,
+      input logic [SpareWriteSources-1:0][SparePageWidth-1:0] source_page);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned source = 0; source < SpareWriteSources; source++) begin
+      hit = hit || (source_valid[source] && (source_page[source] == page));
+    end
+    return hit;
+  endfunction
+
+  logic [SpareWriteSources-1:0][SparePageWidth-1:0] node_source_page;
+  logic [SpareWriteSources-1:0][SparePageWidth-1:0] action_source_page;
+
+  for (genvar source = 0; source < SpareWriteSources; source++) begin : gen_source_page
+    assign node_source_page[source] = node_source_addr[source][SpareNodeWidth-1-:SparePageWidth];
+    assign action_source_page[source] =
+        action_source_addr[source][SpareActionAddrWidth-1-:SparePageWidth];
+  end
+
   localparam int unsigned ScrubTouches = SpareWriteSources + 2 * SpareLevels;
 
   // One-hot page select of the page return muxes
@@ -181,6 +204,10 @@ module arl_spare_mem
     logic node_write_allowed;
     logic action_read_allowed;
     logic action_write_allowed;
+    logic node_read_blocked;
+    logic node_write_blocked;
+    logic action_read_blocked;
+    logic action_write_blocked;
 
     assign node_read_page = level_mem_node_access[level].target.addr[SpareNodeWidth-1-:SparePageWidth];
     assign action_read_page =
@@ -210,18 +237,29 @@ module arl_spare_mem
       assign action_touch_addr[LoadB] = level_mem_pending[writer].entry_b.action_addr;
     end
 
-    assign node_read_allowed = scrubs_page(
-        level, node_read_page, owner_q
-    ) && !page_node_write[node_read_page];
+    // The owner check decides a scrub access. A write of another level to the same page in the
+    // same cycle, possible only while the page changes owner, wins at the page port and blocks
+    // the access late, so the slot kind never reaches the macro through the port's decision.
+    assign node_read_allowed = scrubs_page(level, node_read_page, owner_q);
     assign node_write_allowed = scrubs_page(
         level, node_held_addr[SpareNodeWidth-1-:SparePageWidth], owner_q
-    ) && !page_node_write[node_held_addr[SpareNodeWidth-1-:SparePageWidth]];
-    assign action_read_allowed = scrubs_page(
-        level, action_read_page, owner_q
-    ) && !page_action_write[action_read_page];
+    );
+    assign action_read_allowed = scrubs_page(level, action_read_page, owner_q);
     assign action_write_allowed = scrubs_page(
         level, action_held_addr[SpareActionAddrWidth-1-:SparePageWidth], owner_q
-    ) && !page_action_write[action_held_addr[SpareActionAddrWidth-1-:SparePageWidth]];
+    );
+    assign node_read_blocked = page_written(node_read_page, node_source_valid, node_source_page);
+    assign node_write_blocked = page_written(
+        node_held_addr[SpareNodeWidth-1-:SparePageWidth], node_source_valid, node_source_page
+    );
+    assign action_read_blocked = page_written(
+        action_read_page, action_source_valid, action_source_page
+    );
+    assign action_write_blocked = page_written(
+        action_held_addr[SpareActionAddrWidth-1-:SparePageWidth],
+        action_source_valid,
+        action_source_page
+    );
 
     // Scrub page decode. The return select is loaded in every free slot, and a cycle without
     // a scrub read leaves its mux output unused, so the select needs no wait for the read checks.
@@ -265,16 +303,19 @@ module arl_spare_mem
 
     /* verilator lint_off PINCONNECTEMPTY */
     arl_scrub_port #(
-        .Width  (SpareNodeWordWidth),
-        .Depth  (SpareNodes),
+        .Width(SpareNodeWordWidth),
+        .Depth(SpareNodes),
         .TableId(NodeTableId),
-        .Touches(ScrubTouches)
+        .Touches(ScrubTouches),
+        .LateBlock(1'b1)
     ) u_node_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_node_access[level]),
         .read_allowed  (node_read_allowed),
         .write_allowed (node_write_allowed),
+        .read_blocked  (node_read_blocked),
+        .write_blocked (node_write_blocked),
         .touch_valid   (node_touch_valid),
         .touch_addr    (node_touch_addr),
         .port_mem_read (scrub_node_read[level]),
@@ -288,16 +329,19 @@ module arl_spare_mem
     );
 
     arl_scrub_port #(
-        .Width  (ActionWidth),
-        .Depth  (SpareNodes * SpareBlockNodes),
+        .Width(ActionWidth),
+        .Depth(SpareNodes * SpareBlockNodes),
         .TableId(ActionTableId),
-        .Touches(ScrubTouches)
+        .Touches(ScrubTouches),
+        .LateBlock(1'b1)
     ) u_action_scrub (
         .clk           (clk),
         .rst_n         (rst_n),
         .access        (level_mem_action_access[level]),
         .read_allowed  (action_read_allowed),
         .write_allowed (action_write_allowed),
+        .read_blocked  (action_read_blocked),
+        .write_blocked (action_write_blocked),
         .touch_valid   (action_touch_valid),
         .touch_addr    (action_touch_addr),
         .port_mem_read (scrub_action_read[level]),
@@ -339,7 +383,10 @@ module arl_spare_mem
 
     assign node_page_s0 = level_mem_node_req[level].node[SpareNodeWidth-1-:SparePageWidth];
     assign node_owner_ok_s0 = level_mem_node_req[level].valid
-        && (owner_q[node_page_s0] == OwnEntry) && !page_node_write[node_page_s0];
+        && (owner_q[node_page_s0] == OwnEntry)
+        && !page_written(
+        node_page_s0, node_source_valid, node_source_page
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -451,7 +498,9 @@ module arl_spare_mem
     assign action_page_s5 = level_mem_action_req[level].addr[SpareActionRowWidth+:SparePageWidth];
     assign action_owner_ok_s5 = level_mem_action_req[level].valid
         && (owner_q[action_page_s5] == OwnEntry)
-        && !page_action_write[action_page_s5];
+        && !page_written(
+        action_page_s5, action_source_valid, action_source_page
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
