@@ -293,6 +293,21 @@ Units alone
      - 21986e9, then ae7bfb1
      - 830.9 ps, then ends at ``all_init_done_q``
      - 789.9 ps (no path to a fetch address), then 1576.4 ps
+   * - spare memory, worst path into a page macro pin (pages 0, 40 and 63 kept, 200 ps input delay)
+     - ``ARL_SYNTH_INSTANCE=arl_top.u_spare_mem make synth``, then ``make time-instance INSTANCE=arl_top.u_spare_mem`` with ``ARL_STUB`` and ``ARL_INPUT_DELAY=200``
+     - 71c796e
+     - -556.0 ps (level 3 node queue FIFO read pointer)
+     - -470.7 ps (same path)
+   * - same
+     - same
+     - 4920717
+     - -333.6 ps (slot seq to a node macro address)
+     - -44.6 ps (slot seq to a node macro enable)
+   * - same
+     - same
+     - 72d6631
+     - 32.4 ps (node access slot to a node macro address)
+     - 200.6 ps (action access slot to an action macro address)
    * - allocator, worst path between registers (buffered: ``current_page_q`` to ``page_generation_q``)
      - ``arl_spare_alloc``
      - 72d5f62
@@ -492,4 +507,7 @@ UNIT=arl_spare_alloc``, buffered, the output went from -74.0 ps on 21986e9 to 36
 and every endpoint group meets the clock (least 203.2 ps, in the block state, whose RTL did not
 change, so the swing from 342.5 ps is the run's own variation).
 
-
+The 200 ps input delay of the spare memory rows is the slot kind's arrival at the spare memory in
+the 71c796e whole-block run (177 to 184 ps). On 71c796e that setup gives -470.7 ps against -470.8
+ps in the whole block. The RAM wrappers of the other 61 pages are reduced to their ports, and all
+64 page ports are kept, so the page-select nets carry their real loads.
