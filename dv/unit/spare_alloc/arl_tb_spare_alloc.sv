@@ -1194,6 +1194,55 @@ module arl_tb_spare_alloc;
     quiet();
   endtask
 
+  // Directed: page 0 of level 1 holds waiting entries and 254 returns, no page is left in the
+  // pool, and level 3 asks in the cycle after the push of page 0's last live block. The return
+  // that is due will park the page. The answer must be wait, and the retry, which waits for the
+  // purge, must take page 0 without a stale answer.
+  task automatic directed_parking_return();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    owner_tag_t tag;
+    own_blocks(0, PageBlocks + 1);
+    own_blocks(1, 1);
+    quiet();
+    if (page_owner[0] != 1 || page_owner[1] != 1 || page_owner[2] != 2
+        || current_page[0] != 1) begin
+      fail($sformatf("parking return: pages owned by %0d, %0d and %0d, level 1 current %0d",
+                     page_owner[0], page_owner[1], page_owner[2], current_page[0]));
+      return;
+    end
+    for (int block = 1; block < PageBlocks; block++) release_block(block, owner_tag[block]);
+    quiet();
+    u_alloc.page_returns_q[0] <= arl_alloc_pkg::GenerationWidth'(ReturnsLimit - 1);
+    page_parked_returns[0] = ReturnsLimit - 1;
+
+    command_seq++;
+    tag = random_tag(2);
+    release_block(0, owner_tag[0]);
+    tick();
+    tick();
+    if (u_alloc.blocks_fifo_push.valid !== 1'b1 || u_alloc.blocks_fifo_push.block !== '0) begin
+      fail("parking return: the last block is not pushed two cycles after its release");
+    end
+    walk_alloc_request[2] = '{valid: 1'b1, tag: tag};
+    expected_responses.push_back('{cycle: cycle + 2, port: 2, answer: AllocWait, block: 0});
+    idle(3);
+    if (u_alloc.page_parked[0] !== 1'b1) fail("parking return: page 0 did not park");
+    idle(1);
+    cancel();
+    wait_retry_ready();
+    request_tagged(2, tag, answer);
+    idle(4);
+    if (answer != AllocGranted || current_page[2] != 0 || u_alloc.current_page_q[2] !== '0) begin
+      fail($sformatf("parking return: the retry was answered %s, level 3 current page %0d",
+                     answer.name(), current_page[2]));
+    end
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+  endtask
+
   // Scrub stimulus, the ports' events and the words they touch
   localparam int StateCodeWidth = ecc_code_width($bits(arl_alloc_pkg::block_word_t));
   localparam int EntryCodeWidth = ecc_code_width($bits(arl_alloc_pkg::recycle_entry_t));
@@ -2052,6 +2101,11 @@ module arl_tb_spare_alloc;
     start_pool(2);
     directed_returning_page();
     check_quiet("returning page");
+    start_pool(3);
+    directed_parking_return();
+    check_quiet("parking return");
+    start_pool(Pages);
+    directed_reset_in_purge();
     start_pool(0);
     run_empty_pool();
 
@@ -2066,6 +2120,7 @@ module arl_tb_spare_alloc;
     end
     if (worst_stale != Levels) fail($sformatf("worst order: %0d stale answers", worst_stale));
     check_purge_coverage();
+    check_flag_coverage();
     if (cross_level_takes == 0) fail("no page was taken by another level after its return");
     if (accepted_releases < 100 || refused_releases < 10) begin
       fail($sformatf("releases: %0d accepted, %0d refused", accepted_releases, refused_releases));
@@ -2102,6 +2157,7 @@ module arl_tb_spare_alloc;
 
   `include "arl_tb_spare_alloc_scrub.svh"
   `include "arl_tb_spare_alloc_purge.svh"
+  `include "arl_tb_spare_alloc_flags.svh"
 
   // Watchdog
   initial begin

@@ -334,6 +334,40 @@
     check_quiet("purge short, D taken back");
   endtask
 
+  // Directed: reset in the middle of a purge move. Level 1 gives back one block of page 1 and
+  // then all of page 0, so the purge of page 0 moves page 1's entry. Reset falls in the move's
+  // cycle, and a fill and release of level 1 after it must find nothing left of the purge.
+  task automatic directed_reset_in_purge();
+    /*verilator no_inline_task*/
+    int waited = 0;
+    own_blocks(0, 200);
+    own_blocks(0, 2 * PageBlocks + 1);
+    quiet();
+    if (page_owner[0] != 1 || page_owner[1] != 1 || current_page[0] != 2) begin
+      fail("reset in purge: level 1 does not own pages 0 and 1 beside its current page");
+      return;
+    end
+    release_block(PageBlocks, owner_tag[PageBlocks]);
+    for (int block = 0; block < PageBlocks; block++) release_block(block, owner_tag[block]);
+    while (u_alloc.fifo_recirculate[0] !== 1'b1 && waited++ < 1000) tick();
+    if (u_alloc.fifo_recirculate[0] !== 1'b1 || u_alloc.purge_q[0] !== 1'b1) begin
+      fail("reset in purge: no move in the purge of page 0");
+      return;
+    end
+    rst_n = 1'b0;
+    start_pool(Pages);
+    if (u_alloc.purge_q !== '0 || u_alloc.move_q !== '0 || u_alloc.fifo_count[0] !== '0) begin
+      fail("reset in purge: purge state left after the reset");
+    end
+    own_blocks(0, 200);
+    own_blocks(0, 2 * PageBlocks + 1);
+    release_all(100);
+    check_quiet("reset in purge, refilled and released");
+    if (total_live != 0) begin
+      fail($sformatf("reset in purge: model still holds %0d blocks", total_live));
+    end
+  endtask
+
   task automatic run_purge_cases();
     /*verilator no_inline_task*/
     int level1_pages[$];
