@@ -13,7 +13,9 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Each row gives the
+of the list and release queues of the command processor, and rows 35 to 39
+from a review of the stale flags in the recycle FIFOs' head buffers and of
+the wait answer for a page that is due back in the pool. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -237,3 +239,28 @@ yet.
      - low
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
+   * - 35
+     - The stale flags take the generation compare off the pop, but two new paths have not been timed. The return's priority pick over 64 pages (``return_page``, ``page_return``) now drives a page compare in every head slot and every refill of the three FIFOs and the enable of their head buffers, in the cycle of the return. The comment at the purge in ``arl_spare_alloc`` still says that the pick drives only the page table. The compare itself now follows the ring's read data and its SECDED decoder through the 64-way generation mux into the flag.
+     - medium
+     - Open. Both paths need a run of ``make synth-unit UNIT=arl_spare_alloc`` before the change can count as a timing fix, and the comment at the purge should name the head buffers.
+     - Not run.
+   * - 36
+     - We worked the flags against the return cycle by cycle and found no fault. An entry read in the return cycle is compared with the new generation on arrival, one arriving in that cycle is marked by the return term, and held or moved entries by the return or by the head that they leave. A move into the ring drops its flag, and the compare restores it on the way out, because moves pick only current heads that read back correctly. A level takes a pool page only with an empty FIFO, so a FIFO never holds entries of one page from two owners. The checker, however, compares only the first two slots, and no test showed that those cycles were reached.
+     - low
+     - The unit test compares the flag of every held slot with the generation compare and the read error in every cycle, and it fails unless a return meets an arriving entry, a read in flight, a held current entry, a move and a move pick of its page.
+     - The spare_alloc unit test, seeds 1 to 3. Each seed reaches the arriving entry once only, and the read in flight 8 to 11 times. A copy without the return term on arriving entries fails the slot check with seed 1, and a copy without the marking of held entries fails ``next_verdict_a``.
+   * - 37
+     - No test resets the allocator while a purge runs. Every reset of the unit test comes after a check that all purges have ended.
+     - low
+     - The unit test resets in the cycle of a purge move, then fills and releases level 1 against its model.
+     - The spare_alloc unit test, case reset in purge. Every flop starts random in the unit test, so a missing reset already fails right after the first reset. A copy that keeps ``purge_q`` through reset fails ``purge_while_stale_a`` there, before this case runs, and no copy was found that fails only here.
+   * - 38
+     - With the wait answer for a page that is due back, the page's own return can park it. Page 0 of level 1 holds 127 waiting entries and 254 returns, no page is in the pool, and level 3 asks in the cycle after the push of page 0's last live block. We found no endless wait. A due page is owned, so it cannot be parked, and it returns in the first cycle without a decision. Only the walker requests, and it holds off until the retry is ready, which needs the return and the purge to be over.
+     - low
+     - None needed. The answer is wait, and the retry, which waits for the purge that resets the return count, takes page 0 without a stale answer.
+     - The spare_alloc unit test, case parking return. A copy with the old answer rule answers empty and fails it.
+   * - 39
+     - The update rules say that nothing in a retried pass can return a page before its verdict, because a grant pushes nothing. A grant that takes a pool page makes the level's old current page due back at once if its live count is 0. That takes every block of the old page lost to uncorrectable FIFO reads, because the take needs an empty FIFO. Such a page has no waiting entry, so the bound of one stale answer holds, but a later request of the same pass is now answered wait.
+     - low
+     - Open. The sentence in the update rules should name this case.
+     - No test reaches it.
