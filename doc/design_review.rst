@@ -240,10 +240,10 @@ yet.
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
    * - 35
-     - The stale flags take the generation compare off the pop, but two new paths have not been timed. The return's priority pick over 64 pages (``return_page``, ``page_return``) now drives a page compare in every head slot and every refill of the three FIFOs and the enable of their head buffers, in the cycle of the return. The comment at the purge in ``arl_spare_alloc`` still says that the pick drives only the page table. The compare itself now follows the ring's read data and its SECDED decoder through the 64-way generation mux into the flag.
-     - medium
-     - Open. Both paths need a run of ``make synth-unit UNIT=arl_spare_alloc`` before the change can count as a timing fix, and the comment at the purge should name the head buffers.
-     - Not run.
+     - The stale flags take the generation compare off the pop, and two paths move. The return's priority pick over 64 pages (``return_page``, ``page_return``) now drives a page compare in every head slot and refill of the three FIFOs and the enable of their head buffers, in the cycle of the return. The comment at the purge in ``arl_spare_alloc`` still says that the pick drives only the page table. The compare itself now follows the ring's read data and its SECDED decoder through the 64-way generation mux into the flag. The change gave no timing figure.
+     - low
+     - None needed for timing, since both paths meet the clock. The comment at the purge is open.
+     - ``make synth-unit UNIT=arl_spare_alloc`` on the RTL of 97ccc6a, buffered: ``current_page_q`` through the return pick to a head's flag 395.3 ps, a ring read to a head's flag 278.3 ps, registers to ``alloc_hold_taken`` 292.1 ps (-74.0 ps at f2196cf) and ``hold_alloc_access`` to it 64.0 ps, worst path between registers 265.2 ps (``current_page_q`` to ``page_generation_q``).
    * - 36
      - We worked the flags against the return cycle by cycle and found no fault. An entry read in the return cycle is compared with the new generation on arrival, one arriving in that cycle is marked by the return term, and held or moved entries by the return or by the head that they leave. A move into the ring drops its flag, and the compare restores it on the way out, because moves pick only current heads that read back correctly. A level takes a pool page only with an empty FIFO, so a FIFO never holds entries of one page from two owners. The checker, however, compares only the first two slots, and no test showed that those cycles were reached.
      - low
