@@ -328,6 +328,11 @@ Units alone
      - 72d5f62
      - 405.5 ps
      - 368.9 ps
+   * - allocator after the review's test changes (RTL of 97ccc6a): registers, FIFOs, ``alloc_hold_taken``, ``hold_alloc_access`` to ``alloc_hold_taken``
+     - same
+     - 54936ef
+     - 383.8 ps, 383.8 ps, 407.5 ps, 87.2 ps
+     - 265.2 ps, 228.6 ps, 292.1 ps, 64.0 ps
    * - spare node page read (macro, tile mux, hold, 64-way page mux)
      - ``arl_spare_mem``, hierarchical, area script
      - e458fcd or older
