@@ -13,7 +13,8 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Each row gives the
+of the list and release queues of the command processor. Row 35 comes
+from a review of the delayed park touch of the fixed levels. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -237,3 +238,8 @@ yet.
      - low
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
+   * - 35
+     - A fixed level now presents a parked entry to its scrub ports a cycle after the park (P + 1), from the entry registers. A corrected word of A that the port holds is written back if the park cycle P is a free slot, which puts the corrected old word in place. In a free slot at P + 1 it is dropped. Scrub reads of A at P and P + 1 are dirty and never held, and a read at P + 2 is held and written back before write slot A. Entries for A and B parked at P and P + 1 drop a held A at P + 1 and write a held B back there. An uncorrectable word is never held at a fixed level (``read_dead`` is tied low). The deep node read adds a register on the lookup path only, and the scrub port takes the RAM output a cycle after its read at every level. No case puts an older word over a newer one, because every write into a fixed level's RAM (table-write slot, write slot A or B, write-back) touches the port in its own cycle. The held word therefore always equals the word in memory, and safety does not depend on the park touch at all.
+     - none
+     - No change. The park touch stays as an early drop.
+     - The fixed_level unit test, arl_tb_fixed_level_park: the cases above on the node, length, pointer and action tables of level 1 and level 5 (deep read, leaf entries), each ending with free slots after the write slots and a check that the new words are in memory. A copy with the park touch in the park cycle (the design before the change) fails 21 checks, a copy without the write slots' touches fails 28, and a copy with no park touch fails 28 checks, every one a drop or dirty-read check and none a new-word check.

@@ -20,6 +20,10 @@ module arl_tb_fixed_level;
   int unsigned leaf_walk_failures;
   logic scrub_done;
   int unsigned scrub_failures;
+  logic inner_park_done;
+  logic leaf_park_done;
+  int unsigned inner_park_failures;
+  int unsigned leaf_park_failures;
 
   arl_tb_fixed_level_run #(
       .Level      (1),
@@ -86,6 +90,26 @@ module arl_tb_fixed_level;
       .failures(scrub_failures)
   );
 
+  arl_tb_fixed_level_park #(
+      .Level   (1),
+      .DeepRead(1'b0)
+  ) u_inner_park (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (inner_park_done),
+      .failures(inner_park_failures)
+  );
+
+  arl_tb_fixed_level_park #(
+      .Level   (FixedLevels - 1),
+      .DeepRead(1'b1)
+  ) u_leaf_park (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done    (leaf_park_done),
+      .failures(leaf_park_failures)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -95,12 +119,13 @@ module arl_tb_fixed_level;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    wait (inner_done && leaf_done && inner_walk_done && leaf_walk_done && scrub_done);
+    wait (inner_done && leaf_done && inner_walk_done && leaf_walk_done && scrub_done
+          && inner_park_done && leaf_park_done);
     if (inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures + scrub_failures
-        != 0) begin
+        + inner_park_failures + leaf_park_failures != 0) begin
       $fatal(1, "TEST FAILED fixed_level: %0d mismatches",
              inner_failures + leaf_failures + inner_walk_failures + leaf_walk_failures
-             + scrub_failures);
+             + scrub_failures + inner_park_failures + leaf_park_failures);
     end
     $display("TEST PASSED fixed_level");
     $finish;

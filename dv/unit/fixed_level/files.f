@@ -26,4 +26,5 @@ dv/checkers/arl_scrubber_bind.sv
 dv/unit/fixed_level/arl_tb_fixed_level_run.sv
 dv/unit/fixed_level/arl_tb_fixed_level_walk.sv
 dv/unit/fixed_level/arl_tb_fixed_level_scrub.sv
+dv/unit/fixed_level/arl_tb_fixed_level_park.sv
 dv/unit/fixed_level/arl_tb_fixed_level.sv
