@@ -13,8 +13,9 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Row 35 comes
-from a review of the delayed park touch of the fixed levels. Each row gives the
+of the list and release queues of the command processor. Rows 35 and 36
+come from a review of two timing changes, the delayed park touch of the fixed
+levels and the registered init flag of the command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -243,3 +244,8 @@ yet.
      - none
      - No change. The park touch stays as an early drop.
      - The fixed_level unit test, arl_tb_fixed_level_park: the cases above on the node, length, pointer and action tables of level 1 and level 5 (deep read, leaf entries), each ending with free slots after the write slots and a check that the new words are in memory. A copy with the park touch in the park cycle (the design before the change) fails 21 checks, a copy without the write slots' touches fails 28, and a copy with no park touch fails 28 checks, every one a drop or dirty-read check and none a new-word check.
+   * - 36
+     - The command processor registers ``all_init_done`` before the ring prefetch. With CTRL.enable set before init, the pool is fixed in the cycle C in which STATUS.init_done rises and the ring runs from C + 1. With the enable set after init in cycle E, the pool is fixed and the ring runs both in E, as before the change, and a SPARE_POOL_SIZE write in E changes the size only. A reset of the block alone clears the flop with the flag, and every unit starts its clear only after reset, so the flag rises once per reset. The registered flag reaches only ``ring_run`` and ``ring_restart``, and the extra cycle of ``ring_restart`` in C is a restart at the consumer index in the idle state. The front end, the scheduler and the registers keep the unregistered flag. No fault was found.
+     - none
+     - No change.
+     - The cmd_proc unit test sets CTRL.enable before or after init (seeded) and checks that no AXI4 read comes before the pool is fixed or while the enable is clear. The top-level tests reset_alone_quiet and pool_size_before_enable.

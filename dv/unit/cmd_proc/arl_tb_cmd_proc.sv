@@ -609,11 +609,15 @@ module arl_tb_cmd_proc;
   // Host observations: no fetch before init, and completions only after their slots are done
 
   int unsigned reads_before_init = 0;
+  int unsigned reads_before_pool_fixed = 0;
+  logic enable_after_init;
   int unsigned completion_writes_seen = 0;
   int unsigned write_log_index = 0;
 
   always @(negedge clk) begin
     if (rst_n && !all_init_done && m_axi_arvalid) reads_before_init++;
+    // The executor sees init done a cycle late, so the pool is fixed before the first ring read
+    if (rst_n && !u_regs.pool_fixed && m_axi_arvalid) reads_before_pool_fixed++;
     while (write_log_index < u_host.write_log.size()) begin
       longint unsigned addr;
       int unsigned seq;
@@ -1480,12 +1484,23 @@ module arl_tb_cmd_proc;
     reg_write(RegCplSize, CplSize);
     reg_write(RegIrqEnable, 32'h3);
     reg_write(arl_stats_pkg::RegSparePoolSize, PoolPages);
-    reg_write(RegCtrl, 32'h1);
+    // Some seeds set the enable only after init, so the pool is fixed in the cycle in which the
+    // ring starts
+    enable_after_init = 1'($urandom % 2);
+    if (!enable_after_init) reg_write(RegCtrl, 32'h1);
     simple(OpFence, CplDone);
     repeat (100) @(negedge clk);
     if (reads_before_init != 0) fail("ring fetched before init done");
     expect_read(RegCmdCons, 0, "CMD_CONS before init");
     all_init_done = 1'b1;
+    if (enable_after_init) begin
+      repeat (20 + $urandom % 20) @(negedge clk);
+      if (u_host.read_bursts != 0) fail("ring fetched at init with CTRL.enable clear");
+      expect_read(RegCmdCons, 0, "CMD_CONS at init with CTRL.enable clear");
+      reg_write(RegCtrl, 32'h1);
+    end
+    if (enable_after_init) $display("CTRL.enable set after init");
+    else $display("CTRL.enable set before init");
     wait_drained("init");
     expect_read(RegCmdCons, 1, "CMD_CONS after init");
 
@@ -2110,6 +2125,10 @@ module arl_tb_cmd_proc;
     // CPL_PROD counts report entries too
     expect_read(RegCplProd, cmd_prod + reports_checked, "CPL_PROD at the end");
     if (u_host.protocol_errors != 0) fail("host memory saw protocol errors");
+    if (reads_before_pool_fixed != 0) begin
+      fail($sformatf("%0d AXI4 read cycles before the spare pool was fixed", reads_before_pool_fixed
+           ));
+    end
     if (completion_writes_seen < cmd_prod) fail("fewer completion writes than commands");
     $display("%0d commands, %0d slots checked, %0d completions checked", cmd_prod, slot_checks,
              completions_checked);
