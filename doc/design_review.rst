@@ -17,9 +17,11 @@ of the list and release queues of the command processor, rows 35 to 38
 from a review of the AXI manager's check of read beats and write responses
 against its bursts and of its read fault, rows 39 to 43 from a review of the
 clear of an IPv4 lookup key's low bits and of the ring size check of the
-command processor, and rows 44 to 48 from a review of the stale flags in the
+command processor, rows 44 to 48 from a review of the stale flags in the
 recycle FIFOs' head buffers and of the wait answer for a page that is due
-back in the pool. Each row gives the
+back in the pool, and rows 49 and 50 from a review of two timing changes, the
+delayed park touch of the fixed levels and the registered init flag of the
+command processor. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -313,3 +315,13 @@ yet.
      - low
      - Open. The sentence in the update rules should name this case.
      - No test reaches it.
+   * - 49
+     - A fixed level now presents a parked entry to its scrub ports a cycle after the park (P + 1), from the entry registers. A corrected word of A that the port holds is written back if the park cycle P is a free slot, which puts the corrected old word in place. In a free slot at P + 1 it is dropped. Scrub reads of A at P and P + 1 are dirty and never held, and a read at P + 2 is held and written back before write slot A. Entries for A and B parked at P and P + 1 drop a held A at P + 1 and write a held B back there. An uncorrectable word is never held at a fixed level (``read_dead`` is tied low). The deep node read adds a register on the lookup path only, and the scrub port takes the RAM output a cycle after its read at every level. No case puts an older word over a newer one, because every write into a fixed level's RAM (table-write slot, write slot A or B, write-back) touches the port in its own cycle. The held word therefore always equals the word in memory, and safety does not depend on the park touch at all.
+     - none
+     - No change. The park touch stays as an early drop.
+     - The fixed_level unit test, arl_tb_fixed_level_park: the cases above on the node, length, pointer and action tables of level 1 and level 5 (deep read, leaf entries), each ending with free slots after the write slots and a check that the new words are in memory. A copy with the park touch in the park cycle (the design before the change) fails 21 checks, a copy without the write slots' touches fails 28, and a copy with no park touch fails 28 checks, every one a drop or dirty-read check and none a new-word check.
+   * - 50
+     - The command processor registers ``all_init_done`` before the ring prefetch. With CTRL.enable set before init, the pool is fixed in the cycle C in which STATUS.init_done rises and the ring runs from C + 1. With the enable set after init in cycle E, the pool is fixed and the ring runs both in E, as before the change, and a SPARE_POOL_SIZE write in E changes the size only. A reset of the block alone clears the flop with the flag, and every unit starts its clear only after reset, so the flag rises once per reset. The registered flag reaches only ``ring_run`` and ``ring_restart``, and the extra cycle of ``ring_restart`` in C is a restart at the consumer index in the idle state. The front end, the scheduler and the registers keep the unregistered flag. No fault was found.
+     - none
+     - No change.
+     - The cmd_proc unit test sets CTRL.enable before or after init (seeded) and checks that no AXI4 read comes before the pool is fixed or while the enable is clear. The top-level tests reset_alone_quiet and pool_size_before_enable.
