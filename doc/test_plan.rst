@@ -257,7 +257,13 @@ Row f
    memories. The bound arl_scrubber_checker flags any write-back after a touch
    of its word. For the spare memory's ports, which can issue a write-back that
    a late block or a touch in the same cycle cancels, it checks the write-backs
-   that took effect. ``update_scrub_pending`` gives the scrubber every other slot
+   that took effect. The spare_level unit test hands page 1 to level 3 for one
+   node table write and back to level 1 before the write reaches level 3, so
+   that level 1's scrub port meets the write. It checks a write-back blocked by
+   a write to the held word (the new word stays), one blocked by a write to
+   another word of the page (written back in the next free slot), and a
+   blocked read (no event, the word is left for the next read), and it counts
+   the blocked accesses. ``update_scrub_pending`` gives the scrubber every other slot
    and the idle lookup cycles while adds, deletes and adds that fail after the
    low bound parked its words run with lookups at full rate.
 

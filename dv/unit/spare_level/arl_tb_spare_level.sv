@@ -943,6 +943,151 @@ module arl_tb_spare_level;
     if (rst_n && scrub_event.uncorrectable) scrub_events_seen[1]++;
   end
 
+  // Late blocks of level 1's node scrub port. Page 1 goes to level 3 for one table write and
+  // comes back to level 1 before the write reaches level 3, so the write lands on a page of
+  // level 1 in the cycle of level 1's scrub access.
+  int unsigned scrub_read_blocks;
+  int unsigned scrub_write_blocks;
+
+  always @(posedge clk) begin
+    if (rst_n && u_mem.gen_scrub[0].u_node_scrub.read_issue_s0
+        && u_mem.gen_scrub[0].node_read_blocked) begin
+      scrub_read_blocks++;
+    end
+    if (rst_n && u_mem.gen_scrub[0].u_node_scrub.write_issue_s0
+        && u_mem.gen_scrub[0].node_write_blocked) begin
+      scrub_write_blocks++;
+    end
+  end
+
+  function automatic slot_t passing_slot();
+    /* verilator no_inline_task */
+    slot_t slot;
+    slot = lookup_slot(FamilyIpv4, 128'h0, 0, 1);
+    slot.next_level = LevelNone;
+    return slot;
+  endfunction
+
+  task automatic set_owner_now(input int unsigned page, input int unsigned level);
+    /*verilator no_inline_task*/
+    owner_write.valid = 1'b1;
+    owner_write.page = SparePageWidth'(page);
+    owner_write.owner = '{valid: 1'b1, level: 2'(level)};
+    step(passing_slot(), '0);
+    owner_write = '0;
+  endtask
+
+  // Level 3 writes the given row of page 1 while level 1 scrubs with the given slot in the
+  // same cycle. Returns the word written.
+  task automatic foreign_write_at_scrub(input int unsigned row, input slot_t scrub,
+                                        output spare_node_t word);
+    /*verilator no_inline_task*/
+    table_write_t write;
+    slot_t slot;
+    word = spare_node_t'(SpareNodeWordWidth'({$urandom(), $urandom(), $urandom(), $urandom(),
+                                              $urandom(), $urandom(), $urandom(), $urandom(),
+                                              $urandom(), $urandom(), $urandom(), $urandom(),
+                                              $urandom(), $urandom()}));
+    set_owner_now(PageLevel1, 3);
+    write = make_write(MemSpareNode, PageLevel1 * SparePageNodes + row, TableWriteDataWidth'(word));
+    write.valid = 1'b1;
+    write.seq = next_seq;
+    pending_write.push_back(write);
+    apply_model_write(write);
+    step(passing_slot(), '0);
+    slot = '0;
+    slot.kind = SlotTableWrite;
+    slot.seq = next_seq;
+    slot.tag = 16'hfeed;
+    step(slot, '0);
+    next_seq++;
+
+    // Back to level 1 right after the take, then the write travels to level 3
+    set_owner_now(PageLevel1, 1);
+    repeat (2 * SpareLevelLatency - 2) step(passing_slot(), '0);
+    step(scrub, '0);
+    repeat (ChainLatency + 8) step(scrub_slot(ScrubTableNone, 0), '0);
+  endtask
+
+  task automatic scrub_block_cases();
+    /*verilator no_inline_task*/
+    int unsigned held_row;
+    int unsigned other_row;
+    int unsigned read_row;
+    int unsigned read_blocks_before;
+    int unsigned write_blocks_before;
+    logic [SpareNodeCodeWidth-1:0] held_code;
+    logic [SpareNodeCodeWidth-1:0] held_bad;
+    logic [SpareNodeCodeWidth-1:0] read_code;
+    logic [SpareNodeCodeWidth-1:0] read_bad;
+    logic [SpareNodeCodeWidth-1:0] seen;
+    spare_node_t word;
+    held_row = 1020;
+    other_row = 1021;
+    read_row = 1022;
+
+    // Blocked write-back of the word that the foreign write hits, the new word must stay
+    for (int unsigned same_word = 0; same_word < 2; same_word++) begin
+      int unsigned write_row;
+      write_row = (same_word == 1) ? held_row : other_row;
+      held_code = peek_node(PageLevel1, held_row);
+      held_bad = held_code;
+      held_bad[$urandom_range(0, SpareNodeWordWidth - 1)] ^= 1'b1;
+      poke_node(PageLevel1, held_row, held_bad);
+      write_blocks_before = scrub_write_blocks;
+
+      // Read while level 1 owns the page, then hand the page to level 3 before the word is held
+      step(scrub_slot({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + held_row), '0);
+      foreign_write_at_scrub(write_row, scrub_slot(ScrubTableNone, 0), word);
+
+      if (scrub_write_blocks != write_blocks_before + 1) begin
+        fail($sformatf("blocked write-back case %0d: %0d blocked write-backs, expected 1",
+                       same_word, scrub_write_blocks - write_blocks_before));
+      end
+      seen = peek_node(PageLevel1, write_row);
+      if (seen[SpareNodeWordWidth-1:0] !== SpareNodeWordWidth'(word)) begin
+        fail($sformatf("spare node row %0d: blocked write-back lost the foreign write", write_row));
+      end
+      if (same_word == 0 && peek_node(PageLevel1, held_row) !== held_code) begin
+        fail("blocked write-back of another word was not written back later");
+      end
+      if (u_mem.gen_scrub[0].u_node_scrub.held_valid) fail("scrub word still held after its case");
+    end
+
+    // Blocked read: the word is left as it is and no event is reported
+    read_code = peek_node(PageLevel1, read_row);
+    read_bad = read_code;
+    read_bad[$urandom_range(0, SpareNodeWordWidth - 1)] ^= 1'b1;
+    poke_node(PageLevel1, read_row, read_bad);
+    read_blocks_before = scrub_read_blocks;
+    begin
+      int unsigned events_before;
+      events_before = scrub_events_seen[0] + scrub_events_seen[1];
+      foreign_write_at_scrub(other_row,
+                             scrub_slot({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + read_row),
+                             word);
+      if (scrub_events_seen[0] + scrub_events_seen[1] != events_before) begin
+        fail("blocked scrub read reported an event");
+      end
+    end
+    if (scrub_read_blocks != read_blocks_before + 1) begin
+      fail($sformatf("%0d blocked scrub reads, expected 1", scrub_read_blocks - read_blocks_before));
+    end
+    seen = peek_node(PageLevel1, other_row);
+    if (seen[SpareNodeWordWidth-1:0] !== SpareNodeWordWidth'(word)) begin
+      fail("spare node: the write that blocked a scrub read did not land");
+    end
+    if (peek_node(PageLevel1, read_row) !== read_bad) fail("blocked scrub read wrote its word back");
+
+    // The next pass takes the word
+    scrub_and_settle({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + read_row);
+    if (peek_node(PageLevel1, read_row) !== read_code) begin
+      fail("word of a blocked scrub read not corrected by the next read");
+    end
+    $display("spare_level: %0d blocked scrub reads and %0d blocked write-backs", scrub_read_blocks,
+             scrub_write_blocks);
+  endtask
+
   task automatic scrub_phase();
     /*verilator no_inline_task*/
     int unsigned pages[4];
@@ -1019,6 +1164,7 @@ module arl_tb_spare_level;
         scrub_drops++;
       end
     end
+    scrub_block_cases();
     if (scrub_events_seen[0] < 8 || scrub_events_seen[1] < 4) begin
       fail($sformatf("scrub events %0d corrected and %0d uncorrectable, expected at least 8 and 4",
                      scrub_events_seen[0], scrub_events_seen[1]));
@@ -1060,6 +1206,8 @@ module arl_tb_spare_level;
     scrub_writebacks = 0;
     scrub_drops = 0;
     scrub_events_seen = '{0, 0};
+    scrub_read_blocks = 0;
+    scrub_write_blocks = 0;
     chain_slot[0] = '0;
     chain_action[0] = '0;
     cp_table_write = '0;
