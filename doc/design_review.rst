@@ -13,7 +13,9 @@ of the update walker's wait after every cancel and of the AXI manager's drop
 of read beats with an unknown ID. Row 31 comes from a seed of the
 spare_alloc unit test that failed, and row 32 from a review of the fix of
 row 31. Rows 33 and 34 come from a review of the register stage in front
-of the list and release queues of the command processor. Each row gives the
+of the list and release queues of the command processor, and rows 35 and
+36 from a review of the spare memory's late-blocked scrub ports and of the
+head registers of its per-level table-write queues. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -237,3 +239,13 @@ yet.
      - low
      - A bound checker on every queue (``arl_cmd_fetch_checker``) asserts that a request never takes more than the current size, that no request is loaded in the cycle after a restart, and that queued and reserved entries stay within the depth. The unit test runs bulk loads of 1, 6 and 12 entries back to back with commits, release-only commits and fences, and it fails unless a list window reopens behind a stop and a release window opens behind one.
      - The cmd_proc unit test (seeds 1 to 5 reopen the list window behind a stop 31 to 36 times) and the top-level tests. A copy without the restart term fails ``no_request_after_restart`` with seed 1, and a copy without the request term passes, because ``req_valid_q`` already blocks the cycle after a request.
+   * - 35
+     - No test reached a spare scrub access that a write of another level blocks, and with the late block the bound arl_scrubber_checker follows only the write-backs that took effect. A write-back that the port issues and then cancels still reaches the page, where only the page port's priority of the write over the scrub access keeps the new word, and no assertion checks that. In the spare_level unit test a copy of ``arl_spare_page_port`` with the scrub access ahead of the write, and a copy of ``arl_scrub_port`` that keeps a blocked read, raise no checker assertion.
+     - low
+     - The spare_level unit test now hands page 1 to level 3 for one node table write and back to level 1 before the write reaches level 3, so level 1's node scrub port meets it with a write-back of the written word, a write-back of another word of the page, and a read. An assertion on the page port's priority is open.
+     - The spare_level unit test, seeds 1 and 2 (one blocked read and two blocked write-backs each). Both copies above fail it with seed 1. The action ports, the ports of levels 2 and 3 and the top-level tests are not covered.
+   * - 36
+     - The microarchitecture said that a blocked write-back keeps its word, but a write to the held word itself drops it (page 1, row 1020 of the new case). It also said that nothing moves an access in time right after giving a write-back that waits behind a blocked read, and that a write-back issued with a new pending entry on its word is dropped, while the corrected old word is in fact written to the page.
+     - low
+     - The text now gives the drop on a write to the held word, the old word landing before the entry's write, and the two exceptions to the timing. The RTL is unchanged.
+     - The spare_level unit test: the blocked write-backs of the written word and of another word of the page.

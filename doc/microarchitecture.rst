@@ -1055,20 +1055,22 @@ to a page that its level does not own, as while the page changes owner. The writ
 page port, so the spare memory's scrub ports are built with LateBlock set. A port issues its
 access from its own slot and the owner check alone, and a block input cancels the access in the
 port's own state later in the same cycle. A blocked read is dropped as if it had not been
-allowed, so its word is left for the next pass, and a blocked write-back keeps its word for a
-later free slot. The other levels' slot kinds therefore never reach a page macro through a scrub
+allowed, so its word is left for the next pass. A blocked write-back keeps its word for a later
+free slot, unless the write that blocks it hits the held word itself, which drops the word as any
+touch does. The other levels' slot kinds therefore never reach a page macro through a scrub
 port's decision. The block comes from the nine write sources, whose page bits are flops, with
 their fire bits ANDed in last. This is the same hit that the pages decode, which the spare
 memory's checker asserts, and the owner check of a level's node and action reads uses it too.
 
 Two things differ from a port that waits for the checks. A blocked read still takes its slot, so
 a write-back that could have used that slot waits for the next one. A write-back is also issued
-in a cycle in which a new pending entry touches its word. The word is then dropped as before, and
-the entry's write lands after it.
+in a cycle in which a new pending entry touches its word. The corrected old word then lands in
+the page and the port drops it. This is harmless because the page still holds that word, and the
+entry's write can only land in a later cycle.
 
-None of this moves an access in time. A write still lands in its slot's cycle at its level's
-access point, a table write is at its queue head the cycle after it was posted, and every read
-and scrub access takes the cycle it took before.
+Apart from these two cases, none of this moves an access in time. A write still lands in its
+slot's cycle at its level's access point, a table write is at its queue head the cycle after it
+was posted, and every read and every other scrub access takes the cycle it took before.
 
 ECC granules
 ------------
