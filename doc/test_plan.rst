@@ -252,9 +252,13 @@ Row a
 
 Row f
    The scrubber unit test checks the scrub port against a model with random
-   writes and pending-entry touches, and the fixed_level unit test checks a
-   write-back, and one dropped after a table write, in each of its four
-   memories. The bound arl_scrubber_checker flags any write-back after a touch
+   writes and pending-entry touches, and then a port built with LateBlock, as
+   in the spare memory. There another writer's writes block the port's reads
+   and write-backs on their page of eight words, and each pending entry writes
+   its word a few cycles after it touched it, so a write-back issued with an
+   entry on its word puts the old word in memory before the entry's write. The
+   fixed_level unit test checks a write-back, and one dropped after a table
+   write, in each of its four memories. The bound arl_scrubber_checker flags any write-back after a touch
    of its word. For the spare memory's ports, which can issue a write-back that
    a late block or a touch in the same cycle cancels, it checks the write-backs
    that took effect. The spare_level unit test hands page 1 to level 3 for one

@@ -406,6 +406,13 @@ module arl_tb_scrubber;
   logic held_valid;
   logic [PortAddrWidth-1:0] held_addr;
   ecc_event_t scrub_event;
+  logic early_mem_read;
+  logic early_mem_write;
+  logic [PortAddrWidth-1:0] early_mem_addr;
+  logic [PortCode-1:0] early_mem_wdata;
+  logic early_held_valid;
+  logic [PortAddrWidth-1:0] early_held_addr;
+  ecc_event_t early_scrub_event;
 
   arl_scrub_port #(
       .Width  (PortWidth),
@@ -421,15 +428,73 @@ module arl_tb_scrubber;
       .read_dead     (read_dead),
       .touch_valid   (touch_valid),
       .touch_addr    (touch_addr),
-      .port_mem_read (port_mem_read),
-      .port_mem_write(port_mem_write),
-      .port_mem_addr (port_mem_addr),
-      .port_mem_wdata(port_mem_wdata),
+      .port_mem_read (early_mem_read),
+      .port_mem_write(early_mem_write),
+      .port_mem_addr (early_mem_addr),
+      .port_mem_wdata(early_mem_wdata),
       .mem_port_rdata(mem_port_rdata),
-      .held_valid    (held_valid),
-      .held_addr     (held_addr),
-      .scrub_event   (scrub_event)
+      .held_valid    (early_held_valid),
+      .held_addr     (early_held_addr),
+      .scrub_event   (early_scrub_event)
   );
+
+  // The same port built with LateBlock, as in the spare memory, runs after the first one. A third
+  // touch lane carries the writes of another writer, which block the port's accesses to their page
+  // of eight words. Pending entries of this run write their word a few cycles later.
+  localparam int unsigned PortPageWords = 8;
+
+  logic late_mode = 1'b0;
+  logic late_rst_n = 1'b0;
+  logic read_blocked;
+  logic write_blocked;
+  logic [2:0] late_touch_valid;
+  logic [2:0][PortAddrWidth-1:0] late_touch_addr;
+  logic late_mem_read;
+  logic late_mem_write;
+  logic [PortAddrWidth-1:0] late_mem_addr;
+  logic [PortCode-1:0] late_mem_wdata;
+  logic late_held_valid;
+  logic [PortAddrWidth-1:0] late_held_addr;
+  ecc_event_t late_scrub_event;
+
+  arl_scrub_port #(
+      .Width    (PortWidth),
+      .Depth    (PortDepth),
+      .TableId  (PortTable),
+      .Touches  (3),
+      .LateBlock(1'b1)
+  ) u_late_port (
+      .clk           (clk),
+      .rst_n         (late_rst_n),
+      .access        (access),
+      .read_allowed  (read_allowed),
+      .write_allowed (write_allowed),
+      .read_blocked  (read_blocked),
+      .write_blocked (write_blocked),
+      .read_dead     (read_dead),
+      .touch_valid   (late_touch_valid),
+      .touch_addr    (late_touch_addr),
+      .port_mem_read (late_mem_read),
+      .port_mem_write(late_mem_write),
+      .port_mem_addr (late_mem_addr),
+      .port_mem_wdata(late_mem_wdata),
+      .mem_port_rdata(mem_port_rdata),
+      .held_valid    (late_held_valid),
+      .held_addr     (late_held_addr),
+      .scrub_event   (late_scrub_event)
+  );
+
+  assign port_mem_read = late_mode ? late_mem_read : early_mem_read;
+  assign port_mem_write = late_mode ? late_mem_write : early_mem_write;
+  assign port_mem_addr = late_mode ? late_mem_addr : early_mem_addr;
+  assign port_mem_wdata = late_mode ? late_mem_wdata : early_mem_wdata;
+  assign held_valid = late_mode ? late_held_valid : early_held_valid;
+  assign held_addr = late_mode ? late_held_addr : early_held_addr;
+  assign scrub_event = late_mode ? late_scrub_event : early_scrub_event;
+
+  function automatic int unsigned port_page(input int unsigned addr);
+    return addr / PortPageWords;
+  endfunction
 
   // Clean words come from the encoder, whose own unit test checks it against the SECDED model
   logic [PortWidth-1:0] encoder_data;
@@ -497,6 +562,18 @@ module arl_tb_scrubber;
   int unsigned writebacks;
   int unsigned drops_by_touch;
   int unsigned drops_by_busy;
+  int unsigned late_read_blocks;
+  int unsigned late_write_blocks_kept;
+  int unsigned late_write_blocks_dropped;
+  int unsigned late_old_word_landed;
+  int unsigned late_entry_writes;
+
+  typedef struct {
+    int unsigned addr;
+    int unsigned due;
+  } entry_write_t;
+
+  entry_write_t entry_writes[$];
 
   // Stream mode: every word damaged once, then read slots and empty slots alternate over all words
   bit stream_mode;
@@ -521,6 +598,10 @@ module arl_tb_scrubber;
     bit expect_read;
     bit expect_write;
     bit touched_now[int unsigned];
+    bit foreign_write;
+    int unsigned foreign_word;
+    bit expect_read_done;
+    bit expect_write_done;
 
     encoder_data = '0;
     #1;
@@ -581,7 +662,7 @@ module arl_tb_scrubber;
       end
       access = next_access;
       read_allowed = stream_mode || (($urandom % 8) != 0);
-      read_dead = !stream_mode && (($urandom % 3) == 0);
+      read_dead = !stream_mode && !late_mode && (($urandom % 3) == 0);
       write_allowed = stream_mode || drain || (($urandom % 6) != 0);
 
       // The owner writes only in a slot that uses the memory, a pending entry can come any time
@@ -589,19 +670,60 @@ module arl_tb_scrubber;
       touch_word = (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
       pending_touch = !stream_mode && !drain && (($urandom % 25) == 0);
       pending_word = $urandom % PortDepth;
+
+      // Late run: an entry aims at the held word half the time and writes it a few cycles later,
+      // and another writer writes now and then in a free slot, when no entry write is due
+      foreign_write = 1'b0;
+      foreign_word = 0;
+      if (late_mode) begin
+        if (pending_touch && model_held && ($urandom % 2) == 0) pending_word = model_held_addr;
+        if (pending_touch) entry_writes.push_back('{pending_word, cycle + 1 + ($urandom % 6)});
+        if (entry_writes.size() != 0 && entry_writes[0].due <= cycle) begin
+          foreign_write = 1'b1;
+          foreign_word = entry_writes.pop_front().addr;
+          late_entry_writes++;
+        end else if (!drain && next_access.free && ($urandom % 4) == 0) begin
+          foreign_write = 1'b1;
+          foreign_word = (($urandom % 2) == 0) ? ($urandom % 4) : ($urandom % PortDepth);
+          if (model_held && ($urandom % 2) == 0) begin
+            foreign_word = model_held_addr - (model_held_addr % PortPageWords) + ($urandom % 2);
+          end
+        end
+      end
       touch_valid = {pending_touch, owner_write};
       touch_addr[0] = touch_word;
       touch_addr[1] = pending_word;
+      late_touch_valid = {foreign_write, pending_touch, owner_write};
+      late_touch_addr[0] = touch_word;
+      late_touch_addr[1] = pending_word;
+      late_touch_addr[2] = foreign_word;
       if (owner_write) new_clean_word(touch_word);
+      if (foreign_write) new_clean_word(foreign_word);
+      read_blocked = foreign_write
+          && port_page(foreign_word) == port_page(next_access.target.addr);
+      write_blocked = foreign_write && port_page(foreign_word) == port_page(late_held_addr);
 
-      // Expected port outputs in this cycle
+      // Expected port outputs in this cycle. The late port issues a write-back that a touch
+      // cancels and a read or write-back that a block cancels.
       touched_now.delete();
       if (owner_write) touched_now[touch_word] = 1'b1;
       if (pending_touch) touched_now[pending_word] = 1'b1;
+      if (foreign_write) touched_now[foreign_word] = 1'b1;
       expect_read = next_access.free && read_allowed
           && next_access.target.table_id == table_id_t'(PortTable);
       expect_write = model_held && next_access.free && !expect_read && write_allowed
+          && (late_mode || !touched_now.exists(model_held_addr));
+      expect_read_done = expect_read && !(late_mode && read_blocked);
+      expect_write_done = expect_write && !(late_mode && write_blocked)
           && !touched_now.exists(model_held_addr);
+      if (late_mode && expect_read && read_blocked) late_read_blocks++;
+      if (late_mode && expect_write && write_blocked) begin
+        if (touched_now.exists(model_held_addr)) late_write_blocks_dropped++;
+        else late_write_blocks_kept++;
+      end
+      if (late_mode && expect_write && !write_blocked && touched_now.exists(model_held_addr)) begin
+        late_old_word_landed++;
+      end
       #1;
       if (port_mem_read !== expect_read || port_mem_write !== expect_write) begin
         fail($sformatf("cycle %0d: read %b write %b, expected %b %b", cycle, port_mem_read,
@@ -616,7 +738,8 @@ module arl_tb_scrubber;
         fail($sformatf("cycle %0d: write-back of %0d, expected %0d", cycle, port_mem_addr,
              model_held_addr));
       end
-      if (port_mem_write && port_mem_wdata !== clean[port_mem_addr] && !model_held_clear) begin
+      if (port_mem_write && !(late_mode && write_blocked)
+          && port_mem_wdata !== clean[port_mem_addr] && !model_held_clear) begin
         fail($sformatf("cycle %0d: write-back puts an old word over word %0d", cycle,
              port_mem_addr));
       end
@@ -625,8 +748,13 @@ module arl_tb_scrubber;
       edge_now++;
 
       // Memory at the edge: read data, then writes
-      if (port_mem_read) mem_port_rdata <= memory[port_mem_addr];
-      if (expect_read) begin
+      // A blocked read returns whatever the written page gives, which the port must not use
+      if (port_mem_read) begin
+        mem_port_rdata <= (late_mode && read_blocked) ? PortCode'({$urandom, $urandom, $urandom,
+                                                                   $urandom})
+            : memory[port_mem_addr];
+      end
+      if (expect_read_done) begin
         int unsigned word = next_access.target.addr;
         ecc_event_t expected = '0;
         reads.push_back('{word, damage[word], read_dead, 1'b0, edge_now});
@@ -642,7 +770,7 @@ module arl_tb_scrubber;
         corrected_reads += int'(damage[word] == 1);
         uncorrectable_reads += int'(damage[word] == 2);
       end
-      if (port_mem_write) begin
+      if (port_mem_write && !(late_mode && write_blocked)) begin
         if (model_held_clear) begin
           clean[port_mem_addr] = zero_code;
           dead_clears++;
@@ -655,12 +783,16 @@ module arl_tb_scrubber;
         memory[touch_word] = clean[touch_word];
         damage[touch_word] = 0;
       end
+      if (foreign_write) begin
+        memory[foreign_word] = clean[foreign_word];
+        damage[foreign_word] = 0;
+      end
 
       // Touches mark every read in flight and drop the held word
       foreach (reads[index]) begin
         if (touched_now.exists(reads[index].addr)) reads[index].dirty = 1'b1;
       end
-      if (expect_write) begin
+      if (expect_write_done) begin
         model_held = 1'b0;
       end else if (model_held && touched_now.exists(model_held_addr)) begin
         model_held = 1'b0;
@@ -700,6 +832,10 @@ module arl_tb_scrubber;
     read_dead = 1'b0;
     touch_valid = '0;
     touch_addr = '0;
+    late_touch_valid = '0;
+    late_touch_addr = '0;
+    read_blocked = 1'b0;
+    write_blocked = 1'b0;
     encoder_data = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -715,12 +851,35 @@ module arl_tb_scrubber;
       if (memory[addr] !== clean[addr]) fail($sformatf("stream: word %0d not written back", addr));
     end
 
+
     $display("port: %0d reads, %0d corrected, %0d uncorrectable, %0d write-backs, %0d dead words cleared, %0d dropped by a touch, %0d not held",
              port_reads, corrected_reads, uncorrectable_reads, writebacks, dead_clears,
              drops_by_touch, drops_by_busy);
     if (writebacks < 100 || drops_by_touch < 10 || uncorrectable_reads < 100 || dead_clears < 50)
     begin
       fail("port stimulus too weak");
+    end
+
+    // Late-blocked port, from its own reset
+    reads.delete();
+    expected_event.delete();
+    late_mode = 1'b1;
+    stream_mode = 1'b0;
+    model_held = 1'b0;
+    late_read_blocks = 0;
+    late_write_blocks_kept = 0;
+    late_write_blocks_dropped = 0;
+    late_old_word_landed = 0;
+    late_entry_writes = 0;
+    @(negedge clk);
+    late_rst_n = 1'b1;
+    run_port(PortCycles);
+    $display("late port: %0d blocked reads, %0d blocked write-backs kept and %0d dropped, %0d old words written with an entry on them, %0d entry writes",
+             late_read_blocks, late_write_blocks_kept, late_write_blocks_dropped,
+             late_old_word_landed, late_entry_writes);
+    if (late_read_blocks < 100 || late_write_blocks_kept < 20 || late_write_blocks_dropped < 5
+        || late_old_word_landed < 5) begin
+      fail("late port stimulus too weak");
     end
     if (failures == 0) begin
       $display("TEST PASSED scrubber");
