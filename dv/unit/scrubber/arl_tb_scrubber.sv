@@ -874,8 +874,9 @@ module arl_tb_scrubber;
     @(negedge clk);
     late_rst_n = 1'b1;
     run_port(PortCycles);
-    $display("late port: %0d blocked reads, %0d blocked write-backs kept and %0d dropped, %0d old words written with an entry on them, %0d entry writes",
-             late_read_blocks, late_write_blocks_kept, late_write_blocks_dropped,
+    $display("late port: %0d blocked reads, %0d blocked write-backs kept and %0d dropped",
+             late_read_blocks, late_write_blocks_kept, late_write_blocks_dropped);
+    $display("late port: %0d old words written with an entry on them, %0d entry writes",
              late_old_word_landed, late_entry_writes);
     if (late_read_blocks < 100 || late_write_blocks_kept < 20 || late_write_blocks_dropped < 5
         || late_old_word_landed < 5) begin

@@ -1062,22 +1062,25 @@ module arl_tb_spare_level;
     read_blocks_before = scrub_read_blocks;
     begin
       int unsigned events_before;
+      slot_t scrub;
       events_before = scrub_events_seen[0] + scrub_events_seen[1];
-      foreign_write_at_scrub(other_row,
-                             scrub_slot({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + read_row),
-                             word);
+      scrub = scrub_slot({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + read_row);
+      foreign_write_at_scrub(other_row, scrub, word);
       if (scrub_events_seen[0] + scrub_events_seen[1] != events_before) begin
         fail("blocked scrub read reported an event");
       end
     end
     if (scrub_read_blocks != read_blocks_before + 1) begin
-      fail($sformatf("%0d blocked scrub reads, expected 1", scrub_read_blocks - read_blocks_before));
+      fail($sformatf("%0d blocked scrub reads, expected 1",
+                     scrub_read_blocks - read_blocks_before));
     end
     seen = peek_node(PageLevel1, other_row);
     if (seen[SpareNodeWordWidth-1:0] !== SpareNodeWordWidth'(word)) begin
       fail("spare node: the write that blocked a scrub read did not land");
     end
-    if (peek_node(PageLevel1, read_row) !== read_bad) fail("blocked scrub read wrote its word back");
+    if (peek_node(PageLevel1, read_row) !== read_bad) begin
+      fail("blocked scrub read wrote its word back");
+    end
 
     // The next pass takes the word
     scrub_and_settle({UnitSpare, MemSpareNode}, PageLevel1 * SparePageNodes + read_row);
