@@ -21,7 +21,9 @@ command processor, rows 44 to 48 from a review of the stale flags in the
 recycle FIFOs' head buffers and of the wait answer for a page that is due
 back in the pool, and rows 49 and 50 from a review of two timing changes, the
 delayed park touch of the fixed levels and the registered init flag of the
-command processor. Each row gives the
+command processor, and rows 51 and 52 from a review of the spare memory's
+late-blocked scrub ports and of the head registers of its per-level
+table-write queues. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -325,3 +327,13 @@ yet.
      - none
      - No change.
      - The cmd_proc unit test sets CTRL.enable before or after init (seeded) and checks that no AXI4 read comes before the pool is fixed or while the enable is clear. The top-level tests reset_alone_quiet and pool_size_before_enable.
+   * - 51
+     - No test reached a spare scrub access that a write of another level blocks, and with the late block the bound arl_scrubber_checker follows only the write-backs that took effect. A write-back that the port issues and then cancels still reaches the page, where only the page port's priority of the write over the scrub access keeps the new word, and no assertion checks that. In the spare_level unit test a copy of ``arl_spare_page_port`` with the scrub access ahead of the write, and a copy of ``arl_scrub_port`` that keeps a blocked read, raise no checker assertion.
+     - low
+     - The spare_level unit test now hands page 1 to level 3 for one node table write and back to level 1 before the write reaches level 3, so level 1's node scrub port meets it with a write-back of the written word, a write-back of another word of the page, and a read. The scrubber unit test runs a port built with LateBlock against its model, with blocking writes on pages of eight words and pending entries whose writes land a few cycles after their touch. An assertion on the page port's priority is open.
+     - The spare_level unit test, seeds 1 and 2 (one blocked read and two blocked write-backs each). Both copies above fail it with seed 1. The scrubber unit test, seeds 1 and 2 (1,952 and 2,036 blocked reads, 107 and 130 blocked write-backs, 16 and 17 old words written with an entry on them). A copy of ``arl_scrub_port`` that keeps a blocked read and one that takes a blocked write-back as done both fail it with seed 1. The action ports, the ports of levels 2 and 3 and the top-level tests are not covered.
+   * - 52
+     - The microarchitecture said that a blocked write-back keeps its word, but a write to the held word itself drops it (page 1, row 1020 of the new case). It also said that nothing moves an access in time right after giving a write-back that waits behind a blocked read, and that a write-back issued with a new pending entry on its word is dropped, while the corrected old word is in fact written to the page.
+     - low
+     - The text now gives the drop on a write to the held word, the old word landing before the entry's write, and the two exceptions to the timing. The RTL is unchanged.
+     - The spare_level unit test: the blocked write-backs of the written word and of another word of the page.
