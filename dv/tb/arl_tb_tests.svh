@@ -907,3 +907,4 @@ end
 `include "arl_tb_tests_parked.svh"
 `include "arl_tb_tests_returns.svh"
 `include "arl_tb_tests_scrub_rate.svh"
+`include "arl_tb_tests_budget.svh"
