@@ -642,3 +642,55 @@ clear, seed 1 failed this check in all 17 phases.
 log after the lookups have drained. While the log moves, an entry's ELOG_INFO
 and ELOG_ADDR can come from two events, and with six tables that pair need not
 name a planted word.
+
+Table-write budget
+------------------
+
+``tw_budget_commit`` writes TW_BUDGET with 0, 2, 7, 5 and 1 in turn and must
+read back 1, 2, 4, 4 and 1. After each write it queues a bulk load of 6 to 24
+next-hop records that no route or ECMP member names, and right behind it a
+commit of one ECMP group's member count and both threshold words, with a
+lookup offered in every cycle and a consumer that never stalls. The host
+memory answers within 1 to 3 cycles, so the commit's targets are back while
+the bulk load's last slots still hold the budget, and the commit's first
+target waits for a table-write slot. In this test every cycle in which
+``req_ready`` is low is a table-write slot. There must be exactly one per
+bulk-load entry and one for the commit. At most the budget of them may fall
+within any 60 cycles, because a slot holds its budget until it has left the
+pipeline, and the budget must be reached. Every lookup is checked against the
+model, with the old or the new group allowed while the commit is in flight,
+and some lookups must see a changed group.
+
+On the coverage build with seed 1 the test reaches the executor's branch in
+which a commit's first target waits for the budget (``arl_cmd_exec.sv``),
+which no test had reached since the list and release windows gained their
+register stage. The two ``if`` arms of ``clamp_budget`` in ``arl_regs.sv``
+still read zero, although the test writes 0, 7 and 5 and reads back 1, 4 and
+4, because both arms are a ``return`` (see Points). The executor's own clamp
+of the budget cannot be reached, because the register never holds a value
+outside 1 to 4. On a copy of the executor that let one slot more than the
+budget be granted, ``arl_cmd_proc_checker`` stopped the test at its first
+phase, and with the checkers' assertions turned off (``+verilator+noassert``)
+the test's own count failed in all five phases.
+
+Clearing writes that meet an event
+----------------------------------
+
+``clear_meets_event`` plants a correctable error in the root entry of one VRF
+and an uncorrectable one in the root entry of another. Each trial sends one
+lookup of one of these VRFs and one clearing write, 0 to 40 cycles after the
+lookup's request is raised, to ELOG_STATUS, ECC_CORRECTED, ECC_UNCORRECTABLE
+or IRQ_STATUS.ecc. The trial keeps the distance in edges from the lookup's
+acceptance to the write's, and whether the register still shows the event. The
+register that was not cleared must show the event once, and every log entry
+must name the planted root entry as a lookup read. For each register the event
+must be kept up to one distance and lost from the next, with both distances
+seen, and all five series must agree on that distance. That is the distance
+at which the event arrives in the cycle of the write, so it must be kept
+there by the interface's rule. Trials repeat until every distance from 2 to 9
+has been seen. A trial whose lookup went to a random VRF is left out. With
+seeds 1 to 5 every register kept the event at distance 4 and lost it at 5. On
+the coverage build with seed 1 the test reaches the error log's clear in the
+cycle of a new event (``arl_error_log.sv``). On a copy of the error log whose
+clear also dropped the event of its own cycle, seed 1 failed, the log losing
+the event one distance earlier than the counters and the interrupt cause.
