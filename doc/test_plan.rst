@@ -694,3 +694,60 @@ the coverage build with seed 1 the test reaches the error log's clear in the
 cycle of a new event (``arl_error_log.sv``). On a copy of the error log whose
 clear also dropped the event of its own cycle, seed 1 failed, the log losing
 the event one distance earlier than the counters and the interrupt cause.
+
+Command ring moved with commands in flight
+------------------------------------------
+
+``cmd_ring_move_busy`` runs with TW_BUDGET at 1, so that bulk loads of 6 or
+12 unused next-hop records take hundreds of cycles each and queue up, with a
+lookup offered in every cycle. Every entry of a second command ring of 8
+entries holds an entry with opcode 0x06. Four bulk loads are queued in the
+first ring, and then CMD_BASE and CMD_SIZE are written with the second ring
+while the processor runs. The registers must read the new values at once,
+STATUS must read neither idle nor quiet, and two more bulk loads written into
+the first ring must complete done like the first four, so the fetch stays on
+the old ring.
+
+Four more bulk loads are then queued in the first ring, and CTRL.enable is
+cleared while the first of them executes. Once STATUS.quiet reads 1, CMD_CONS
+must stand past the executed command and before the queued ones, with every
+executed command's completion written. Every entry of the first ring becomes
+an entry with opcode 0x06, and each queued command n is written into entry
+n mod 8 of the second ring as a fence. After CTRL.enable is set again, every
+queued command must complete done as a fence, so the block fetched it again
+from the new ring and dropped the bulk load it had fetched ahead. Ten bulk
+loads and a commit of one ECMP group's thresholds then run through the second
+ring, and lookups must see the old or the new group while the commit runs.
+The CPU model compares the opcode of every completion with the command it
+wrote for that index, so an entry read from the wrong ring fails the test. On
+a copy of the executor whose ring fetch started over only with CMD_CONS equal
+to CMD_PROD, seed 1 failed: the three queued commands completed as the bulk
+loads fetched ahead from the old ring, and later commands read entries of the
+old ring.
+
+IPv4 keys with low bits set
+---------------------------
+
+``ipv4_key_low_bits`` sends lookups in which every IPv4 key has random bits in
+key[95:0], at least one of them set, and the interface says that the result
+must be that of key[127:96] alone. On the case images no key can show the
+difference, because every IPv4 bound has zero bits below bit 96 and the
+compare of a key against such a bound does not depend on them. The test
+therefore bulk-loads a directed leaf for IPv4 VRF 3900: its root entry points
+to level 5 node 0x8B000, whose one bound takes five part bytes with no window,
+0x0A 0x00 0x00 0x00 0x80, that is 10.0.0.0 followed by a byte 0x80 from key
+bits [95:88]. Child 1 wins with length 24 and action 0x00007, and child 0
+leaves the VRF's default route (action 0x00009). The test's own predictor for
+that VRF gives child 1 from 10.0.0.1 up, and the model's longest match gives
+every other VRF. A block that cleared key[95:0] gives the default route for
+10.0.0.0 whatever the low bits are, while one that compares them takes child 1
+whenever key[95:88] is 0x80 or more.
+
+The test first sends 1,000 lookups of the directed VRF with clean keys, then
+10,000 lookups with the low bits set, of which half come from the VRFs rooted
+at fixed level 0 and a quarter from the directed VRF, and at least 3,000 IPv4
+lookups with low bits and 100 lookups of 10.0.0.0 with key[95] set must be
+accepted. With seed 1 every one of the 1,128 lookups of 10.0.0.0 with key[95]
+set returned child 1 (length 24, action 0x00007) instead of the default route,
+while the clean keys and every other lookup matched, so the test is listed in
+``dv/known_failures.txt``.

@@ -182,6 +182,8 @@ module arl_tb_cpu (
     /*verilator no_inline_task*/
     logic [31:0] value;
     cmd_prod = 0;
+    cmd_ring_base = CmdBase;
+    cmd_ring_size = CmdSize;
     cpl_seen = 0;
     cpl_cons = 0;
     cpl_next_seq = 0;
@@ -221,7 +223,7 @@ module arl_tb_cpu (
   task automatic submit(logic [511:0] entry, bit open_window, output int unsigned seq);
     /*verilator no_inline_task*/
     arl_tb_command_record record = new();
-    while (cmd_prod - cmd_consumed >= CmdSize) service(200);
+    while (cmd_prod - cmd_consumed >= cmd_ring_size) service(200);
     seq = cmd_prod;
     host.write_bytes64(cmd_entry_addr(seq), entry);
     sent_opcode[seq] = entry[7:0];

@@ -67,9 +67,13 @@ package arl_tb_pkg;
   localparam int unsigned CplSize = 32;
   localparam logic [127:0] CplEmpty = '1;
 
+  // Command ring in use, which a test may move from the reset placement above
+  longint unsigned cmd_ring_base = CmdBase;
+  int unsigned cmd_ring_size = CmdSize;
+
   function automatic longint unsigned cmd_entry_addr(int unsigned seq);
-    int unsigned slot = seq % CmdSize;
-    return CmdBase + 64 * longint'(slot);
+    int unsigned slot = seq % cmd_ring_size;
+    return cmd_ring_base + 64 * longint'(slot);
   endfunction
 
   function automatic longint unsigned cpl_entry_addr(int unsigned index);
@@ -539,8 +543,10 @@ package arl_tb_pkg;
   arl_tb_model model_compare;
   int unsigned changed_lookups = 0;
 
-  // Traffic source control
+  // Traffic source control. With traffic_ipv4_low_bits set, every IPv4 key carries nonzero bits
+  // in [95:0], which the block must ignore.
   bit traffic_enable = 0;
+  bit traffic_ipv4_low_bits = 0;
   int traffic_limit = 0;
   int traffic_sent = 0;
   int traffic_valid_percent = 100;

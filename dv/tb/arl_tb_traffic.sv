@@ -42,6 +42,7 @@ module arl_tb_traffic (
           logic family;
           logic [KeyWidth-1:0] key;
           draw_request(vrf, family, key);
+          if (traffic_ipv4_low_bits && !family) key[95:0] = {$urandom, $urandom, $urandom | 32'h1};
           req_valid <= 1'b1;
           req_vrf <= vrf;
           req_family <= family;
