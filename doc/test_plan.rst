@@ -750,4 +750,6 @@ lookups with low bits and 100 lookups of 10.0.0.0 with key[95] set must be
 accepted. With seed 1 every one of the 1,128 lookups of 10.0.0.0 with key[95]
 set returned child 1 (length 24, action 0x00007) instead of the default route,
 while the clean keys and every other lookup matched, so the test is listed in
-``dv/known_failures.txt``.
+``dv/known_failures.txt``. Seeds 2 and 3 failed the same way, on 1,201 and
+1,137 lookups. On a copy of the key front end that clears key[95:0] of an
+IPv4 lookup before the walk, seed 1 passed.
