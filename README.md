@@ -344,11 +344,11 @@ limit of a tool.
 - The equivalence proof of mutant m24 assumes that every prefetch queue sees a restart after
   reset before it fetches. That rule of the executor is asserted in simulation by the command
   processor's checker but not proved, so m24 is settled only for executors that keep it.
-- On the current tree the top-level tests other than `update_measure_returns` ran with seed 1
-  only, although every one of them draws its lookups, host latency and resolver tables at random.
-  The seed sweeps covered every unit testbench and, on the tree before the purge, every top-level
-  test with seeds 1 to 4, then `ecc_correctable` with seeds 1 to 20 and `ecc_uncorrectable` with
-  seeds 1 to 5 after the fix of their checks (see `doc/verification.rst`, Seed sweep).
+- On 21986e9 every test of the top-level list then (59) ran with seeds 2, 3 and 4, and all 177
+  runs passed, but the changes of this tree since then (the IPv4 key clear, the ring size check,
+  the AXI manager's read fault, the allocator's stale flags, the spare memory's late block and the
+  delayed park touch) ran the top-level list with seed 1 only. The four tests added since then ran
+  with seeds 1 to 3 or 1 to 5 (see `doc/verification.rst`, Seed sweep).
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset, and it was not reproduced. The testbench's
   host memory model has since been fixed: it could serve a later burst of one read ID first, or
