@@ -422,11 +422,6 @@ to 664 s) are not comparable with the figures above.
 
 Both failures repeated when rerun with the same seed. Both were faults of the test, since fixed:
 
-On 21986e9, after the allocator's background purge, every test of the top-level list (59 then)
-ran again with seeds 2, 3 and 4 from one build with the build step of ``dv/tb/run_top.sh``, with
-the script's arguments and 1800 s time-out, two at a time on a shared machine (wall times 4 to
-382 s). All 177 runs passed.
-
 After the fix, ``ecc_correctable`` ran with seeds 1 to 20 and ``ecc_uncorrectable`` with seeds 1 to
 5, each seed from one plain build on a shared machine, and all 25 runs passed. Before the fix of two
 test faults, ``ecc_correctable`` failed four of its 20 seeds (see ``doc/test_plan.rst``, ECC tests):
@@ -441,7 +436,10 @@ test faults, ``ecc_correctable`` failed four of its 20 seeds (see ``doc/test_pla
    * - 4, 10
      - about 15 of the 2,000 lookups of a phase went to VRF 17, the only VRF that reaches fixed levels 0 to 3, and none of them read one of the nine planted level 2 action words
 
-
+On 21986e9, after the allocator's background purge, every test of the top-level list (59 then)
+ran again with seeds 2, 3 and 4 from one build with the build step of ``dv/tb/run_top.sh``, with
+the script's arguments and 1800 s time-out, two at a time on a shared machine (wall times 4 to
+382 s). All 177 runs passed.
 
 Formal
 ======
