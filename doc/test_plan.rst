@@ -835,9 +835,7 @@ The test first sends 1,000 lookups of the directed VRF with clean keys, then
 10,000 lookups with the low bits set, of which half come from the VRFs rooted
 at fixed level 0 and a quarter from the directed VRF, and at least 3,000 IPv4
 lookups with low bits and 100 lookups of 10.0.0.0 with key[95] set must be
-accepted. With seed 1 every one of the 1,128 lookups of 10.0.0.0 with key[95]
-set returned child 1 (length 24, action 0x00007) instead of the default route,
-while the clean keys and every other lookup matched, so the test is listed in
-``dv/known_failures.txt``. Seeds 2 and 3 failed the same way, on 1,201 and
-1,137 lookups. On a copy of the key front end that clears key[95:0] of an
-IPv4 lookup before the walk, seed 1 passed.
+accepted. Before the key front end cleared key[95:0], every one of the 1,128
+lookups of 10.0.0.0 with key[95] set returned child 1 (length 24, action
+0x00007) with seed 1 instead of the default route, and seeds 2 and 3 failed
+the same way on 1,201 and 1,137 lookups. With the clear the test passes.
