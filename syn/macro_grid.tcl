@@ -1,6 +1,6 @@
 # Macros of one level's memory in an even grid over the core, in name order, so that the tiles of
-# each table sit together; the standard cells are then placed around them by the flow
-read_db $::env(ARL_FLOORPLAN_ODB)
+# each table sit together. The flow sources this as its MACRO_PLACEMENT_TCL, and the macros are
+# locked, so its macro placer finds none left to place.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_x [$core xMin]
@@ -48,8 +48,7 @@ foreach entry $macros {
   set y [expr {$core_y + (($y - $core_y) / $row_h) * $row_h}]
   $inst setOrient R0
   $inst setLocation $x $y
-  $inst setPlacementStatus FIRM
+  $inst setPlacementStatus LOCKED
   incr index
 }
 puts "macro grid: $count macros in $columns columns and $rows rows, pitch $pitch_x by $pitch_y"
-write_db $::env(ARL_MACRO_ODB)
