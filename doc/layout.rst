@@ -80,6 +80,26 @@ the synchronizer's flop, so a unit's reset port is timed like any other input an
 and removal checks count. Only at ``arl_top`` itself is ``rst_n`` a false path, because there it
 is the raw reset that the synchronizer takes in. There is no other exception.
 
+Hold after the clock tree
+=========================
+
+The port budgets are set against an ideal clock. Once the tree is built, an input may change
+20 ps after the edge that reaches its capturing flop only after the tree's insertion delay, so
+every flop behind an input needs about that delay in hold buffers. We keep the budgets as they
+are and give the units with many such flops room for the buffers instead.
+
+The flow's repair after clock tree synthesis stops with RSZ-0060 once its buffers pass 20 % of
+the instances, and the flow has no variable for that limit. A unit that sets
+``LAYOUT_CTS_BUFFER_PERCENT_<unit>`` in ``syn/config.mk`` skips that repair
+(``SKIP_CTS_REPAIR_TIMING``) and runs the same ``repair_timing`` from ``syn/cts_repair.tcl`` with
+its own ``-max_buffer_percent``, which the tool caps at 100.
+
+=================== ========================================================================
+Unit                Setting
+=================== ========================================================================
+``regs``            hold buffers up to 60 % of the instances
+=================== ========================================================================
+
 Sign-off
 ========
 
@@ -123,11 +143,14 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 ``scrubber``      1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
 ``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
+``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-Both units are signed off. ``key_front_end`` and ``regs`` stopped in clock tree synthesis, where
-the hold repair of their input paths ran out of buffers, and every other unit is still to be
-routed. Their states are listed in the README's known issues.
+All three units are signed off. ``regs`` ran at a load average of 25 to 28 and took 2,184 hold
+buffers after the clock tree (22 % of the instances), where the flow's own repair had stopped at
+1,978. ``key_front_end`` stopped in clock tree synthesis, where the hold repair of
+its input paths ran out of buffers, and every other unit is still to be routed. Their states are
+listed in the README's known issues.
 
 Reset check of the netlists
 ===========================

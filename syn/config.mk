@@ -71,3 +71,16 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+
+# Per-unit hold repair after clock tree synthesis
+# repair_timing stops at a budget of 20 % of the instances in buffers, which the hold buffers of a
+# unit with many flops behind its inputs can exceed. Such a unit skips the flow's own repair after
+# the clock tree and runs the same repair from syn/cts_repair.tcl with the budget set here.
+# regs: 975 input flops miss hold by up to 142.9 ps, which took 2,184 buffers, 22 % of the instances
+LAYOUT_CTS_BUFFER_PERCENT_regs = 60
+
+ifneq ($(LAYOUT_CTS_BUFFER_PERCENT_$(LAYOUT_UNIT)),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(ARL_ROOT)/syn/cts_repair.tcl
+export ARL_CTS_BUFFER_PERCENT = $(LAYOUT_CTS_BUFFER_PERCENT_$(LAYOUT_UNIT))
+endif
