@@ -152,6 +152,50 @@ buffers after the clock tree (22 % of the instances), where the flow's own repai
 its input paths ran out of buffers, and every other unit is still to be routed. Their states are
 listed in the README's known issues.
 
+Units above 60,000 cells
+========================
+
+By the flow's figure of 18 GB per 60,000 cells, the units below do not fit in 24 GB. A smaller
+layout size would not bring any of them under 40,000 cells, because their cells sit in logic
+that no constant of ``ARL_LAYOUT_SIZE`` scales. At the layout size every table of these units is
+already held in macros (levels 0 to 2 in one tile each), so a shallower table removes macros and
+a few address bits, and the rest of the unit stays as it is. The counts are those of the flow's
+``synth_stat.txt`` at the layout size, macros included, and flops and XOR gates are counted from
+the same report.
+
+================= ======== ====== ====== ====== ===================================================
+Unit              Cells    Macros Flops  XOR    Where the cells are
+================= ======== ====== ====== ====== ===================================================
+``nh_resolver``   75,192   33     11,545 12,635 the 63 threshold compares of 16 bits and the SECDED
+                                                decoders of the two 576-bit threshold words, which
+                                                follow ``EcmpMaxMembers``, not ``EcmpGroups``
+``cmd_proc``      79,902   0      14,760 1,136  the command, list and release fetch buffers and the
+                                                completion queue, about 12,700 bits in flops, set
+                                                by the unit's depth parameters and the 128-bit host
+                                                beat, and no layout-size constant reaches it
+``fixed_level2``  84,377   25     11,887 10,277 the 28-lane compare engine on the 128-bit key, the
+                                                SECDED decoders of the node, length and pointer
+                                                words, the four table-write buffers and the slot
+                                                pipeline
+``fixed_level5``  99,922   28     16,073 11,154 the same, with the deep read and the leaf
+                                                extension of the last level
+``spare_mem``     166,745  48     19,717 25,135 the write queue with its pending FIFOs, the three
+                                                scrub ports, and the decoders and encoders of the
+                                                490-bit node words
+================= ======== ====== ====== ====== ===================================================
+
+The five units above were synthesized on the RTL of 21986e9. ``fixed_level0`` (83,302 cells) and
+``fixed_level1`` (83,742) were synthesized before and not again, and ``fixed_level3`` and
+``fixed_level4`` have not been synthesized at the layout size.
+
+``spare_mem`` is the only unit with logic per spare page. A hierarchical synthesis of it
+(``SYNTH_HIERARCHICAL=1``, 172,705 cells because no logic is shared across module boundaries) puts
+10,326 cells in each page (the node RAM wrapper's tile mux and hold register, the action RAM wrapper
+and the page's access select), 41,304 for the four pages. The write queue with its pending FIFOs
+takes 53,556, the three scrub ports with their decoders and encoders 40,218, the three read decoders
+8,931, the page muxes 7,176, the write queue's encoders 9,541 and the unit's own logic 11,813. Two
+pages instead of four would save about 24,000 of these cells and leave some 149,000.
+
 Reset check of the netlists
 ===========================
 
