@@ -86,7 +86,8 @@ Hold after the clock tree
 The port budgets are set against an ideal clock. Once the tree is built, an input may change
 20 ps after the edge that reaches its capturing flop only after the tree's insertion delay, so
 every flop behind an input needs about that delay in hold buffers. We keep the budgets as they
-are and give the units with many such flops room for the buffers instead.
+are and give the units with many such flops room for the buffers instead, and a shorter tree
+where the floorplan allows one.
 
 The flow's repair after clock tree synthesis stops with RSZ-0060 once its buffers pass 20 % of
 the instances, and the flow has no variable for that limit. A unit that sets
@@ -98,7 +99,29 @@ its own ``-max_buffer_percent``, which the tool caps at 100.
 Unit                Setting
 =================== ========================================================================
 ``regs``            hold buffers up to 60 % of the instances
+``key_front_end``   hold buffers up to 100 % of the instances, a fixed die of 105.4 by
+                    403.5 um with the macros placed by ``syn/key_front_end_macros.tcl``,
+                    placement kept to the band between them by ``syn/key_front_end_band.tcl``
+                    and ``syn/key_front_end_pull.tcl``, the clock pin placed by
+                    ``syn/key_front_end_pins.tcl``, tree buffers at most 50 um apart, and
+                    clusters of at most 30 sinks within 50 um
 =================== ========================================================================
+
+In the default floorplan the eight root table macros of ``key_front_end`` (20 by 167 um each) spread
+its 1,626 flops over a 268 um square core, with the clock pin at one corner. The register tree came
+out 600 to 700 ps deep at WC, and 1,383 flops behind the inputs missed hold by up to 641 ps.
+Changing only the tree settings on that placement brought the worst WC hold to -539 ps at best,
+because most of the delay was in the wires between tree levels. The macros now sit in two rows of
+four, the lower row upright and the upper row mirrored, so that every macro's clock pin faces a 60
+um band between the rows, and that band holds all standard cells. The clock pin is on the left edge
+of the band. The core reaches 6 um past the right end of the rows, so that the power rails next to
+the rows meet a power stripe. Global placement sees blockages over everything outside the band. The
+cells it still leaves there (723 in the run below, among them the tie cells at the macros' padding
+bits, which start in the channels between the macros) are moved to the nearest band edge before
+detailed placement, which searches only 27 um around a cell, and the blockages are removed again,
+because the placement check counts the tap cells under them as cells outside the rows. On this
+floorplan the register tree is two to three buffers deep, the clock reaches ``request_s1_q[40]`` 246
+ps after the pin at WC, and the worst hold before repair was -206.5 ps.
 
 Sign-off
 ========
@@ -148,9 +171,12 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 
 All three units are signed off. ``regs`` ran at a load average of 25 to 28 and took 2,184 hold
 buffers after the clock tree (22 % of the instances), where the flow's own repair had stopped at
-1,978. ``key_front_end`` stopped in clock tree synthesis, where the hold repair of
-its input paths ran out of buffers, and every other unit is still to be routed. Their states are
-listed in the README's known issues.
+1,978. ``key_front_end``, in the floorplan described under Hold after the clock
+tree, passed clock tree synthesis and global routing. The repair after the tree left -71.1 ps of
+hold on ``request_s1_q[40]`` (RSZ-0066), and the repair after global routing closed it with 185
+more hold buffers, to +0.06 ps on estimated parasitics. Its detailed routing was still running
+when this was written, so it has no sign-off line yet. Every other unit is still to be routed.
+Their states are listed in the README's known issues.
 
 Units above 60,000 cells
 ========================

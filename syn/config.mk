@@ -76,8 +76,27 @@ export PLACE_DENSITY = 0.5
 # repair_timing stops at a budget of 20 % of the instances in buffers, which the hold buffers of a
 # unit with many flops behind its inputs can exceed. Such a unit skips the flow's own repair after
 # the clock tree and runs the same repair from syn/cts_repair.tcl with the budget set here.
+# key_front_end: 1,383 input flops, whose hold needs the clock tree's insertion delay in buffers
+LAYOUT_CTS_BUFFER_PERCENT_key_front_end = 100
 # regs: 975 input flops miss hold by up to 142.9 ps, which took 2,184 buffers, 22 % of the instances
 LAYOUT_CTS_BUFFER_PERCENT_regs = 60
+
+# key_front_end: the eight root table macros spread its flops over a 268 um core, which gave a
+# clock tree of some 650 ps, so the macros sit in two rows around one band of standard cells
+# with the clock pin at the band, and the tree buffers its long wires
+ifeq ($(LAYOUT_UNIT),key_front_end)
+# A fixed die replaces the utilization
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 105.4 403.5
+export CORE_AREA = 1.026 1.08 104.4 402.4
+export MACRO_PLACEMENT_TCL = $(ARL_ROOT)/syn/key_front_end_macros.tcl
+export POST_MACRO_PLACE_TCL = $(ARL_ROOT)/syn/key_front_end_band.tcl
+export PRE_DETAIL_PLACE_TCL = $(ARL_ROOT)/syn/key_front_end_pull.tcl
+export IO_CONSTRAINTS = $(ARL_ROOT)/syn/key_front_end_pins.tcl
+export CTS_BUF_DISTANCE = 50
+export CTS_CLUSTER_SIZE = 30
+export CTS_CLUSTER_DIAMETER = 50
+endif
 
 ifneq ($(LAYOUT_CTS_BUFFER_PERCENT_$(LAYOUT_UNIT)),)
 export SKIP_CTS_REPAIR_TIMING = 1
