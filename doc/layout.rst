@@ -167,16 +167,16 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ``scrubber``      1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
 ``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
 ``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
+``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-All three units are signed off. ``regs`` ran at a load average of 25 to 28 and took 2,184 hold
-buffers after the clock tree (22 % of the instances), where the flow's own repair had stopped at
-1,978. ``key_front_end``, in the floorplan described under Hold after the clock
-tree, passed clock tree synthesis and global routing. The repair after the tree left -71.1 ps of
-hold on ``request_s1_q[40]`` (RSZ-0066), and the repair after global routing closed it with 185
-more hold buffers, to +0.06 ps on estimated parasitics. Its detailed routing was still running
-when this was written, so it has no sign-off line yet. Every other unit is still to be routed.
-Their states are listed in the README's known issues.
+All four units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
+``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
+repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
+the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
+and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
+stages of the final run only (synthesis was kept from an earlier run of the same tree). Every other
+unit is still to be routed. Their states are listed in the README's known issues.
 
 Units above 60,000 cells
 ========================
