@@ -80,6 +80,49 @@ the synchronizer's flop, so a unit's reset port is timed like any other input an
 and removal checks count. Only at ``arl_top`` itself is ``rst_n`` a false path, because there it
 is the raw reset that the synchronizer takes in. There is no other exception.
 
+Hold after the clock tree
+=========================
+
+The port budgets are set against an ideal clock. Once the tree is built, an input may change
+20 ps after the edge that reaches its capturing flop only after the tree's insertion delay, so
+every flop behind an input needs about that delay in hold buffers. We keep the budgets as they
+are and give the units with many such flops room for the buffers instead, and a shorter tree
+where the floorplan allows one.
+
+The flow's repair after clock tree synthesis stops with RSZ-0060 once its buffers pass 20 % of
+the instances, and the flow has no variable for that limit. A unit that sets
+``LAYOUT_CTS_BUFFER_PERCENT_<unit>`` in ``syn/config.mk`` skips that repair
+(``SKIP_CTS_REPAIR_TIMING``) and runs the same ``repair_timing`` from ``syn/cts_repair.tcl`` with
+its own ``-max_buffer_percent``, which the tool caps at 100.
+
+=================== ========================================================================
+Unit                Setting
+=================== ========================================================================
+``regs``            hold buffers up to 60 % of the instances
+``key_front_end``   hold buffers up to 100 % of the instances, a fixed die of 105.4 by
+                    403.5 um with the macros placed by ``syn/key_front_end_macros.tcl``,
+                    placement kept to the band between them by ``syn/key_front_end_band.tcl``
+                    and ``syn/key_front_end_pull.tcl``, the clock pin placed by
+                    ``syn/key_front_end_pins.tcl``, tree buffers at most 50 um apart, and
+                    clusters of at most 30 sinks within 50 um
+=================== ========================================================================
+
+In the default floorplan the eight root table macros of ``key_front_end`` (20 by 167 um each) spread
+its 1,626 flops over a 268 um square core, with the clock pin at one corner. The register tree came
+out 600 to 700 ps deep at WC, and 1,383 flops behind the inputs missed hold by up to 641 ps.
+Changing only the tree settings on that placement brought the worst WC hold to -539 ps at best,
+because most of the delay was in the wires between tree levels. The macros now sit in two rows of
+four, the lower row upright and the upper row mirrored, so that every macro's clock pin faces a 60
+um band between the rows, and that band holds all standard cells. The clock pin is on the left edge
+of the band. The core reaches 6 um past the right end of the rows, so that the power rails next to
+the rows meet a power stripe. Global placement sees blockages over everything outside the band. The
+cells it still leaves there (723 in the run below, among them the tie cells at the macros' padding
+bits, which start in the channels between the macros) are moved to the nearest band edge before
+detailed placement, which searches only 27 um around a cell, and the blockages are removed again,
+because the placement check counts the tap cells under them as cells outside the rows. On this
+floorplan the register tree is two to three buffers deep, the clock reaches ``request_s1_q[40]`` 246
+ps after the pin at WC, and the worst hold before repair was -206.5 ps.
+
 Sign-off
 ========
 
@@ -123,16 +166,10 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 ``scrubber``      1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
 ``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
+``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
+``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-Both units are signed off. ``key_front_end`` and ``regs`` stopped in clock tree synthesis, where
-the hold repair of their input paths ran out of buffers, and every other unit is still to be
-routed. Only units below 10,000 cells have been through place and route so far. The table gives
-the state of every unit, with its cells after synthesis as the flow's synthesis report
-(``synth_stat.txt``) counts them at the layout size, macros included. The README's known issues
-give the figures of the two units that stopped.
-
-======================================= ============================ ==========================
 Unit                                    Cells after synthesis        Laid out
 ======================================= ============================ ==========================
 ``scrubber``                            763                          yes, signed off
@@ -151,6 +188,81 @@ Unit                                    Cells after synthesis        Laid out
 ``fixed_level2`` to ``fixed_level5``    not synthesized              no
 ``spare_mem``                           166,745                      no
 ======================================= ============================ ==========================
+=======
+All four units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
+``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
+repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
+the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
+and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
+stages of the final run only (synthesis was kept from an earlier run of the same tree). Every other
+unit is still to be routed. Their states are listed in the README's known issues.
+
+The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
+report (``synth_stat.txt``) counts them at the layout size, macros included.
+
+======================================= ============================ ==========================
+Unit                                    Cells after synthesis        Laid out
+======================================= ============================ ==========================
+``scrubber``                            763                          yes, signed off
+``update_walker``                       3,942                        yes, signed off
+``regs``                                7,038                        yes, signed off
+``key_front_end``                       7,918, with 8 macros         yes, signed off
+``result_fifo``                         33,758                       no
+``spare_alloc``                         23,661                       no
+``spare_level``                         44,814                       no
+``vrf_stats``                           49,044, with 16 macros       no
+``nh_resolver``                         75,192                       no
+``cmd_proc``                            79,902 (on 21986e9)          no
+``fixed_level0``, ``fixed_level1``      83,302 and 83,742            no
+``fixed_level2``                        84,377, with 25 macros       no
+``fixed_level3``, ``fixed_level4``      not synthesized              no
+``fixed_level5``                        99,922, with 28 macros       no
+``spare_mem``                           166,745                      no
+======================================= ============================ ==========================
+
+Units above 60,000 cells
+========================
+
+By the flow's figure of 18 GB per 60,000 cells, the units below do not fit in 24 GB. A smaller
+layout size would not bring any of them under 40,000 cells, because their cells sit in logic
+that no constant of ``ARL_LAYOUT_SIZE`` scales. At the layout size every table of these units is
+already held in macros (levels 0 to 2 in one tile each), so a shallower table removes macros and
+a few address bits, and the rest of the unit stays as it is. The counts are those of the flow's
+``synth_stat.txt`` at the layout size, macros included, and flops and XOR gates are counted from
+the same report.
+
+================= ======== ====== ====== ====== ===================================================
+Unit              Cells    Macros Flops  XOR    Where the cells are
+================= ======== ====== ====== ====== ===================================================
+``nh_resolver``   75,192   33     11,545 12,635 the 63 threshold compares of 16 bits and the SECDED
+                                                decoders of the two 576-bit threshold words, which
+                                                follow ``EcmpMaxMembers``, not ``EcmpGroups``
+``cmd_proc``      79,902   0      14,760 1,136  the command, list and release fetch buffers and the
+                                                completion queue, about 12,700 bits in flops, set
+                                                by the unit's depth parameters and the 128-bit host
+                                                beat, and no layout-size constant reaches it
+``fixed_level2``  84,377   25     11,887 10,277 the 28-lane compare engine on the 128-bit key, the
+                                                SECDED decoders of the node, length and pointer
+                                                words, the four table-write buffers and the slot
+                                                pipeline
+``fixed_level5``  99,922   28     16,073 11,154 the same, with the deep read and the leaf
+                                                extension of the last level
+``spare_mem``     166,745  48     19,717 25,135 the write queue with its pending FIFOs, the three
+                                                scrub ports, and the decoders and encoders of the
+                                                490-bit node words
+================= ======== ====== ====== ====== ===================================================
+
+The five units above were synthesized on the RTL of 21986e9. ``fixed_level0`` (83,302 cells) and
+``fixed_level1`` (83,742) were synthesized before and not again, and ``fixed_level3`` and
+``fixed_level4`` have not been synthesized at the layout size.
+
+``spare_mem`` is the only unit with logic per spare page. A hierarchical synthesis of it
+(``SYNTH_HIERARCHICAL=1``, 172,705 cells because no logic is shared across module boundaries) puts
+10,326 cells in each page (the node RAM wrapper's tile mux and hold register, the action RAM wrapper
+and the page's access select), 41,304 for the four pages. The write queue with its pending FIFOs
+takes 53,556, the three scrub ports with their decoders and encoders 40,218, the three read decoders
+8,931, the page muxes 7,176, the write queue's encoders 9,541 and the unit's own logic 11,813. Two
+pages instead of four would save about 24,000 of these cells and leave some 149,000.
 
 Reset check of the netlists
 ===========================
