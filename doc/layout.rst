@@ -195,7 +195,7 @@ repair had stopped at 1,978. In ``key_front_end``, with the floorplan described 
 the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
 and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
 stages of the final run only (synthesis was kept from an earlier run of the same tree). Every other
-unit is still to be routed. Their states are listed in the README's known issues.
+unit is still to be routed.
 
 The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
 report (``synth_stat.txt``) counts them at the layout size, macros included.

@@ -152,7 +152,7 @@ and arguments.
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, 23 of 110 endpoint groups fail, worst -710.7 ps (command processor, reworked since), -470.8 ps (spare memory), -127.2 ps (level 5) | `make synth` (its buffered steps run by hand) | 71c796e, 2026-12-21 | no |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
-| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 2 of 17 units signed off (`scrubber`, `update_walker`), 2 stopped in clock tree synthesis on hold, 13 not placed | `make pnr` | 4cfbb16 or older, 2026-12-21 | no |
+| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 4 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`), 13 not placed | `make pnr` | 4cfbb16 or older, and 6b7f9c3, 2026-12-21 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in the netlists of the four units that drive them | `make gate-reset` | 4cfbb16 or older, 2026-12-21 | yes, unit by unit |
 | netlist test | the synthesized netlist passes one top-level test | not run | none | none | no |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.4 % of line points, 98.9 % of branch points, 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 082d926, 2026-12-21 | yes |
@@ -195,23 +195,22 @@ limit of a tool.
   and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`), while the
   worst path into the page macros inside `arl_top` on 71c796e is -559.0 ps as synthesized and
   -470.8 ps buffered (see `doc/timing.rst`, Spare memory).
-- `make pnr` has signed off 2 of its 17 units, `scrubber` and `update_walker` (see
-  `doc/layout.rst`). Nine more are synthesized at the layout size and have not been placed, and
-  `fixed_level2` to `fixed_level5` have not been synthesized at it. By the flow's figure of 18 GB
-  for 60,000 cells, the five units above 75,000 cells need about 22 GB or more each, close to or
-  above the 24 GB of the 8-core machine that was shared with other runs. Spare levels 2 and 3
-  are not layout units, because they differ from spare level 1 only in the level number.
-- `key_front_end` and `regs` fail `make pnr` in clock tree synthesis on hold. In `key_front_end`,
-  once the tree is built, 1,383 flops fed from the unit's inputs miss hold by up to 636 ps, and
-  the flow stops with RSZ-0060 (buffer limit reached) after 2,777 hold buffers, still -546.8 ps at
-  `request_s1_q`. The tree is four to five buffers deep across a 70,658 um² core, which the eight
-  167 um tall root table macros spread out, while the port budgets are set against the ideal
-  clock, so an input can change 20 ps after the edge that reaches the capturing flops some 600 ps
-  later. Inside `arl_top` the launching flops hang on the same tree. The same run leaves one setup
-  path from `fe_scrubber_take` 34.2 ps short after repair. `regs`, which has no macros, starts at
-  -142.9 ps of hold on 975 endpoints and stops the same way after 1,978 hold buffers, still -26.2
-  ps short at `stats_counters_q`. Modelling the insertion delay in the port budgets (a clock
-  latency for the flops outside the unit) is a change of the constraints and has not been made.
+- `make pnr` has signed off 4 of its 17 units, `scrubber`, `update_walker`, `regs` and
+  `key_front_end` (see `doc/layout.rst`). Nine more are synthesized at the layout size and have
+  not been placed, with `fixed_level2` (84,377 cells) and `fixed_level5` (99,922) among them, and
+  `fixed_level3` and `fixed_level4` have not been synthesized at it. By the flow's figure of 18 GB
+  for 60,000 cells, the units above 75,000 cells need about 22 GB or more each, close to or above
+  the 24 GB of the 8-core machine that was shared with other runs. A smaller `ARL_LAYOUT_SIZE`
+  cannot bring any unit above 60,000 cells under 40,000, because their cells are in logic that no
+  layout-size constant scales, and spare pages hold only 41,304 of `spare_mem`'s 172,705
+  hierarchical cells (see `doc/layout.rst`, Units above 60,000 cells). Spare levels 2 and 3 are
+  not layout units, because they differ from spare level 1 only in the level number.
+- `key_front_end` signs off only with its own floorplan in `syn/config.mk`: two macro rows around
+  one standard-cell band, a fixed 105.4 by 403.5 um die, and a hold buffer budget of 100 % of its
+  instances (the flow's repair stops at 20 %). `regs` needed a budget of 60 % (2,184 hold buffers).
+  The port budgets still assume an ideal clock at the launching and capturing flops outside the
+  unit, which the hold buffers pay for. Modelling the clock's insertion delay in the port budgets
+  would be a change of the constraints and has not been made.
 - No synthesized netlist has run a top-level test. `make gate-top` and `make gate-reset-top` exist
   but have not run to the end: at the layout size the whole block is 1,199,245 cells after
   synthesis (216 distinct modules, 63 minutes with three module runs, above the 40 minutes aimed
