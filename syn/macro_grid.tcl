@@ -1,6 +1,5 @@
 # Macros of one level's memory in an even grid over the core, in name order, so that the tiles of
-# each table sit together. The flow sources this as its MACRO_PLACEMENT_TCL, and the macros are
-# locked, so its macro placer finds none left to place.
+# each table sit together. The macros are locked, so no later step moves them.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_x [$core xMin]

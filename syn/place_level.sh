@@ -34,19 +34,30 @@ echo "level $level memory: $module, $(wc -w <<<"$modules") modules"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$module"
   WORK_HOME="$work" NUM_CORES=${ARL_PLACE_CORES:-2} SYNTH_NETLIST_FILES="$work/netlist.v"
   SETUP_SLACK_MARGIN=-1000000 GPL_TIMING_DRIVEN=0)
-# ARL_MACRO_GRID=1 puts the macros into an even grid by script instead of the flow's macro placer,
-# whose clustering of level 5's 9,108 macros had not finished after an hour
-if [ "${ARL_MACRO_GRID:-0}" = 1 ]; then
-  flow+=(MACRO_PLACEMENT_TCL="$root/syn/macro_grid.tcl")
-fi
 results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 
 # The flow takes the netlist as its synthesis result, places the macros and then the cells, and
 # buffers the placed nets (its resize step), because the nets into thousands of macro pins leave
 # synthesis unbuffered
 cd "$root"
-"${flow[@]}" "$results/3_4_place_resized.odb" >"$work/flow.log" 2>&1 ||
-  { tail -30 "$work/flow.log" >&2; exit 1; }
+if [ "${ARL_MACRO_GRID:-0}" = 1 ]; then
+  # ARL_MACRO_GRID=1 puts the macros into an even grid by script (syn/place_grid.tcl) after the
+  # flow's floorplan, because the flow's macro placer had not finished clustering level 5's 9,108
+  # macros after an hour
+  "${flow[@]}" "$results/2_1_floorplan.odb" >"$work/flow.log" 2>&1 ||
+    { tail -30 "$work/flow.log" >&2; exit 1; }
+  ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
+    ARL_FLOORPLAN_ODB="$results/2_1_floorplan.odb" \
+    ARL_SDC="$root/syn/constraint.sdc" \
+    ARL_RC="$("${flow[@]}" -s print-SET_RC_TCL | sed -n 's/^SET_RC_TCL: //p')" \
+    ARL_THREADS=${ARL_PLACE_CORES:-2} \
+    ARL_PLACED_ODB="$results/3_4_place_resized.odb" \
+    openroad -no_init -no_splash -exit "$root/syn/place_grid.tcl" >"$work/place_grid.log" 2>&1 ||
+    { tail -30 "$work/place_grid.log" >&2; exit 1; }
+else
+  "${flow[@]}" "$results/3_4_place_resized.odb" >"$work/flow.log" 2>&1 ||
+    { tail -30 "$work/flow.log" >&2; exit 1; }
+fi
 
 ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
   ARL_ODB="$results/3_4_place_resized.odb" \
