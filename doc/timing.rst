@@ -218,7 +218,8 @@ These paths were not timed:
 - Hold paths. The fast corner was not run and the clock is ideal.
 - The reset. ``rst_n`` is a false path, and the recovery and removal checks of the asynchronous
   resets were not run.
-- Wire loads of any kind, because nothing is placed. ``make place-level`` (see Placement below) is the first step.
+- Wire loads of any kind, because nothing is placed. ``make place-level`` did not reach a
+  placement of level 5 in two runs (see Placement below).
 - The whole block on any tree after 71c796e, so nothing of 949705d is timed inside ``arl_top``.
 - The whole block buffered within one ``make synth`` run. The buffered figures come from its two
   steps run by hand on the 71c796e netlists.
@@ -227,15 +228,34 @@ Placement
 ---------
 
 ``make place-level`` (``syn/place_level.sh``, level 5 by default) takes the level's memory from the
-netlists of ``make synth``, floorplans it with the flow's macro placement, places it globally,
-buffers the placed nets with the flow's resize step and times it again with wire loads estimated
-from the placement. It has not been run on the real netlists. It was not started beside the
-whole-block timing of 71c796e, because the two would not fit the machine's memory, and that run
-ended too close to the end of this work for a placement of this size. The module netlists it
-reads are complete in that run's build folder. Its steps were run end to end only on a RAM wrapper of four macros standing in for a
-level's memory (floorplan, macro placement, global placement, resize and placed timing). Level
-5's memory holds 9,108 macros (3,906 node, 1,953 length, 1,395 pointer and 1,854 action), and
-the flow's macro placement has not been tried at that size.
+netlists of ``make synth``, floorplans it with the flow, places its macros and then its cells,
+buffers the placed nets and times it again with wire loads estimated from the placement. Level 5's
+memory holds 9,108 macros (3,906 node, 1,953 length, 1,395 pointer and 1,854 action) and 753,893
+instances, in a core of 77.3 mm² at the flow's 40 % utilization (30.8 mm² of macros, 70,067 um²
+of standard cells). It was run twice on the module netlists of 71c796e, whose level memory differs
+from the current tree only in the write side of 11c8952, and neither run reached a placement.
+
+In the first run the flow placed the macros itself. Its floorplan first tried to repair timing by
+sizing, at about eight passes a minute over 436,945 failing endpoints on the unbuffered macro nets,
+and removing the netlist's buffers instead merged nets one pin at a time and had not finished
+after 25 minutes. With the setup margin set far below any slack, so that the floorplan's repair
+has nothing to do, the floorplan finished in about 12 minutes. The flow's macro placer
+(``rtl_macro_placer``) was then still clustering the level with TritonPart after 64 minutes (97
+minutes of CPU on two threads, 2.8 GB) and was stopped.
+
+In the second run (``ARL_MACRO_GRID=1``) a script puts the macros into an even grid in name order,
+274 columns by 34 rows at a pitch of 32.1 by 258.6 um, and locks them (``syn/macro_grid.tcl``).
+Inside the flow the macro placer then skips, but the tap cell step was still cutting the core's
+rows around the 9,108 macros after 20 minutes and was stopped. The script's own step
+(``syn/place_grid.tcl``: pins, global placement around the locked macros, placed buffering) was
+killed by the machine's out-of-memory killer at 22.5 GB during the global placer's initialization.
+The whole-block timing ran beside it with 12 GB and was killed first, so the placer alone held
+22.5 GB when it was killed, on a 24 GB machine.
+
+So no path of the level has wires. The level's read paths meet 1876 ps buffered without wires (the
+action address into the 1,854 action macros by 99.3 ps, see Units alone), and how much of that
+margin the wires across a core of 8.8 mm take is not known. A placement of this size needs a machine
+with more memory, or a level memory cut into placement blocks of a few hundred macros each.
 
 Units alone
 ===========
