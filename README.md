@@ -112,7 +112,7 @@ Plain `make test` is the faster form for daily work.
 | `make synth-unit UNIT=<module> [PARAMS=Name=Value]` | one module through the flow's synthesis with per-stage timing at the slow corner, outside CI |
 | `make synth` | the whole block at full size with the ASAP7 macros, each distinct module synthesized once, then linked and timed at the slow corner, paths between units included, outside CI (see `doc/timing.rst`) |
 | `make time-instance INSTANCE=arl_top.<path>` | one instance of `arl_top` timed alone from the netlists of `make synth`, outside CI |
-| `make place-level [LEVEL=5]` | floorplan, macro placement and global placement of one fixed level's memory from the netlists of `make synth`, timed with wire loads from the placement, outside CI |
+| `make place-level [LEVEL=5]` | floorplan, macro placement and global placement of one fixed level's memory from the netlists of `make synth`, timed with wire loads from the placement, outside CI; `ARL_MACRO_GRID=1` puts the macros in a scripted grid instead of the flow's macro placer |
 | `make pnr [LAYOUT_UNIT=<unit>]` | place and route of every unit of `arl_top` at the layout size, or of one, with one sign-off line per unit, outside CI (see `doc/layout.rst`) |
 | `make pnr-report` | the sign-off lines of every layout unit from the runs already made, failing on a unit not run or not signed off |
 | `make gate-reset` | the synthesized netlists of the layout units that drive the control outputs, in Icarus from unknown state, failing on an unknown control output after reset, outside CI |
@@ -178,8 +178,15 @@ limit of a tool.
   `doc/timing.rst`).
 - Hold, the fast corner and the recovery and removal checks of the asynchronous resets are not
   timed at full size, because `make synth` times setup only, at the slow corner with an ideal
-  clock. No full-size path has wires, because `make place-level` has not been run on the real
-  netlists.
+  clock.
+- No full-size path has wires. `make place-level` ran twice on level 5's memory (9,108 macros,
+  753,893 instances) and reached no placement: with the flow's macro placer, which was still
+  clustering after 64 minutes, and with the macros in a scripted grid (`ARL_MACRO_GRID=1`), where
+  the flow's tap cell step cut rows for over 20 minutes and the script's own global placement was
+  killed for memory at 22.5 GB on the 24 GB machine. The level's read paths meet 1876 ps buffered
+  without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
+  that the wires take is not known (see `doc/timing.rst`, Placement). Two attempts were made, as
+  the rule for a layout target allows, so the miss stands here.
 - On 71c796e the command processor's fetch address registers miss 1876 ps by up to 604.6 ps as
   synthesized inside `arl_top`, and the RAM clear and init done flags and `u_regs`'s enable reach
   the release fetch's address register with up to -227.1 ps. After commit 949705d registers the
