@@ -185,8 +185,7 @@ limit of a tool.
   the flow's tap cell step cut rows for over 20 minutes and the script's own global placement was
   killed for memory at 22.5 GB on the 24 GB machine. The level's read paths meet 1876 ps buffered
   without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
-  that the wires take is not known (see `doc/timing.rst`, Placement). Two attempts were made, as
-  the rule for a layout target allows, so the miss stands here.
+  that the wires take is not known (see `doc/timing.rst`, Placement).
 - On 71c796e the command processor's fetch address registers miss 1876 ps by up to 604.6 ps as
   synthesized inside `arl_top`, and the RAM clear and init done flags and `u_regs`'s enable reach
   the release fetch's address register with up to -227.1 ps. After commit 949705d registers the
