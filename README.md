@@ -379,11 +379,16 @@ limit of a tool.
   and constants at unit ports stay in the netlist. On 71c796e its elaboration and module runs took
   95.6 minutes and the timing as synthesized about 17 minutes and 12.8 GB (see `doc/timing.rst`,
   Whole block).
-- Coverage misses 20 points of `rtl/*.sv` (line 99.4 %, branch 98.9 %), listed in
-  `doc/verification.rst`, Coverage. Some are cases that no test builds. Seven are points that
-  Verilator does not count: five in package functions that it inlines and two `if` arms whose body
-  is a `return` (`write_level` in `arl_spare_write_queue.sv`, which `update_software_spare_page`
-  takes, and `scrubs_page` in `arl_spare_mem.sv`). Both functions keep their early `return`.
+- Coverage misses 17 points of `rtl/*.sv` (line 99.4 %, branch 99.1 % on 823f0ea), listed in
+  `build/coverage/uncovered.txt` by `make coverage` and described in `doc/verification.rst`,
+  Coverage. Some are cases that no test builds. Nine are points that Verilator 5.052 does not
+  count: five in package functions that it inlines and four `if` arms whose body is a `return`
+  (`write_level` in `arl_spare_write_queue.sv`, which `update_software_spare_page` takes,
+  `scrubs_page` in `arl_spare_mem.sv`, and the two arms of `clamp_budget` in `arl_regs.sv`, which
+  `tw_budget_commit` and `add_delete_skip` take when they write TW_BUDGET with 0, 5 and 7). The
+  executor's own budget clamp (`arl_cmd_exec.sv:162`) cannot be reached, because the register
+  holds 1 to 4. The commit's first target waiting for a table-write slot is now reached by
+  `tw_budget_commit`, and the error-log clear in the cycle of a new event by `clear_meets_event`.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
