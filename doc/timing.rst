@@ -16,19 +16,25 @@ carry 40 % of the period as input or output delay, which is pessimistic for port
 Where the clock stands
 ======================
 
-Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps) on the
-spare action page read. The spare memory's write paths missed by up to 701.6 ps at its unit ports
-before the write decode moved ahead of the slot. The write queue now meets the clock (9.3 ps
-buffered into the page one-hots), and the pages alone meet it from their ports (441.5 ps
-buffered, ``make time-instance``).
+The whole block meets 1876 ps at the slow corner once its macro nets are buffered, with no wires.
+On fc2a266, whose RTL is that of the current tree, ``make synth`` gives 0 of 110 endpoint groups
+failing buffered, worst 70.5 ps from spare level 1's slot register into a spare page's action macro
+address. The command processor, which missed by 710.7 ps on 71c796e, has 125.1 ps, the spare
+memory, which missed by 470.8 ps, 70.5 ps, level 5 280.7 ps and the allocator 226.3 ps. As
+synthesized, 19 groups fail, each on an unbuffered net into macros or on the page RAMs' clear start
+net. The run's module synthesis (20.7 minutes, 125 of 216 module netlists reused from earlier builds
+with the same RTLIL) and its timing steps (45.7 minutes, 14.7 GB at most; buffering inserted 563,206
+buffers in 1,021,212 nets) were two calls of ``syn/synth_top.sh``, because a placement run held the
+machine's memory in between. No path has wires, and the fast corner was not run at full size.
 
-The whole block on 71c796e fails 36 of 110 endpoint groups as synthesized, 25 of them on
-unbuffered macro nets, and the command processor's fetch address registers miss by up to 604.6 ps
-on logic depth. Buffered (OpenROAD buffering, then OpenSTA, run by hand on the 71c796e netlists),
-23 of 110 groups fail, worst -710.7 ps in the command processor, -470.8 ps in the spare memory and
--127.2 ps at level 5's action address fan-out. After 949705d the command processor alone meets
-1876 ps on every path from a register (372.5 ps buffered), and the whole block was not
-synthesized on that tree. The fast corner was not run at full size.
+Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps) on the
+spare action page read.
+
+The figures of 71c796e follow. That tree failed 36 of 110 endpoint groups as synthesized, 25 of them
+on unbuffered macro nets, and the command processor's fetch address registers missed by up to 604.6
+ps on logic depth. Buffered (OpenROAD buffering, then OpenSTA, run by hand on the 71c796e netlists),
+23 of 110 groups failed, worst -710.7 ps in the command processor, -470.8 ps in the spare memory and
+-127.2 ps at level 5's action address fan-out. The fixes since are in Units alone below.
 
 Whole block
 ===========
@@ -220,9 +226,8 @@ These paths were not timed:
   resets were not run.
 - Wire loads of any kind, because nothing is placed. ``make place-level`` did not reach a
   placement of level 5 in two runs (see Placement below).
-- The whole block on any tree after 71c796e, so nothing of 949705d is timed inside ``arl_top``.
-- The whole block buffered within one ``make synth`` run. The buffered figures come from its two
-  steps run by hand on the 71c796e netlists.
+- The whole block buffered within one uninterrupted ``make synth`` call. On fc2a266 its module runs
+  and its timing steps were two calls of the same script.
 
 Placement
 ---------

@@ -150,7 +150,7 @@ binary and arguments.
 | latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 823f0ea, 2026-12-21 | yes |
 | command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 823f0ea, 2026-12-21 | yes |
 | held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 823f0ea, 2026-12-21 | yes |
-| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, 23 of 110 endpoint groups fail, worst -710.7 ps (command processor, reworked since), -470.8 ps (spare memory), -127.2 ps (level 5) | `make synth` (its buffered steps run by hand) | 71c796e, 2026-12-21 | no |
+| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 19 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | fc2a266 (RTL of this tree), 2026-12-21 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
 | layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 4 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`), 13 not placed | `make pnr` | 4cfbb16 or older, and 6b7f9c3, 2026-12-21 | no |
@@ -170,13 +170,13 @@ limit of a tool.
 
 ### Targets missed or not measured
 
-- The whole block misses 533 MHz at the slow corner. Buffered, on the module netlists of 71c796e,
-  23 of 110 endpoint groups fail, worst -710.7 ps in `u_cmd_proc` (reworked since), -470.8 ps in
-  `u_spare_mem`, -127.2 ps at level 5's action address fan-out and -249.5 ps between units. The
-  buffered step ran by hand on those netlists after the single OpenROAD process of `make synth`
-  was killed for want of memory at 17.4 GB, and the split form has not yet run inside a whole
-  `make synth`. The whole block has not been synthesized on any tree after 71c796e (see
-  `doc/timing.rst`).
+- The whole block meets 533 MHz at the slow corner only without wires. On fc2a266, whose RTL is
+  that of this tree, `make synth` (its module runs with `ARL_SYNTH_NETLIST_ONLY=1`, 125 of 216
+  module netlists reused from earlier builds with the same RTLIL, then its timing steps with
+  `ARL_SYNTH_SKIP=1`, because a placement run held the memory in between) gives 0 of 110 endpoint
+  groups failing with the macro nets buffered, worst 70.5 ps from spare level 1's slot into a spare
+  page's action macro address. As synthesized, 19 groups fail, every one on an unbuffered net into
+  macros or on a reset-start net, which the buffering mends (see `doc/timing.rst`).
 - Hold, the fast corner and the recovery and removal checks of the asynchronous resets are not
   timed at full size, because `make synth` times setup only, at the slow corner with an ideal
   clock.
@@ -187,21 +187,6 @@ limit of a tool.
   killed for memory at 22.5 GB on the 24 GB machine. The level's read paths meet 1876 ps buffered
   without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
   that the wires take is not known (see `doc/timing.rst`, Placement).
-- On 71c796e the command processor's fetch address registers miss 1876 ps by up to 604.6 ps as
-  synthesized inside `arl_top`, and the RAM clear and init done flags and `u_regs`'s enable reach
-  the release fetch's address register with up to -227.1 ps. After commit 949705d registers the
-  list and release windows and the fetch request size, `arl_cmd_proc` alone meets 1876 ps on every
-  path from a register, as synthesized and buffered (`make synth-unit`), but the fix is not
-  confirmed inside `arl_top`. Its input ports still miss with 40 % of the period as input delay
-  (-198.3 ps buffered from the ring base). The change adds two cycles to each read of a list (see
-  `doc/microarchitecture.rst`, Command side). The `cmd_proc` unit test passed with seeds 1 to 10 on
-  949705d, and the whole fresh-clone `.ci/run` passed on 082d926.
-- The spare memory's write paths into the page macros miss the clock. Alone at full size they
-  missed by up to 701.6 ps buffered at the unit's ports before the write decode and the owner
-  lookup moved ahead of the slot. Since then the write queue alone meets 1876 ps (9.3 ps buffered)
-  and the pages alone meet it from their ports (441.5 ps buffered, `make time-instance`), while the
-  worst path into the page macros inside `arl_top` on 71c796e is -559.0 ps as synthesized and
-  -470.8 ps buffered (see `doc/timing.rst`, Spare memory).
 - `make pnr` has signed off 4 of its 17 units, `scrubber`, `update_walker`, `regs` and
   `key_front_end` (see `doc/layout.rst`). Nine more are synthesized at the layout size and have
   not been placed, with `fixed_level2` (84,377 cells) and `fixed_level5` (99,922) among them, and
