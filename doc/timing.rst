@@ -39,6 +39,126 @@ ps on logic depth. Buffered (OpenROAD buffering, then OpenSTA, run by hand on th
 Whole block
 ===========
 
+Worst setup slack per unit on fc2a266 (RTL of the current tree), from the report of ``make synth``
+(``syn/synth_report.py``). "All" is every endpoint group of the unit, "to other units" the paths that
+start in it and end in another unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - As synthesized, all
+     - As synthesized, to other units
+     - Buffered, all
+     - Buffered, to other units
+   * - ``g_fixed[0].u_fixed_level``
+     - 437.7 ps
+     - 583.0 ps
+     - 182.2 ps
+     - 586.6 ps
+   * - ``g_fixed[1].u_fixed_level``
+     - 437.7 ps
+     - 581.9 ps
+     - 182.2 ps
+     - 656.3 ps
+   * - ``g_fixed[2].u_fixed_level``
+     - 428.1 ps
+     - -996.4 ps
+     - 228.2 ps
+     - 696.5 ps
+   * - ``g_fixed[3].u_fixed_level``
+     - -1199.6 ps
+     - -6346.5 ps
+     - 109.6 ps
+     - 698.9 ps
+   * - ``g_fixed[4].u_fixed_level``
+     - -8022.4 ps
+     - -123797.2 ps
+     - 441.7 ps
+     - 476.5 ps
+   * - ``g_fixed[5].u_fixed_level``
+     - -123797.2 ps
+     - -62.6 ps
+     - 280.7 ps
+     - 274.3 ps
+   * - ``g_spare[0].u_spare_level``
+     - 641.4 ps
+     - -45.5 ps
+     - 729.9 ps
+     - 151.5 ps
+   * - ``g_spare[1].u_spare_level``
+     - 641.4 ps
+     - -14.5 ps
+     - 737.2 ps
+     - 70.5 ps
+   * - ``g_spare[2].u_spare_level``
+     - 635.3 ps
+     - 82.4 ps
+     - 735.7 ps
+     - 119.9 ps
+   * - ``u_cmd_proc``
+     - 277.3 ps
+     - -2763.6 ps
+     - 125.1 ps
+     - 691.4 ps
+   * - ``u_key_front_end``
+     - 589.8 ps
+     - 624.7 ps
+     - 597.7 ps
+     - 595.4 ps
+   * - ``u_nh_resolver``
+     - -3270.2 ps
+     - 812.2 ps
+     - 311.7 ps
+     - 809.1 ps
+   * - ``u_regs``
+     - 509.2 ps
+     - 493.8 ps
+     - 444.6 ps
+     - 397.1 ps
+   * - ``u_reset_sync``
+     - 1737.3 ps
+     - no path
+     - 1738.9 ps
+     - no path
+   * - ``u_result_fifo``
+     - 673.4 ps
+     - 1560.8 ps
+     - 598.6 ps
+     - 1557.4 ps
+   * - ``u_scrub_hold``
+     - 609.3 ps
+     - -2746.6 ps
+     - 530.5 ps
+     - 628.8 ps
+   * - ``u_scrubber``
+     - 361.3 ps
+     - 1345.5 ps
+     - 283.6 ps
+     - 1318.1 ps
+   * - ``u_spare_alloc``
+     - -3263.1 ps
+     - 737.8 ps
+     - 226.3 ps
+     - 710.9 ps
+   * - ``u_spare_mem``
+     - -378.1 ps
+     - 778.4 ps
+     - 70.5 ps
+     - 729.9 ps
+   * - ``u_update_walker``
+     - 806.1 ps
+     - -2786.8 ps
+     - 691.4 ps
+     - 747.0 ps
+   * - ``u_vrf_stats``
+     - 394.6 ps
+     - 609.3 ps
+     - 452.9 ps
+     - 530.5 ps
+
+The rest of this section describes the run on 71c796e.
+
 ``make synth`` elaborates ``arl_top`` with the flow's slang front end, which makes a module of each
 of the 608 instances. ``syn/unique_modules.py`` compares them, after renumbering the internal names
 that the front end numbers across the whole design, and keeps the 216 distinct modules. One spare
