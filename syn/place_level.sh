@@ -40,16 +40,17 @@ results=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 # buffers the placed nets (its resize step), because the nets into thousands of macro pins leave
 # synthesis unbuffered
 cd "$root"
+export ARL_LIBS ARL_RC
+ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+ARL_RC=$("${flow[@]}" -s print-SET_RC_TCL | sed -n 's/^SET_RC_TCL: //p')
 if [ "${ARL_MACRO_GRID:-0}" = 1 ]; then
   # ARL_MACRO_GRID=1 puts the macros into an even grid by script (syn/place_grid.tcl) after the
   # flow's floorplan, because the flow's macro placer had not finished clustering level 5's 9,108
   # macros after an hour
   "${flow[@]}" "$results/2_1_floorplan.odb" >"$work/flow.log" 2>&1 ||
     { tail -30 "$work/flow.log" >&2; exit 1; }
-  ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
-    ARL_FLOORPLAN_ODB="$results/2_1_floorplan.odb" \
+  ARL_FLOORPLAN_ODB="$results/2_1_floorplan.odb" \
     ARL_SDC="$root/syn/constraint.sdc" \
-    ARL_RC="$("${flow[@]}" -s print-SET_RC_TCL | sed -n 's/^SET_RC_TCL: //p')" \
     ARL_THREADS=${ARL_PLACE_CORES:-2} \
     ARL_PLACED_ODB="$results/3_4_place_resized.odb" \
     openroad -no_init -no_splash -exit "$root/syn/place_grid.tcl" >"$work/place_grid.log" 2>&1 ||
@@ -59,10 +60,8 @@ else
     { tail -30 "$work/flow.log" >&2; exit 1; }
 fi
 
-ARL_LIBS=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') \
-  ARL_ODB="$results/3_4_place_resized.odb" \
+ARL_ODB="$results/3_4_place_resized.odb" \
   ARL_SDC="$root/syn/constraint.sdc" \
-  ARL_RC="$("${flow[@]}" -s print-SET_RC_TCL | sed -n 's/^SET_RC_TCL: //p')" \
   ARL_TOP="$module" \
   ARL_DETAIL="$work/placed_paths.rpt" \
   openroad -no_init -no_splash -exit "$root/syn/top_timing.tcl" >"$work/placed_timing.log" 2>&1
