@@ -303,13 +303,20 @@ wait, and the retry takes page 5.
 
 A command is answered stale at most once for stale entries. Its retry starts
 with no stale entry in any FIFO, and nothing in the retried pass can return a
-page before the pass's verdict, because a grant pushes nothing and a release
-never falls inside a command. The pushes that the retry waits for can still
-return a page, and then the purge of that page must end first. There are two
-such pushes: the block of a grace end that comes after the stale answer, and
-a tentative grant of the dropped pass that its cancel gives back. Only an
-entry that reads back uncorrectable can cost the same command another stale
-answer, one per such entry.
+page with entries in a FIFO before the pass's verdict, because a grant pushes
+nothing and a release never falls inside a command. One grant can make a page
+due back: a grant that takes a pool page makes the level's old current page
+due back at once if its live count is 0. That happens only when every block of
+the old page was freed and its FIFO entry then read back uncorrectable,
+because a level takes a pool page only with an empty FIFO and every block of
+its current page used. The old page then has no entry in any FIFO, so its
+return gives no stale answer, but a later request of the same pass is answered
+wait until the page is back, and the pass runs again. The pushes that the
+retry waits for can still return a page, and then the purge of that page must
+end first. There are two such pushes: the block of a grace end that comes
+after the stale answer, and a tentative grant of the dropped pass that its
+cancel gives back. Only an entry that reads back uncorrectable can cost the
+same command another stale answer, one per such entry.
 
 For example, a level 1 FIFO holds the 128 entries of page 3 and 127 entries of
 page 7 in turn, and page 3 goes back to the pool. A drain alone would stop at
