@@ -315,7 +315,7 @@ yet.
    * - 48
      - The update rules say that nothing in a retried pass can return a page before its verdict, because a grant pushes nothing. A grant that takes a pool page makes the level's old current page due back at once if its live count is 0. That takes every block of the old page lost to uncorrectable FIFO reads, because the take needs an empty FIFO. Such a page has no waiting entry, so the bound of one stale answer holds, but a later request of the same pass is now answered wait.
      - low
-     - The update rules now name this case next to the bound (Retries): the page has no FIFO entry, so it gives no stale answer, and a later request of the pass is answered wait.
+     - The update rules now name this case next to the bound of one stale answer (Spare block allocation): the page has no FIFO entry, so it gives no stale answer, and a later request of the pass is answered wait.
      - No test reaches it. Reaching it needs every block of a current page freed and then lost to an uncorrectable FIFO read.
    * - 49
      - A fixed level now presents a parked entry to its scrub ports a cycle after the park (P + 1), from the entry registers. A corrected word of A that the port holds is written back if the park cycle P is a free slot, which puts the corrected old word in place. In a free slot at P + 1 it is dropped. Scrub reads of A at P and P + 1 are dirty and never held, and a read at P + 2 is held and written back before write slot A. Entries for A and B parked at P and P + 1 drop a held A at P + 1 and write a held B back there. An uncorrectable word is never held at a fixed level (``read_dead`` is tied low). The deep node read adds a register on the lookup path only, and the scrub port takes the RAM output a cycle after its read at every level. No case puts an older word over a newer one, because every write into a fixed level's RAM (table-write slot, write slot A or B, write-back) touches the port in its own cycle. The held word therefore always equals the word in memory, and safety does not depend on the park touch at all.
