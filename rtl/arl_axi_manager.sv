@@ -4,8 +4,9 @@
 // A client uses its own read ID, so its beats come back in order and are returned to it with the
 // address of every beat and the response. The one write client streams its data after its request.
 // We cut it the same way and report one outcome per request once every burst response is back.
-// A beat or response that fits no open burst is dropped and reported, and after such a read beat
-// we end every read ourselves with SLVERR beats.
+// A beat or response that fits no open burst is dropped and reported. One that comes while a burst
+// of its direction is open puts that direction into a fault, in which we end every read with
+// SLVERR beats or every write with SLVERR responses of our own.
 
 module arl_axi_manager
   import arl_ctrl_pkg::*;
@@ -407,6 +408,7 @@ module arl_axi_manager
   logic                                  wr_last_burst;
   logic                                  aw_load;
   logic                                  aw_valid_q;
+  logic                                  aw_silent_q;
   logic          [    HostAddrWidth-1:0] aw_addr_q;
   logic          [                  7:0] aw_len_q;
   logic                                  aw_done;
@@ -415,21 +417,24 @@ module arl_axi_manager
   logic          [       CountWidth-1:0] b_count_q;
   logic          [        SlotWidth-1:0] b_push_ptr_q;
   logic          [        SlotWidth-1:0] b_pop_ptr_q;
-  burst_record_t                         b_record_q     [MaxOutstanding];
+  burst_record_t                         b_record_q      [MaxOutstanding];
   logic          [       CountWidth-1:0] w_count_q;
   logic          [        SlotWidth-1:0] w_push_ptr_q;
   logic          [        SlotWidth-1:0] w_pop_ptr_q;
-  logic          [                  7:0] w_len_q        [MaxOutstanding];
+  logic          [                  7:0] w_len_q         [MaxOutstanding];
+  logic                                  w_silent_burst_q[MaxOutstanding];
   logic          [                  7:0] w_beat_q;
   logic          [       CountWidth-1:0] b_due_q;
   logic                                  b_fits;
+  logic                                  b_fill;
   logic                                  b_pop;
+  logic                                  wr_fault_q;
 
   assign axi_client_wr_req_ready = !wr_active_q;
   assign wr_burst_beats = burst_beats(wr_addr_q[HostPageShift-1:HostBeatShift], wr_beats_q);
   assign wr_last_burst = (wr_beats_q == wr_burst_beats);
-  assign aw_load = wr_active_q && (b_count_q < OutstandingLimit) && (!aw_valid_q || m_axi_awready);
-  assign aw_done = aw_valid_q && m_axi_awready;
+  assign aw_done = aw_valid_q && (m_axi_awready || aw_silent_q);
+  assign aw_load = wr_active_q && (b_count_q < OutstandingLimit) && (!aw_valid_q || aw_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,6 +442,7 @@ module arl_axi_manager
       wr_addr_q   <= '0;
       wr_beats_q  <= '0;
       aw_valid_q  <= 1'b0;
+      aw_silent_q <= 1'b0;
       aw_addr_q   <= '0;
       aw_len_q    <= '0;
     end else begin
@@ -451,36 +457,44 @@ module arl_axi_manager
       end
 
       if (aw_load) begin
-        aw_valid_q <= 1'b1;
-        aw_addr_q  <= wr_addr_q;
-        aw_len_q   <= 8'(wr_burst_beats - 1'b1);
-      end else if (m_axi_awready) begin
+        aw_valid_q  <= 1'b1;
+        aw_silent_q <= wr_fault_q;
+        aw_addr_q   <= wr_addr_q;
+        aw_len_q    <= 8'(wr_burst_beats - 1'b1);
+      end else if (aw_done) begin
         aw_valid_q <= 1'b0;
       end
     end
   end
 
-  assign m_axi_awvalid = aw_valid_q;
+  // After a write fault a burst still passes the address register, but as a silent one that
+  // never reaches the host and leaves in its first cycle there.
+  assign m_axi_awvalid = aw_valid_q && !aw_silent_q;
   assign m_axi_awid    = '0;
   assign m_axi_awaddr  = aw_addr_q;
   assign m_axi_awlen   = aw_len_q;
   assign m_axi_awsize  = AxiSize16;
   assign m_axi_awburst = AxiBurstIncr;
 
-  // Write data register. A burst's beats follow its accepted address.
+  // Write data register. A burst's beats follow its accepted address. A beat of a silent burst is
+  // taken from the client and dropped after one cycle in the register.
   logic                     w_valid_q;
+  logic                     w_silent_q;
   logic [HostDataWidth-1:0] w_data_q;
   logic                     w_last_q;
   logic                     w_load;
   logic                     w_load_last;
+  logic                     w_done;
 
-  assign w_load = client_axi_wr_data_valid && (w_count_q != '0) && (!w_valid_q || m_axi_wready);
+  assign w_done = w_valid_q && (m_axi_wready || w_silent_q);
+  assign w_load = client_axi_wr_data_valid && (w_count_q != '0) && (!w_valid_q || w_done);
   assign w_load_last = (w_beat_q == w_len_q[w_pop_ptr_q]);
   assign axi_client_wr_data_ready = w_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_q    <= 1'b0;
+      w_silent_q   <= 1'b0;
       w_last_q     <= 1'b0;
       w_beat_q     <= '0;
       w_count_q    <= '0;
@@ -488,10 +502,11 @@ module arl_axi_manager
       w_pop_ptr_q  <= '0;
     end else begin
       if (w_load) begin
-        w_valid_q <= 1'b1;
-        w_last_q  <= w_load_last;
-        w_beat_q  <= w_load_last ? '0 : w_beat_q + 1'b1;
-      end else if (m_axi_wready) begin
+        w_valid_q  <= 1'b1;
+        w_silent_q <= w_silent_burst_q[w_pop_ptr_q];
+        w_last_q   <= w_load_last;
+        w_beat_q   <= w_load_last ? '0 : w_beat_q + 1'b1;
+      end else if (w_done) begin
         w_valid_q <= 1'b0;
       end
 
@@ -509,10 +524,13 @@ module arl_axi_manager
 
   always_ff @(posedge clk) begin
     if (w_load) w_data_q <= client_axi_wr_data;
-    if (aw_done) w_len_q[w_push_ptr_q] <= aw_len_q;
+    if (aw_done) begin
+      w_len_q[w_push_ptr_q] <= aw_len_q;
+      w_silent_burst_q[w_push_ptr_q] <= aw_silent_q;
+    end
   end
 
-  assign m_axi_wvalid = w_valid_q;
+  assign m_axi_wvalid = w_valid_q && !w_silent_q;
   assign m_axi_wdata = w_data_q;
   assign m_axi_wstrb = '1;
   assign m_axi_wlast = w_last_q;
@@ -522,20 +540,38 @@ module arl_axi_manager
 
   // A response fits only a burst whose last W beat has gone out, and only with our write ID
   assign m_axi_bready = 1'b1;
-  assign b_fits = (m_axi_bid == '0) && (b_due_q != '0);
-  assign b_pop = m_axi_bvalid && b_fits;
+  assign b_fits = (m_axi_bid == '0) && (b_due_q != '0) && !wr_fault_q;
   assign b_stray = m_axi_bvalid && !b_fits;
 
-  logic             done_valid_q;
-  host_write_done_t done_q;
-  host_write_done_t outcome_q;
-  host_write_done_t merged;
+  // A stray response taken while a write is open may have been the response of that write, which
+  // would then never complete. We take no more responses from the host until reset and answer
+  // every burst ourselves with SLVERR once its last beat has left, so the completion writer halts
+  // as on an error response. b_count_q counts a burst from its AW load, so a response that comes
+  // before its burst's address handshake faults as well.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_fault_q <= 1'b0;
+    end else if (b_stray && (b_count_q != '0)) begin
+      wr_fault_q <= 1'b1;
+    end
+  end
+
+  assign b_fill = wr_fault_q && (b_due_q != '0);
+  assign b_pop  = (m_axi_bvalid && b_fits) || b_fill;
+
+  logic                   done_valid_q;
+  host_write_done_t       done_q;
+  host_write_done_t       outcome_q;
+  host_write_done_t       merged;
+  logic             [1:0] b_resp;
+
+  assign b_resp = b_fill ? AxiRespSlvErr : m_axi_bresp;
 
   always_comb begin
     merged = outcome_q;
-    if (m_axi_bresp[1] && !outcome_q.error) begin
+    if (b_resp[1] && !outcome_q.error) begin
       merged.error = 1'b1;
-      merged.resp  = m_axi_bresp;
+      merged.resp  = b_resp;
       merged.addr  = b_record_q[b_pop_ptr_q].addr;
     end
   end
@@ -558,7 +594,7 @@ module arl_axi_manager
         default: b_count_q <= b_count_q;
       endcase
       case ({
-        w_valid_q && w_last_q && m_axi_wready, b_pop
+        w_done && w_last_q, b_pop
       })
         2'b10:   b_due_q <= b_due_q + 1'b1;
         2'b01:   b_due_q <= b_due_q - 1'b1;
@@ -591,7 +627,8 @@ module arl_axi_manager
   // Quiet: a client request already offered counts, because it becomes a burst without any
   // further command. A burst whose address is still valid, or whose last W beat has not left the
   // register, counts until its response. b_count_q covers a write from its AW load to its B.
-  // After a read fault the host may still hold beats of ours, so we never report quiet.
+  // After a read or write fault the host may still hold beats or responses of ours, so we never
+  // report quiet.
   logic [ReadClients-1:0] rd_client_quiet;
 
   always_comb begin
@@ -602,6 +639,6 @@ module arl_axi_manager
 
   assign axi_client_quiet = (&rd_client_quiet) && !ar_valid_q && !client_axi_wr_req_valid
       && !wr_active_q && !aw_valid_q && (b_count_q == '0) && (w_count_q == '0) && !w_valid_q
-      && !rd_fault_q;
+      && !rd_fault_q && !wr_fault_q;
 
 endmodule

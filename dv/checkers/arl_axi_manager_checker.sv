@@ -1,7 +1,7 @@
 // Protocol checks on the AXI4 manager's host port and client handshakes
 // With StrayReads set, the host may return R beats that fit none of the block's bursts, and with
 // StrayResponses set, B responses that fit no write. The host checks below then skip them, and the
-// manager's handling of them is checked instead.
+// manager's handling of them, its read fault and its write fault are checked instead.
 
 module arl_axi_manager_checker
   import arl_ctrl_pkg::*;
@@ -15,20 +15,21 @@ module arl_axi_manager_checker
     input logic clk,
     input logic rst_n,
 
-    input logic            [  ReadClients-1:0] client_axi_rd_req_valid,
-    input logic            [  ReadClients-1:0] axi_client_rd_req_ready,
-    input host_request_t   [  ReadClients-1:0] client_axi_rd_req,
-    input logic                                client_axi_wr_req_valid,
-    input logic                                axi_client_wr_req_ready,
-    input host_request_t                       client_axi_wr_req,
-    input logic                                client_axi_wr_data_valid,
-    input logic                                axi_client_wr_data_ready,
-    input logic            [HostDataWidth-1:0] client_axi_wr_data,
-    input logic                                axi_client_quiet,
-    input logic            [  ReadClients-1:0] axi_client_rd_beat_valid,
-    input host_read_beat_t                     axi_client_rd_beat,
-    input logic                                axi_client_wr_done_valid,
-    input logic                                axi_regs_unknown_rid,
+    input logic             [  ReadClients-1:0] client_axi_rd_req_valid,
+    input logic             [  ReadClients-1:0] axi_client_rd_req_ready,
+    input host_request_t    [  ReadClients-1:0] client_axi_rd_req,
+    input logic                                 client_axi_wr_req_valid,
+    input logic                                 axi_client_wr_req_ready,
+    input host_request_t                        client_axi_wr_req,
+    input logic                                 client_axi_wr_data_valid,
+    input logic                                 axi_client_wr_data_ready,
+    input logic             [HostDataWidth-1:0] client_axi_wr_data,
+    input logic                                 axi_client_quiet,
+    input logic             [  ReadClients-1:0] axi_client_rd_beat_valid,
+    input host_read_beat_t                      axi_client_rd_beat,
+    input logic                                 axi_client_wr_done_valid,
+    input host_write_done_t                     axi_client_wr_done,
+    input logic                                 axi_regs_unknown_rid,
 
     input logic [              3:0] m_axi_awid,
     input logic [HostAddrWidth-1:0] m_axi_awaddr,
@@ -129,12 +130,13 @@ module arl_axi_manager_checker
   logic r_checked;
   logic b_fits;
   logic b_stray;
+  logic w_fault;
 
   assign r_fits = m_axi_rvalid && (int'(m_axi_rid) < ReadClients) && r_known_id
       && (m_axi_rlast == r_expect_last) && !r_fault;
   assign r_stray = m_axi_rvalid && !r_fits;
   assign r_checked = m_axi_rvalid && !StrayReads;
-  assign b_fits = m_axi_bvalid && (m_axi_bid == '0) && (writes_due != 0);
+  assign b_fits = m_axi_bvalid && (m_axi_bid == '0) && (writes_due != 0) && !w_fault;
   assign b_stray = m_axi_bvalid && !b_fits;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,6 +146,7 @@ module arl_axi_manager_checker
       writes_open <= 0;
       writes_due <= 0;
       r_fault <= 1'b0;
+      w_fault <= 1'b0;
       for (int id = 0; id < 16; id++) begin
         ar_len_queue[id].delete();
         r_beat[id] <= 0;
@@ -172,6 +175,8 @@ module arl_axi_manager_checker
       end
       if (m_axi_arvalid && m_axi_arready) ar_len_queue[m_axi_arid].push_back(m_axi_arlen);
       if (StrayReads && r_stray && r_reads_open) r_fault <= 1'b1;
+      // A write is open from its AW load, which shows as AWVALID in the next cycle
+      if (StrayResponses && b_stray && (writes_open != 0 || m_axi_awvalid)) w_fault <= 1'b1;
     end
   end
 
@@ -201,9 +206,14 @@ module arl_axi_manager_checker
   assert property (b_stray |-> m_axi_bready);
 
   // A stray response leaves the write outcomes alone. With no fitting response in a cycle, the
-  // next cycle reports no outcome.
+  // next cycle reports no outcome. After a write fault every outcome is an error of the manager's
+  // own, and no further write address reaches the host.
   response_stray_dropped :
-  assert property (!b_fits |=> !axi_client_wr_done_valid);
+  assert property (!b_fits && !w_fault |=> !axi_client_wr_done_valid);
+  fault_outcome_error :
+  assert property (w_fault |=> !axi_client_wr_done_valid || axi_client_wr_done.error);
+  fault_write_address_held :
+  assert property (w_fault |=> !m_axi_awvalid || $past(m_axi_awvalid));
 
   // Before a read fault, every beat to a client is a fitting host beat of that client's ID from the
   // cycle before. After one, every beat to a client is an error beat of the manager's own.
@@ -241,7 +251,7 @@ module arl_axi_manager_checker
   quiet_stays_silent :
   assert property (axi_client_quiet |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
   quiet_not_after_fault :
-  assert property (r_fault |-> !axi_client_quiet);
+  assert property (r_fault || w_fault |-> !axi_client_quiet);
 
   // Client handshakes hold their payload
   for (genvar c = 0; c < ReadClients; c++) begin : g_client

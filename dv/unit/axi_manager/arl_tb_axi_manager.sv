@@ -1,6 +1,6 @@
 // AXI4 manager unit test: three read clients and the write client against the host memory model,
 // which now and then returns a stray R beat while no read is open, then one directed case for each
-// way in which a host can break AXI4 towards the manager
+// way in which a host can break AXI4 towards the manager, and cases of the read and write faults
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -547,12 +547,15 @@ module arl_tb_axi_manager;
     client_axi_rd_req[client] = '0;
   endtask
 
-  task automatic write_request(input longint unsigned addr, input int unsigned beats);
+  // A request that fails expects the manager's own SLVERR outcome at its first burst
+  task automatic write_request(input longint unsigned addr, input int unsigned beats,
+                               input logic fails = 1'b0);
     /*verilator no_inline_task*/
     for (int b = 0; b < beats; b++) begin
       write_data_queue.push_back({$urandom, $urandom, $urandom, $urandom});
     end
-    expected_outcomes.push_back('{error: 1'b0, resp: 2'b00, addr: 0});
+    if (fails) expected_outcomes.push_back('{error: 1'b1, resp: 2'b10, addr: addr});
+    else expected_outcomes.push_back('{error: 1'b0, resp: 2'b00, addr: 0});
     client_axi_wr_req_valid = 1'b1;
     client_axi_wr_req.addr  = addr;
     client_axi_wr_req.beats = RequestBeatsWidth'(beats);
@@ -596,6 +599,22 @@ module arl_tb_axi_manager;
     repeat (50) @(negedge clk);
     if (outcomes_seen != count) begin
       fail($sformatf("%s: %0d write outcomes, expected %0d", name, outcomes_seen, count));
+    end
+  endtask
+
+  // Waits until the host has sent every write response it owes
+  task automatic wait_host_responses(input string name);
+    /*verilator no_inline_task*/
+    int unsigned cycles;
+    cycles = 0;
+    while ((u_host.response_queue.size() != 0 || u_host.write_queue.size() != 0)
+           && cycles < CaseWait) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (5) @(negedge clk);
+    if (u_host.response_queue.size() != 0 || u_host.write_queue.size() != 0) begin
+      fail($sformatf("%s: the host still owes write responses", name));
     end
   endtask
 
@@ -681,18 +700,23 @@ module arl_tb_axi_manager;
     $display("a B response with no write open dropped and reported, the next write answered");
   endtask
 
-  // A B response after the write address but before the last write beat
+  // A B response after the write address but before the last write beat. The write is open, so
+  // the manager enters the write fault. Its beats still go to the host, which accepted the
+  // address, and the manager answers it with SLVERR. The host's own response is dropped too.
   task automatic case_early_response();
     /*verilator no_inline_task*/
     int unsigned reports_before;
     int unsigned outcomes_before;
     int unsigned bursts_before;
+    int unsigned beats_before;
     int unsigned cycles;
     reports_before  = unknown_rid_reports;
     outcomes_before = outcomes_seen;
     bursts_before   = u_host.write_bursts;
+    beats_before    = write_beats_sent;
+    reports_exact   = 1'b0;
     u_host.hold_wready = 1'b1;
-    write_request(WriteArea + 64'h1200, 3);
+    write_request(WriteArea + 64'h1200, 3, 1'b1);
     cycles = 0;
     while (u_host.write_bursts == bursts_before && cycles < CaseWait) begin
       @(negedge clk);
@@ -700,12 +724,45 @@ module arl_tb_axi_manager;
     end
     if (u_host.write_bursts == bursts_before) fail("early response: write address not accepted");
     u_host.inject_bids.push_back(0);
+    fault_expected = 1'b1;
     repeat (20) @(negedge clk);
     check_reports("early response", reports_before, 1);
     if (outcomes_seen != outcomes_before) fail("early response: outcome before the write data");
     u_host.hold_wready = 1'b0;
     wait_outcomes("early response", outcomes_before + 1);
-    $display("a B response before the last write beat dropped and reported, then the write done");
+    wait_host_responses("early response");
+    check_reports("early response", reports_before, 2);
+    if (write_beats_sent - beats_before != 3) fail("early response: write beats not sent");
+    reset_all();
+    $display("a B response before the last write beat: write fault, the write ended with SLVERR");
+  endtask
+
+  // A B response while the only write address waits for AWREADY. The address still goes out with
+  // its beats, and the write ends with SLVERR.
+  task automatic case_response_before_address();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    reports_before  = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before   = u_host.write_bursts;
+    reports_exact   = 1'b0;
+    u_host.hold_awready = 1'b1;
+    write_request(WriteArea + 64'h1280, 2, 1'b1);
+    repeat (5) @(negedge clk);
+    if (!m_axi_awvalid) fail("response before address: no write address waiting");
+    u_host.inject_bids.push_back(0);
+    fault_expected = 1'b1;
+    repeat (20) @(negedge clk);
+    check_reports("response before address", reports_before, 1);
+    u_host.hold_awready = 1'b0;
+    wait_outcomes("response before address", outcomes_before + 1);
+    if (u_host.write_bursts != bursts_before + 1) fail("response before address: AW not sent");
+    wait_host_responses("response before address");
+    check_reports("response before address", reports_before, 2);
+    reset_all();
+    $display("a B response before the write's address handshake: write fault, SLVERR outcome");
   endtask
 
   // RLAST on the third beat of a six-beat burst. The manager reports the beat, takes no more host
@@ -752,7 +809,7 @@ module arl_tb_axi_manager;
   endtask
 
   // The last of four beats comes back with RID 4, whose client bits name client 0
-  task automatic case_lost_last();
+  task automatic case_unknown_last();
     /*verilator no_inline_task*/
     int unsigned reports_before;
     longint unsigned addr;
@@ -763,31 +820,180 @@ module arl_tb_axi_manager;
     expect_read(0, addr, 4, 3);
     read_request(0, addr, 4);
     fault_expected = 1'b1;
-    wait_reads("lost last");
-    if (u_host.last_id_flip != 0) fail("lost last: no last beat was sent");
-    check_reports("lost last", reports_before, 1);
+    wait_reads("unknown last");
+    if (u_host.last_id_flip != 0) fail("unknown last: no last beat was sent");
+    check_reports("unknown last", reports_before, 1);
     repeat (CaseWait) @(negedge clk);
     reset_all();
     $display("beat 4 of 4 returned with RID 4: reported, ended with SLVERR, quiet low %0d cycles",
              CaseWait);
   endtask
 
-  // The only write response comes back with BID 2. The write stays open.
+  // Client 1 has a burst open whose beats the host holds back, and beat beat_index of a four-beat
+  // read of client 0 comes back with RID 1. Returns once client 1's burst is open.
+  task automatic open_held_read(input longint unsigned addr, input int unsigned beats);
+    /*verilator no_inline_task*/
+    int unsigned cycles;
+    u_host.hold_read_id = 1;
+    read_request(1, addr, beats);
+    cycles = 0;
+    while (u_host.read_queue[1].size() == 0 && cycles < CaseWait) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (u_host.read_queue[1].size() == 0) fail("held read: address not accepted");
+  endtask
+
+  task automatic flip_into_client_1(input longint unsigned addr, input int unsigned beat_index);
+    /*verilator no_inline_task*/
+    u_host.beat_flip = 1;
+    u_host.beat_flip_id = 0;
+    u_host.beat_flip_index = beat_index;
+    read_request(0, addr, 4);
+  endtask
+
+  // The last beat of client 0 comes with RLAST where client 1's four-beat burst expects its first
+  // beat, so it fits nothing. Both reads end with the manager's SLVERR beats, and the four beats
+  // of client 1 are dropped once the host sends them.
+  task automatic case_lost_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(0, 'h480);
+    expect_read(1, case_addr(1, 'h480), 4, 0);
+    expect_read(0, addr, 4, 3);
+    open_held_read(case_addr(1, 'h480), 4);
+    flip_into_client_1(addr, 3);
+    fault_expected = 1'b1;
+    wait_reads("lost last");
+    if (u_host.beat_flip != 0) fail("lost last: no beat was sent with RID 1");
+    check_reports("lost last", reports_before, 1);
+    u_host.hold_read_id = 16;
+    repeat (100) @(negedge clk);
+    check_reports("lost last", reports_before, 5);
+    reset_all();
+    $display("beat 4 of 4 returned with the RID of an open four-beat burst: read fault, SLVERR");
+  endtask
+
+  // Beat 2 of client 0, without RLAST, comes where client 1's one-beat burst expects RLAST
+  task automatic case_other_no_last();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(0, 'h500);
+    expect_read(1, case_addr(1, 'h500), 1, 0);
+    expect_read(0, addr, 4, 1);
+    open_held_read(case_addr(1, 'h500), 1);
+    flip_into_client_1(addr, 1);
+    fault_expected = 1'b1;
+    wait_reads("other no last");
+    if (u_host.beat_flip != 0) fail("other no last: no beat was sent with RID 1");
+    check_reports("other no last", reports_before, 3);
+    u_host.hold_read_id = 16;
+    repeat (100) @(negedge clk);
+    check_reports("other no last", reports_before, 4);
+    reset_all();
+    $display("beat 2 of 4 returned where a one-beat burst expects RLAST: read fault, SLVERR");
+  endtask
+
+  // The limit: the last beat of client 0 comes with RLAST where client 1's one-beat burst expects
+  // it. It fits, and client 1 takes client 0's data as its own. Client 0 still waits for its last
+  // beat, so client 1's own beat, which then fits nothing, ends in a read fault.
+  task automatic case_other_fits();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    longint unsigned addr;
+    beat_t beat;
+    reports_before = unknown_rid_reports;
+    reports_exact = 1'b0;
+    addr = case_addr(0, 'h580);
+    beat.addr = case_addr(1, 'h580);
+    beat.data = u_host.peek(addr + 48);
+    beat.resp = u_host.resp_at(addr + 48);
+    expected_beats[1].push_back(beat);
+    expect_read(0, addr, 3, 3);
+    open_held_read(case_addr(1, 'h580), 1);
+    flip_into_client_1(addr, 3);
+    wait_reads("other fits");
+    if (u_host.beat_flip != 0) fail("other fits: no beat was sent with RID 1");
+    check_reports("other fits", reports_before, 0);
+    if (axi_client_quiet) fail("other fits: quiet with client 0's read open");
+    expect_read(0, addr + 48, 1, 0);
+    u_host.hold_read_id = 16;
+    fault_expected = 1'b1;
+    wait_reads("other fits");
+    check_reports("other fits", reports_before, 1);
+    reset_all();
+    $display("beat 4 of 4 taken by a one-beat burst of another ID, the fault at that burst's beat");
+  endtask
+
+  // The only write response comes back with BID 2. The manager enters the write fault and ends
+  // the write with SLVERR. A later write sends no address and ends the same way.
   task automatic case_wrong_bid();
     /*verilator no_inline_task*/
     int unsigned reports_before;
     int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
     reports_before  = unknown_rid_reports;
     outcomes_before = outcomes_seen;
     reports_exact = 1'b0;
     u_host.bid_flip = 2;
-    write_request(WriteArea + 64'h1300, 2);
-    repeat (CaseWait) @(negedge clk);
-    check_reports("wrong BID", reports_before, 1);
-    if (outcomes_seen != outcomes_before) fail("wrong BID: the response gave a write outcome");
+    write_request(WriteArea + 64'h1300, 2, 1'b1);
+    fault_expected = 1'b1;
+    wait_outcomes("wrong BID", outcomes_before + 1);
+    wait_host_responses("wrong BID");
     if (u_host.bid_flip != 0) fail("wrong BID: no response was sent");
+    check_reports("wrong BID", reports_before, 1);
+    bursts_before = u_host.write_bursts;
+    beats_before = write_beats_sent;
+    write_request(WriteArea + 64'h1340, 3, 1'b1);
+    wait_outcomes("wrong BID", outcomes_before + 2);
+    if (u_host.write_bursts != bursts_before || write_beats_sent != beats_before) begin
+      fail("wrong BID: a write reached the host after the fault");
+    end
+    if (write_data_queue.size() != 0) fail("wrong BID: write data left with the client");
+    check_reports("wrong BID", reports_before, 1);
     reset_all();
-    $display("the response of a write returned with BID 2: reported, no outcome, quiet low");
+    $display("a write response with BID 2: write fault, that write and the next one SLVERR");
+  endtask
+
+  // A 40-beat write in bursts of 16, 16 and 8 beats, whose first response comes back with BID 1.
+  // Bursts whose address the host accepted still send their beats, and later ones send none. The
+  // request ends with one SLVERR outcome at its first burst, and the host's other responses are
+  // dropped.
+  task automatic case_wrong_bid_bursts();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned bursts_sent;
+    reports_before  = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before   = u_host.write_bursts;
+    beats_before    = write_beats_sent;
+    reports_exact = 1'b0;
+    u_host.bid_flip = 1;
+    write_request(WriteArea + 64'h2000, 40, 1'b1);
+    fault_expected = 1'b1;
+    wait_outcomes("wrong BID bursts", outcomes_before + 1);
+    wait_host_responses("wrong BID bursts");
+    bursts_sent = u_host.write_bursts - bursts_before;
+    if (bursts_sent == 0) fail("wrong BID bursts: no burst sent");
+    if (write_beats_sent - beats_before != 16 * bursts_sent - ((bursts_sent == 3) ? 8 : 0)) begin
+      fail($sformatf("wrong BID bursts: %0d beats for %0d bursts", write_beats_sent - beats_before,
+                     bursts_sent));
+    end
+    if (write_data_queue.size() != 0) fail("wrong BID bursts: write data left with the client");
+    check_reports("wrong BID bursts", reports_before, bursts_sent);
+    reset_all();
+    $display("the first of three write responses with BID 1: %0d bursts sent, one SLVERR outcome",
+             bursts_sent);
   endtask
 
   // A host without stalls that answers at once: the first beat of a burst and a write response
@@ -949,8 +1155,13 @@ module arl_tb_axi_manager;
     if (only_case inside {"", "early_response"}) case_early_response();
     if (only_case inside {"", "early_last"}) case_early_last();
     if (only_case inside {"", "late_last"}) case_late_last();
+    if (only_case inside {"", "response_before_address"}) case_response_before_address();
+    if (only_case inside {"", "unknown_last"}) case_unknown_last();
     if (only_case inside {"", "lost_last"}) case_lost_last();
+    if (only_case inside {"", "other_no_last"}) case_other_no_last();
+    if (only_case inside {"", "other_fits"}) case_other_fits();
     if (only_case inside {"", "wrong_bid"}) case_wrong_bid();
+    if (only_case inside {"", "wrong_bid_bursts"}) case_wrong_bid_bursts();
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;

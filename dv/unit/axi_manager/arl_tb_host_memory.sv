@@ -1,6 +1,6 @@
 // Host memory behind an AXI4 subordinate with random latency, ready stalls and error regions, and
 // knobs that break AXI4 on purpose: stray R beats and B responses, and bursts cut short, run long
-// or returned with a wrong ID
+// or returned with a wrong ID, or with a beat of another ID's burst
 
 // Testbench code: processes drive at the falling edge with blocking assignments, share counters
 // between processes and keep plain integer arithmetic, so these style checks do not apply here.
@@ -61,6 +61,13 @@ module arl_tb_host_memory (
   int unsigned stray_first_id = 16;
   // When nonzero, the next last beat of a burst goes out with its RID XORed with this value
   int unsigned last_id_flip = 0;
+  // When beat_flip is nonzero, beat beat_flip_index of the next burst of ID beat_flip_id goes out
+  // with its RID XORed with beat_flip
+  int unsigned beat_flip = 0;
+  int unsigned beat_flip_id = 0;
+  int unsigned beat_flip_index = 0;
+  // Bursts of this ID wait while it is below 16
+  int unsigned hold_read_id = 16;
   // When nonzero, the next burst that starts ends after this many beats, RLAST on the last of them
   int unsigned cut_next_burst = 0;
   // When set, the next burst that starts sends its last beat without RLAST, then one more with it
@@ -74,8 +81,9 @@ module arl_tb_host_memory (
   int unsigned inject_bids[$];
   // When nonzero, the next B response goes out with its BID XORed with this value
   int unsigned bid_flip = 0;
-  // Holds WREADY low
+  // Hold WREADY and AWREADY low
   logic hold_wready = 1'b0;
+  logic hold_awready = 1'b0;
 
   // Observations
   int unsigned protocol_errors = 0;
@@ -293,7 +301,8 @@ module arl_tb_host_memory (
           found = 1'b0;
           id = active_id_q;
           // A burst of latency 0 just accepted goes first where the channel allows it
-          if (fresh && (!active_q || (real_taken && rlast) || interleave_percent != 0)) begin
+          if (fresh && fresh_id != hold_read_id
+              && (!active_q || (real_taken && rlast) || interleave_percent != 0)) begin
             found = 1'b1;
             id = fresh_id;
           end else if (active_q && !(real_taken && rlast)
@@ -305,7 +314,7 @@ module arl_tb_host_memory (
             for (int k = 0; k < 16; k++) begin
               int unsigned candidate;
               candidate = (start + k) % 16;
-              if (!found && read_queue[candidate].size() != 0) begin
+              if (!found && read_queue[candidate].size() != 0 && candidate != hold_read_id) begin
                 if (read_queue[candidate][0].ready_cycle <= cycle) begin
                   found = 1'b1;
                   id = candidate;
@@ -337,6 +346,10 @@ module arl_tb_host_memory (
             if (last_id_flip != 0 && beat == read_queue[id][0].beats - 1) begin
               rid <= 4'(id ^ last_id_flip);
               last_id_flip = 0;
+            end
+            if (beat_flip != 0 && id == beat_flip_id && beat == beat_flip_index) begin
+              rid <= 4'(id ^ beat_flip);
+              beat_flip = 0;
             end
           end
         end
@@ -428,7 +441,7 @@ module arl_tb_host_memory (
           write_resp_q <= resp;
         end
       end
-      awready <= !stall();
+      awready <= !hold_awready && !stall();
       wready  <= !hold_wready && !stall() && (write_queue.size() != 0 || (awvalid && awready));
 
       if (bvalid && bready && !b_stray_q) begin
