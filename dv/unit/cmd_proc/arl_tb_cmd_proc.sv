@@ -2321,11 +2321,12 @@ bind arl_cmd_proc arl_cmd_proc_checker #(
 
 bind arl_cmd_fetch arl_cmd_fetch_checker #(.Depth(Depth)) u_checker (.*);
 
-// The checker of a legal host runs outside the read fault cases. Those cases send beats that fit
-// no burst on purpose, which its r_known and r_last checks would flag, so during them it is held
-// in reset and a second instance with StrayReads set runs instead. That instance keeps every other
-// check and adds those of the manager's drop, report and read fault. The two swap only while the
-// block is in reset, when neither has anything to track.
+// The checker of a legal host runs outside the read and write fault cases. Those cases send beats
+// and responses that fit no burst on purpose, which its r_known, r_last and b_after_w checks would
+// flag, so during them it is held in reset and a second instance with StrayReads and
+// StrayResponses set runs instead. That instance keeps every other check and adds those of the
+// manager's drop, report, read fault and write fault. The two swap only while the block is in
+// reset, when neither has anything to track.
 bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),
@@ -2339,7 +2340,8 @@ bind arl_axi_manager arl_axi_manager_checker #(
     .ReadClients   (ReadClients),
     .MaxBurstBeats (MaxBurstBeats),
     .MaxOutstanding(MaxOutstanding),
-    .StrayReads    (1'b1)
+    .StrayReads    (1'b1),
+    .StrayResponses(1'b1)
 ) u_stray_checker (
     .*,
     .rst_n(rst_n && arl_tb_cmd_proc.host_breaks_axi)

@@ -1,4 +1,4 @@
-// Read fault cases of the command processor unit test, included in arl_tb_cmd_proc
+// Read and write fault cases of the command processor unit test, included in arl_tb_cmd_proc
 
   localparam int unsigned ListReadId = 1;
   // RID 4 names no read of the block, and XORed into RID 0 or 1 it names none either
@@ -59,6 +59,7 @@
     done_line.delete();
     u_host.clear_regions();
     u_host.last_id_flip = 0;
+    u_host.bid_flip = 0;
     flip_next_list_burst = 1'b0;
     cmd_prod = 0;
     cpl_cons = 0;
@@ -257,6 +258,50 @@
     resume_into_fault(what, entry_addr, prod, writes);
   endtask
 
+  // The response of a completion write comes back with BID 2. The manager's write fault answers
+  // it with SLVERR, so the block halts as on a completion write error, with unknown_rid beside
+  // it. A resume retries the write, which ends the same way without a write address, and quiet
+  // stays clear with the enable at 0.
+  task automatic completion_write_fault();
+    /*verilator no_inline_task*/
+    longint unsigned slot_addr;
+    logic [31:0] prod;
+    logic [31:0] value;
+    int unsigned writes;
+    simple(OpFence, CplDone);
+    wait_drained("before the completion write fault");
+    reg_read(RegCplProd, prod);
+    slot_addr = CplBase + 16 * (prod % CplSize);
+    writes = u_host.write_bursts;
+    u_host.bid_flip = 2;
+    simple(OpFence, CplDone);
+    wait_halted("completion write fault");
+    repeat (300) @(negedge clk);
+    if (u_host.bid_flip != 0) fail("completion write fault: no response was sent");
+    expect_read(RegErrStatus, 32'h20C, "completion write fault: ERR_STATUS");
+    expect_read(RegErrAddrLo, slot_addr[31:0], "completion write fault: ERR_ADDR_LO");
+    expect_read(RegErrAddrHi, slot_addr[63:32], "completion write fault: ERR_ADDR_HI");
+    expect_read(RegCplProd, prod, "completion write fault: CPL_PROD");
+    expect_read(RegStatus, 32'h0000_0003, "completion write fault: STATUS");
+    reg_read(RegIrqStatus, value);
+    if (!value[1]) fail("completion write fault: IRQ_STATUS.error clear");
+    if (!irq) fail("completion write fault: irq low");
+    writes = u_host.write_bursts;
+    resume();
+    repeat (300) @(negedge clk);
+    wait_halted("completion write fault, resumed");
+    expect_read(RegErrStatus, 32'h204, "completion write fault, resumed: ERR_STATUS");
+    expect_read(RegErrAddrLo, slot_addr[31:0], "completion write fault, resumed: ERR_ADDR_LO");
+    expect_read(RegCplProd, prod, "completion write fault, resumed: CPL_PROD");
+    if (u_host.write_bursts != writes) fail("completion write fault, resumed: write address sent");
+    reg_write(RegCtrl, 32'h0);
+    repeat (300) @(negedge clk);
+    reg_read(RegStatus, value);
+    if (value[4]) fail("completion write fault: quiet with the enable at 0");
+    reg_write(RegCtrl, 32'h1);
+    $display("completion write fault: halted with ERR_STATUS 0x20C, halted again after the resume");
+  endtask
+
   task automatic read_fault_cases();
     /*verilator no_inline_task*/
     reset_block(1'b1);
@@ -268,8 +313,11 @@
     reset_block(1'b1);
     normal_stream("commands after the reset that ends the bulk load read fault");
     list_read_fault(1'b1);
-    reset_block(1'b0);
+    reset_block(1'b1);
     normal_stream("commands after the reset that ends the commit read fault");
+    completion_write_fault();
+    reset_block(1'b0);
+    normal_stream("commands after the reset that ends the completion write fault");
     expect_read(RegCplProd, cmd_prod + reports_checked - reports_at_reset,
                 "CPL_PROD after the read fault cases");
   endtask
