@@ -419,7 +419,7 @@ Bits  Field     Meaning
 [3]   idle      CMD_PROD equals CMD_CONS and no command or completion is in flight. 1 at reset.
 [4]   quiet     CTRL.enable is 0, no command is executing or waiting for its completion write,
                 no AXI4 read or write is outstanding or partly sent, and the AXI4 manager has
-                no read fault (see `Host protocol errors`_). 1 at reset.
+                no read or write fault (see `Host protocol errors`_). 1 at reset.
 ===== ========= ===================================================================================
 
 IRQ_STATUS and IRQ_ENABLE
@@ -1494,7 +1494,8 @@ rises. A reset clears every piece of control state:
 * the command processor forgets every command and completion in flight, and the registers take
   their reset values (CMD_CONS and CPL_PROD included, so software sets the rings up again);
 * a bulk load in progress is abandoned, and its entries not yet written are never written;
-* the halted and skipping states, the AXI4 manager's read fault and the error log are cleared;
+* the halted and skipping states, the AXI4 manager's read and write faults and the error log are
+  cleared;
 * the page owner table is cleared, so no spare page has an owner;
 * the allocator holds no block and every pool page is back in the pool, once init has cleared its
   RAMs, and the occupancy registers and their high-water marks restart from 0;
@@ -1620,6 +1621,9 @@ ERR_STATUS.unknown_rid and IRQ_STATUS.error.
      - That beat is dropped and reported, and the burst stays open
    * - No RLAST on the last beat of the burst
      - That beat is dropped and reported, and the burst stays open
+   * - Read beat with the RID of another of the block's reads, with RLAST where that read's open
+       burst does not expect it
+     - Dropped and reported
    * - Write response with a BID other than 0, or before the last write beat of its burst
      - Dropped and reported
 
@@ -1639,20 +1643,55 @@ before the fault came only from beats that fitted, so a bulk load keeps and writ
 A read beat that does not fit while no read burst is open leaves the reads alone, and they go on
 as usual.
 
+A write response that does not fit may likewise have been the response of one of the block's
+writes, sent with a damaged BID or before its last write beat, and that write would then wait for
+ever. So a write response that does not fit, taken while any write
+burst of the block is open, puts the manager into a write fault, which only a reset clears. A
+write burst counts as open from the first cycle in which its address is valid on the AW channel
+until its response, so a response that comes before the address handshake also causes the fault.
+From then on the manager takes no write response from the host, and every response is dropped
+and reported. An address already waiting on the AW channel, or loaded in the cycle of the
+response that caused the fault, still goes out, and every burst whose address goes out still
+sends all its beats. No later address goes out. The beats of those later bursts are taken from the
+completion writer and dropped. The manager answers every write burst that it has issued, and
+every one it is asked for later, with an SLVERR response of its own once the last beat of that
+burst has been sent or dropped. The completion writer then halts the command processor as on an
+SLVERR response to a completion write (see `AXI error responses`_). ERR_STATUS reads 0x20C
+(cpl_write and unknown_rid, resp 2), ERR_ADDR holds the start address of the oldest burst that
+still waited for its response at the fault, and CPL_PROD does not advance past the entries of
+that completion write. A write response that does not fit while no write burst is open leaves the
+writes alone. The two faults are independent, so reads go on as usual during a write fault and
+writes during a read fault.
+
+For example, the completion writer sends two completions in one burst of two beats, and the host
+returns its response with BID 2. The response is dropped, unknown_rid and IRQ_STATUS.error are
+set, and the manager answers the burst itself with SLVERR in the next cycle. The block halts with
+ERR_STATUS 0x20C and ERR_ADDR at the first of the two ring slots. The two entries are already in
+host memory, because the host wrote them, but CPL_PROD does not count them.
+
 Software that sees unknown_rid must reset the block together with the interconnect (see
 `AXI ports at reset`_), because the host has broken AXI4 and the block cannot tell which beat or
-response was lost. STATUS.quiet stays clear during a read fault, because the host may still hold
-beats of the block's reads, so the block cannot be reset alone. Writing CTRL.resume after
-the halt fetches again, but every read then ends the same way, so the command processor halts
-again at the first entry.
+response was lost. STATUS.quiet stays clear during a read or write fault, because the host may
+still hold beats or responses of the block's bursts, so the block cannot be reset alone. Writing
+CTRL.resume after the halt fetches again or retries the completion write, but every read or write
+then ends the same way, so the command processor halts again. After a read fault it halts at the
+command's ring entry with ERR_STATUS 0x201, and after a write fault at the retried completion
+write with ERR_STATUS 0x204, in both cases without an address on the bus.
 
-Three cases are not caught. A beat with the RID of another of the block's reads, sent while that
-read has a burst open and with RLAST where that burst expects it, fits that read and is taken as
-its data. A beat that comes in the cycle of its burst's address handshake, or earlier, is dropped
-as one for a read with no burst open. When no other read is open and the burst has one beat, that
-read never completes. A longer burst still ends in a read fault, because its RLAST then comes one
-beat early. And a write response that does not fit leaves the writes alone, so if it was the
-response of one of the block's writes, sent with a damaged BID, that write never completes. The
-completion writer then waits for it without halting, CPL_PROD does not advance past its entries,
-STATUS.quiet stays clear, and software learns of it only from unknown_rid and the error
-interrupt. A read or write that the host never answers is waited for without limit.
+Two cases are not caught. The first is a read beat with the RID of another of the block's reads,
+sent while that read has a burst open and exactly where that burst expects it, that is, with
+RLAST on that burst's last beat or without RLAST on any earlier beat. It fits that read and is
+taken as its data with the response the host gave, and no check can tell it from the read's own
+beat. The beats that follow are then one place off, and in time a beat of one of the two reads
+fits no burst and causes a read fault, but the entries completed before that are used as usual.
+A ring or list entry that holds the wrong beat can therefore be executed, or a bulk load entry
+written into a table. For example, the ring read has a one-beat burst open whose beat the host
+has not sent yet, and the last beat of a four-beat list burst comes back with RID 0. The ring read
+takes it as its entry's last beat. The ring's own beat, which comes later while no other ring
+burst is open, fits no burst, and the read fault follows, with the list burst's last beat made an
+SLVERR beat.
+
+The second is a beat that comes in the cycle of its burst's address handshake, or earlier. It is
+dropped as one for a read with no burst open. When no other read is open and the burst has one
+beat, that read never completes. A longer burst still ends in a read fault, because its RLAST then
+comes one beat early. A read or write that the host never answers is waited for without limit.

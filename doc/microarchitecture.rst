@@ -794,8 +794,8 @@ entries, and a report becomes ready as soon as the completion before it is.
 STATUS.quiet is the AND of four terms: CTRL.enable at 0, the executor in its idle state with every
 granted slot done, the completion queue empty with its writer idle, and ``axi_client_quiet`` of
 the AXI manager. The manager's term is clear while a client offers a request, a request is still
-being cut into bursts, an AR or AW is valid, a read burst waits for its last R beat, or a write
-burst waits for its last W beat or its B. A request that a prefetch queue has already offered
+being cut into bursts, an AR or AW is valid, a read burst waits for its last R beat, a write
+burst waits for its last W beat or its B, or the manager has a read or write fault. A request that a prefetch queue has already offered
 counts, because it becomes a burst without any further command. With the enable at 0 the ring
 prefetch issues no request, and the list and release windows are closed whenever the executor is
 idle, so no new request can appear while quiet is set. An AR or AW needs at least two cycles
@@ -843,6 +843,22 @@ record one beat of that client's oldest burst, with SLVERR and zero data, throug
 register, offset and pop logic as a host beat. The clients see a read that ends in error beats and halt the executor through the
 error path they already have, so nothing else of the command processor changes. Quiet stays low
 while the fault is set.
+
+A write response that does not fit, taken while ``b_count_q`` is above zero, sets ``wr_fault_q``.
+``b_count_q`` counts a burst from its load into the AW register, so a response that comes before
+the address handshake faults too. From then on no host response fits. A burst loaded after the
+fault is marked silent in the AW register (``aw_silent_q``). It never raises AWVALID and leaves
+the register in its first cycle there, through the same push into the W length queue as a burst
+whose address the host accepted, with the mark beside its length (``w_silent_burst_q``). Its beats
+pass the W register the same way, one cycle each without WVALID (``w_silent_q``), so the
+completion writer streams its data as usual and the W beat count and WLAST logic stay as they
+are. An AW already valid at the fault keeps its address, and its beats go to the host. ``b_due_q``
+counts a burst once its last beat has left the W register, sent or dropped, and while the fault
+is set the oldest due burst is answered in every cycle with SLVERR (``b_fill``), through the same
+merge, record pop and outcome register as a host response. The completion writer sees a write
+that ends in error and halts the executor through the error path it already has. Quiet stays low
+while the fault is set. The two faults share nothing but the report register, so reads go on
+during a write fault and writes during a read fault.
 
 A prefetch queue loads its fetch address only on a restart, so every queue must see a restart
 after reset before it fetches. The ring's restart is held while the ring is not running, and the

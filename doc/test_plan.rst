@@ -475,17 +475,41 @@ Row 28
    of every client and two writes in the cycle after each handshake, with no
    report. The other directed cases follow, each of
    which fails on the manager that predates the read fault. A beat with the
-   ID of an idle client, two beats after the RLAST of the only burst, a write
-   response with no write open and one before the last write beat must each
-   be reported once, reach no client and leave the next read or write clean.
+   ID of an idle client, two beats after the RLAST of the only burst and a
+   write response with no write open must each be reported once, reach no
+   client and leave the next read or write clean.
    A six-beat read cut by RLAST on its third beat, a four-beat read with no
    RLAST on its last beat and a fifth beat behind it, and a four-beat read
    whose last beat comes back with RID 4 must each be reported, give the
    client the beats before the break as sent and the rest as SLVERR beats of
    the manager's own, and keep quiet clear until a reset of manager and host
    together. A read asked for after the fault must end in SLVERR beats
-   without an address on the bus. A write response with BID 2 must be
-   reported and give no outcome. ``+case=<name>`` runs one case alone.
+   without an address on the bus.
+
+   Three cases send a beat of client 0 with RID 1 while the host holds back
+   the beats of an open burst of client 1. In ``lost_last`` the last of four
+   beats comes with RLAST where client 1's four-beat burst expects its first
+   beat, and in ``other_no_last`` the second of four comes without RLAST where
+   client 1's one-beat burst expects RLAST. Each must end in a read fault in
+   which neither client receives the misrouted beat, and client 1's held
+   beats must be reported once the host sends them. In ``other_fits`` the
+   last beat comes with RLAST where client 1's one-beat burst expects it.
+   This is the limit the interface states: client 1 must receive client 0's
+   data at its own address with no report, and client 1's own beat must then
+   cause the read fault, with client 0's last beat as an SLVERR beat.
+
+   Four cases break the write response. In ``early_response`` a B comes
+   after the address of a three-beat write and before its beats, and in
+   ``response_before_address`` a B comes while the only AW waits for
+   AWREADY. In ``wrong_bid`` the response of a two-beat write comes back with
+   BID 2, and a three-beat write follows. In ``wrong_bid_bursts`` the first
+   response of a 40-beat write in three bursts comes back with BID 1. Each
+   must end in a write fault: every write open at the fault and every later
+   one gives one outcome, SLVERR at its first burst, bursts whose address
+   went out send all their beats, no address goes out after the fault, the
+   client's data is taken to the end, every host response is reported, and
+   quiet stays clear until a reset of manager and host together.
+   ``+case=<name>`` runs one case alone.
 
 Row 31
    The spare_alloc unit test builds the worst order in each level: all of page
@@ -549,8 +573,8 @@ Row 34
 
 Row 38
    The cmd_proc unit test ends with cases in which the host model breaks AXI4
-   on purpose. Each read fault is ended by a reset of the block and the host
-   model together, and ordinary commands must then complete.
+   on purpose. Each read or write fault is ended by a reset of the block and
+   the host model together, and ordinary commands must then complete.
 
    * Two stray beats come while no read is open, RID 9 with RLAST and RID 0
      without. ERR_STATUS must read 0x8 with IRQ_STATUS.error and ``irq`` set,
@@ -566,15 +590,23 @@ Row 38
      commit nothing. With seeds 1 to 5 the bulk load's dropped beat is list
      beat 8 to 15, so it keeps one to three entries.
 
+   * The response of a completion write comes back with BID 2. The block must
+     halt with ERR_STATUS 0x20C, ERR_ADDR at the completion's ring slot and
+     CPL_PROD unchanged, with IRQ_STATUS.error and ``irq`` set. CTRL.resume
+     must halt again with ERR_STATUS 0x204 and no further write burst at the
+     host, and STATUS.quiet must stay clear after CTRL.enable is cleared.
+
    After each halt on a read fault, CTRL.resume must halt again at the same
    command with ERR_STATUS 0x201 and ERR_ADDR at the first beat of its ring
    entry, and ARVALID must stay low. For these cases the testbench holds the
    legal-host instance of arl_axi_manager_checker in reset and runs a second
-   instance with ``StrayReads`` set, which keeps every other check and adds
-   those of the drop, the report and the fault beats. The two swap only while
-   the block is in reset. A copy of the manager that never enters the read
-   fault fails the ring and list cases, which never halt, and a copy that
-   enters it on every stray beat fails the first case.
+   instance with ``StrayReads`` and ``StrayResponses`` set, which keeps every
+   other check and adds those of the drop, the report, the fault beats and
+   the fault outcomes. The two swap only while the block is in reset. A copy
+   of the manager that never enters the read fault fails the ring and list
+   cases, which never halt, and a copy that enters it on every stray beat
+   fails the first case. A copy that never enters the write fault fails the
+   completion write case, which never halts.
 
 Row 39
    The key_front_end unit test sends 300 cycles of IPv4 lookups with key[95:0]
