@@ -468,6 +468,21 @@ Units alone
      - 72d5f62
      - 334.9 ps
      - 203.2 ps
+   * - AXI manager, worst path of any kind (a client's valid through to ``axi_client_quiet`` or ``axi_client_wr_data_ready``)
+     - ``arl_axi_manager``
+     - 453aa77, then 750de1b (write fault)
+     - 143.7 ps, then 144.4 ps
+     - 106.6 ps, then 123.8 ps
+   * - AXI manager, worst path between registers (a request splitter's address register)
+     - same
+     - 453aa77, then 750de1b
+     - 1073.4 ps, then 954.5 ps
+     - 988.8 ps, then 938.4 ps
+   * - AXI manager, worst path into a register of the write side (from a client's data valid or AWREADY)
+     - same
+     - 453aa77, then 750de1b
+     - 724.9 ps, then 689.0 ps
+     - 683.6 ps, then 666.9 ps
    * - allocator output ``alloc_hold_taken`` (from the request index, head stale flags)
      - same
      - 72d5f62

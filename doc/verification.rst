@@ -726,6 +726,11 @@ proofs now compare as well. Run again after that change, on the shared machine w
 The read fault added registers to the AXI manager, which the m05, m12 and m59 proofs compare.
 Run again after it on a shared machine, they took 8.4 s, 82.3 s and 8.7 s of user time, and m24
 took 56.4 s.
+The write fault added ``wr_fault_q``, ``aw_silent_q``, ``w_silent_q`` and the silent marks of the W
+length queue, which those three proofs now compare as well (the marks start equal, like the
+lengths). With ``dv/mutants/run.sh axi_manager cmd_proc`` on the shared machine, the three proofs
+passed in 5 s, 56 s and 6 s of process time as SymbiYosys reports it, m24 passed as before, and
+the other 13 mutants of the two unit tests were killed.
 
 The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
 the harness assumes it by ``arl_alloc_neighbour_checker``, bound to the allocator in every top-level

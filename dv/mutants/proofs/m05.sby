@@ -182,6 +182,7 @@ module arl_miter
         end
         assume (`SAME(b_record_q[i]));
         assume (`SAME(w_len_q[i]));
+        assume (`SAME(w_silent_burst_q[i]));
       end
     end
   end
@@ -220,10 +221,12 @@ module arl_miter
     assert (`SAME(wr_addr_q));
     assert (`SAME(wr_beats_q));
     assert (`SAME(aw_valid_q));
+    assert (`SAME(aw_silent_q));
     assert (`SAME(aw_addr_q));
     assert (`SAME(aw_len_q));
     assert (`SAME(b_count_q));
     assert (`SAME(b_due_q));
+    assert (`SAME(wr_fault_q));
     assert (`SAME(b_push_ptr_q));
     assert (`SAME(b_pop_ptr_q));
     assert (`SAME(w_count_q));
@@ -231,6 +234,7 @@ module arl_miter
     assert (`SAME(w_pop_ptr_q));
     assert (`SAME(w_beat_q));
     assert (`SAME(w_valid_q));
+    assert (`SAME(w_silent_q));
     if (u_gold.w_valid_q) assert (`SAME(w_last_q));
     assert (`SAME(w_data_q));
     assert (`SAME(done_valid_q));
@@ -243,6 +247,7 @@ module arl_miter
       end
       assert (`SAME(b_record_q[i]));
       assert (`SAME(w_len_q[i]));
+      assert (`SAME(w_silent_burst_q[i]));
     end
   end
 

@@ -334,6 +334,7 @@ module arl_manager_pair
         end
         assume (`SAME(b_record_q[i]));
         assume (`SAME(w_len_q[i]));
+        assume (`SAME(w_silent_burst_q[i]));
       end
     end
   end
@@ -362,10 +363,12 @@ module arl_manager_pair
     assert (`SAME(wr_addr_q));
     assert (`SAME(wr_beats_q));
     assert (`SAME(aw_valid_q));
+    assert (`SAME(aw_silent_q));
     assert (`SAME(aw_addr_q));
     assert (`SAME(aw_len_q));
     assert (`SAME(b_count_q));
     assert (`SAME(b_due_q));
+    assert (`SAME(wr_fault_q));
     assert (`SAME(b_push_ptr_q));
     assert (`SAME(b_pop_ptr_q));
     assert (`SAME(w_count_q));
@@ -373,6 +376,7 @@ module arl_manager_pair
     assert (`SAME(w_pop_ptr_q));
     assert (`SAME(w_beat_q));
     assert (`SAME(w_valid_q));
+    assert (`SAME(w_silent_q));
     assert (`SAME(w_last_q));
     assert (`SAME(w_data_q));
     assert (`SAME(done_valid_q));
@@ -385,6 +389,7 @@ module arl_manager_pair
       end
       assert (`SAME(b_record_q[i]));
       assert (`SAME(w_len_q[i]));
+      assert (`SAME(w_silent_burst_q[i]));
     end
   end
 
