@@ -508,8 +508,12 @@ Row 28
    one gives one outcome, SLVERR at its first burst, bursts whose address
    went out send all their beats, no address goes out after the fault, the
    client's data is taken to the end, every host response is reported, and
-   quiet stays clear until a reset of manager and host together.
-   ``+case=<name>`` runs one case alone.
+   quiet stays clear until a reset of manager and host together. A copy of
+   the manager that never enters the write fault fails each of these four
+   cases, a copy that enters the read fault only on a RID that names no
+   client fails ``lost_last``, ``other_no_last`` and ``other_fits``, and a
+   copy whose fit check ignores RLAST fails ``lost_last`` and
+   ``other_no_last``, all with seed 1. ``+case=<name>`` runs one case alone.
 
 Row 31
    The spare_alloc unit test builds the worst order in each level: all of page
