@@ -213,6 +213,8 @@ module arl_tb_axi_manager;
   logic quiet_before = 1'b1;
   // Set by a directed case once the manager is to have a read fault, which keeps quiet low
   logic fault_expected = 1'b0;
+  // Set by a directed case whose host owes a response that the manager cannot know of
+  logic quiet_unchecked = 1'b0;
 
   initial begin
     // Writes alone first
@@ -251,7 +253,7 @@ module arl_tb_axi_manager;
       expected = !read_request && !write_request && (read_beats_accepted == read_beats_returned)
           && (write_beats_accepted == write_beats_sent)
           && (write_bursts_accepted == write_bursts_answered) && !fault_expected;
-      if (axi_client_quiet !== expected) begin
+      if (axi_client_quiet !== expected && !quiet_unchecked) begin
         fail($sformatf(
              "quiet %0b, expected %0b (read beats %0d of %0d, write beats %0d of %0d, bursts %0d of %0d)",
              axi_client_quiet, expected, read_beats_returned, read_beats_accepted, write_beats_sent,
@@ -547,14 +549,15 @@ module arl_tb_axi_manager;
     client_axi_rd_req[client] = '0;
   endtask
 
-  // A request that fails expects the manager's own SLVERR outcome at its first burst
+  // A request that fails expects the manager's own SLVERR outcome at its first burst, or the
+  // response given as fail_resp when the host answers that burst with an error first
   task automatic write_request(input longint unsigned addr, input int unsigned beats,
-                               input logic fails = 1'b0);
+                               input logic fails = 1'b0, input logic [1:0] fail_resp = 2'b10);
     /*verilator no_inline_task*/
     for (int b = 0; b < beats; b++) begin
       write_data_queue.push_back({$urandom, $urandom, $urandom, $urandom});
     end
-    if (fails) expected_outcomes.push_back('{error: 1'b1, resp: 2'b10, addr: addr});
+    if (fails) expected_outcomes.push_back('{error: 1'b1, resp: fail_resp, addr: addr});
     else expected_outcomes.push_back('{error: 1'b0, resp: 2'b00, addr: 0});
     client_axi_wr_req_valid = 1'b1;
     client_axi_wr_req.addr  = addr;
@@ -1040,6 +1043,345 @@ module arl_tb_axi_manager;
              u_host.first_cycle_responses - responses_before);
   endtask
 
+  // Waits at most CaseWait cycles for a condition sampled by the caller at each falling edge
+  task automatic step_or_fail(input string name, input string what, inout int unsigned cycles);
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    cycles++;
+    if (cycles == CaseWait) fail($sformatf("%s: %s did not happen", name, what));
+  endtask
+
+  // A legal host that answers at once. The response of a one-beat write comes in the cycle after
+  // its WLAST, in which the next write's first burst is loaded. Then two writes wait for their
+  // responses together, and the second, which the host answers with DECERR, must get the error.
+  task automatic case_legal_overlap();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned stall_before;
+    int unsigned cycles;
+    int unsigned due_most;
+    string name;
+    name = "legal overlap";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    u_host.zero_latency_percent = 100;
+    write_request(WriteArea + 64'h1700, 1);
+    cycles = 0;
+    while (!(m_axi_wvalid && m_axi_wready && m_axi_wlast) && cycles < CaseWait) begin
+      step_or_fail(name, "the WLAST handshake", cycles);
+    end
+    write_request(WriteArea + 64'h1740, 2);
+    #1;
+    if (!(m_axi_bvalid && !u_host.b_stray_q && u_dut.aw_load)) begin
+      fail($sformatf("%s: response %b, load %b, not in one cycle", name, m_axi_bvalid,
+                     u_dut.aw_load));
+    end
+    wait_outcomes(name, outcomes_before + 2);
+
+    u_host.zero_latency_percent = 0;
+    u_host.min_latency = 40;
+    u_host.max_latency = 40;
+    due_most = 0;
+    write_request(WriteArea + 64'h1780, 1);
+    write_request(WriteArea + 64'h400, 1, 1'b1, 2'b11);
+    cycles = 0;
+    while (outcomes_seen < outcomes_before + 4 && cycles < CaseWait) begin
+      if (u_dut.b_due_q > due_most) due_most = u_dut.b_due_q;
+      step_or_fail(name, "the last outcome", cycles);
+    end
+    wait_outcomes(name, outcomes_before + 4);
+    if (due_most < 2) fail($sformatf("%s: at most %0d writes waited together", name, due_most));
+    check_reports(name, reports_before, 0);
+    if (u_dut.wr_fault_q) fail($sformatf("%s: write fault with a legal host", name));
+    u_host.stall_percent = stall_before;
+    u_host.min_latency = 1;
+    u_host.max_latency = 60;
+    $display("%s: a response and a burst load in one cycle, %0d writes due together, none reported",
+             name, due_most);
+  endtask
+
+  // Write 1 waits for its response while write 2, of one beat, is held at the host. A response
+  // with BID 2 then comes in the cycle of write 2's address handshake, or of its WLAST. Write 2
+  // still goes out with its beat, both end with SLVERR in order, the host's own two responses are
+  // dropped, and a third write sends nothing.
+  task automatic case_bid_second_write(input logic at_last_beat);
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned stall_before;
+    int unsigned cycles;
+    logic together;
+    string name;
+    name = at_last_beat ? "BID at the last beat" : "BID at the handshake";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before = u_host.write_bursts;
+    beats_before = write_beats_sent;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    u_host.min_latency = 150;
+    u_host.max_latency = 150;
+    reports_exact = 1'b0;
+    write_request(WriteArea + 64'h1800, 2, 1'b1);
+    cycles = 0;
+    while (u_host.response_queue.size() == 0 && cycles < CaseWait) begin
+      step_or_fail(name, "write 1's last beat", cycles);
+    end
+    if (at_last_beat) u_host.hold_wready = 1'b1;
+    else u_host.hold_awready = 1'b1;
+    write_request(WriteArea + 64'h1840, 1, 1'b1);
+    cycles = 0;
+    while (!(at_last_beat ? (m_axi_wvalid && m_axi_wlast) : m_axi_awvalid) && cycles < CaseWait)
+    begin
+      step_or_fail(name, "write 2 waiting", cycles);
+    end
+    u_host.hold_wready = 1'b0;
+    u_host.hold_awready = 1'b0;
+    u_host.inject_bids.push_back(2);
+    fault_expected = 1'b1;
+    @(negedge clk);
+    #1;
+    together = m_axi_bvalid && u_host.b_stray_q && (at_last_beat ?
+        (m_axi_wvalid && m_axi_wready && m_axi_wlast) : (m_axi_awvalid && m_axi_awready));
+    if (!together) fail($sformatf("%s: the response missed its cycle", name));
+    u_host.stall_percent = stall_before;
+    u_host.min_latency = 1;
+    u_host.max_latency = 60;
+    wait_outcomes(name, outcomes_before + 2);
+    wait_host_responses(name);
+    if (u_host.write_bursts != bursts_before + 2 || write_beats_sent != beats_before + 3) begin
+      fail($sformatf("%s: %0d bursts and %0d beats reached the host", name,
+                     u_host.write_bursts - bursts_before, write_beats_sent - beats_before));
+    end
+    check_reports(name, reports_before, 3);
+    bursts_before = u_host.write_bursts;
+    write_request(WriteArea + 64'h1880, 2, 1'b1);
+    wait_outcomes(name, outcomes_before + 3);
+    if (u_host.write_bursts != bursts_before) fail($sformatf("%s: write 3 reached the host", name));
+    if (write_data_queue.size() != 0) fail($sformatf("%s: write data left with the client", name));
+    check_reports(name, reports_before, 3);
+    reset_all();
+    $display("%s: both writes SLVERR in order, write 2 sent, write 3 silent", name);
+  endtask
+
+  // A stray response comes in the cycle in which the first burst of a 40-beat write is loaded. With
+  // write 1 waiting for its response, a response with BID 2 is a write fault, and the burst loaded
+  // in that cycle still goes out, while the two later ones stay silent. With no write open a
+  // response with BID 0 is only dropped and reported, and the write goes on as usual.
+  task automatic case_bid_at_load(input logic write_open);
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned stall_before;
+    int unsigned cycles;
+    int unsigned writes;
+    string name;
+    name = write_open ? "BID at a load, write open" : "BID at a load, no write open";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before = u_host.write_bursts;
+    beats_before = write_beats_sent;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    writes = 1;
+    if (write_open) begin
+      u_host.min_latency = 150;
+      u_host.max_latency = 150;
+      reports_exact = 1'b0;
+      write_request(WriteArea + 64'h1900, 1, 1'b1);
+      cycles = 0;
+      while (u_host.response_queue.size() == 0 && cycles < CaseWait) begin
+        step_or_fail(name, "write 1's last beat", cycles);
+      end
+      writes = 2;
+    end
+    u_host.inject_bids.push_back(write_open ? 2 : 0);
+    fault_expected = write_open;
+    write_request(WriteArea + 64'h1A00, 40, write_open);
+    #1;
+    if (!(u_dut.aw_load && m_axi_bvalid && u_host.b_stray_q)) begin
+      fail($sformatf("%s: the response missed the load cycle", name));
+    end
+    u_host.stall_percent = stall_before;
+    u_host.min_latency = 1;
+    u_host.max_latency = 60;
+    wait_outcomes(name, outcomes_before + writes);
+    wait_host_responses(name);
+    if (u_dut.wr_fault_q != write_open) fail($sformatf("%s: write fault %b", name, u_dut.wr_fault_q));
+    if (write_open) begin
+      if (u_host.write_bursts != bursts_before + 2 || write_beats_sent != beats_before + 17) begin
+        fail($sformatf("%s: %0d bursts and %0d beats reached the host", name,
+                       u_host.write_bursts - bursts_before, write_beats_sent - beats_before));
+      end
+      check_reports(name, reports_before, 3);
+      if (write_data_queue.size() != 0) fail($sformatf("%s: data left with the client", name));
+      reset_all();
+    end else begin
+      if (u_host.write_bursts != bursts_before + 3 || write_beats_sent != beats_before + 40) begin
+        fail($sformatf("%s: %0d bursts and %0d beats reached the host", name,
+                       u_host.write_bursts - bursts_before, write_beats_sent - beats_before));
+      end
+      check_reports(name, reports_before, 1);
+    end
+    $display("%s: %0d bursts sent, write fault %0b", name, u_host.write_bursts - bursts_before,
+             write_open);
+  endtask
+
+  // A response with BID 0 while the first 16-beat burst of a 40-beat write is half sent. With
+  // AWREADY held low from that burst's handshake on, the second burst waits in the address register
+  // at the fault and still goes out with its beats, and the third stays silent. With AWREADY high
+  // all three addresses are out before the fault and every beat is sent. Either way the write ends
+  // with SLVERR at its first burst, and every host response is dropped.
+  task automatic case_bid_half_sent(input logic awready_low);
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned stall_before;
+    int unsigned cycles;
+    int unsigned bursts;
+    string name;
+    name = awready_low ? "BID at half a burst, AWREADY low" : "BID at half a burst, AWREADY high";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before = u_host.write_bursts;
+    beats_before = write_beats_sent;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    reports_exact = 1'b0;
+    bursts = awready_low ? 2 : 3;
+    write_request(WriteArea + 64'h1D00, 40, 1'b1);
+    if (awready_low) begin
+      cycles = 0;
+      while (!(m_axi_awvalid && m_axi_awready) && cycles < CaseWait) begin
+        step_or_fail(name, "the first address handshake", cycles);
+      end
+      u_host.hold_awready = 1'b1;
+    end
+    cycles = 0;
+    while (write_beats_sent - beats_before < 8 && cycles < CaseWait) begin
+      step_or_fail(name, "eight beats", cycles);
+    end
+    if (u_host.write_bursts - bursts_before != (awready_low ? 1 : 3)) begin
+      fail($sformatf("%s: %0d addresses out at the fault", name, u_host.write_bursts - bursts_before));
+    end
+    u_host.inject_bids.push_back(0);
+    fault_expected = 1'b1;
+    if (awready_low) begin
+      repeat (20) @(negedge clk);
+      if (!m_axi_awvalid) fail($sformatf("%s: second address not waiting", name));
+      u_host.hold_awready = 1'b0;
+    end
+    u_host.stall_percent = stall_before;
+    wait_outcomes(name, outcomes_before + 1);
+    wait_host_responses(name);
+    if (u_host.write_bursts != bursts_before + bursts
+        || write_beats_sent != beats_before + (awready_low ? 32 : 40)) begin
+      fail($sformatf("%s: %0d bursts and %0d beats reached the host", name,
+                     u_host.write_bursts - bursts_before, write_beats_sent - beats_before));
+    end
+    check_reports(name, reports_before, 1 + bursts);
+    if (write_data_queue.size() != 0) fail($sformatf("%s: data left with the client", name));
+    reset_all();
+    $display("%s: %0d bursts sent, one SLVERR outcome", name, bursts);
+  endtask
+
+  // A 32-beat write that the host answers with DECERR for its first burst. That response is taken,
+  // and a response with BID 0 comes while the second burst's beats are held. The fault answers the
+  // second burst with SLVERR, but the outcome keeps the first error, DECERR at the write's start,
+  // which is not the oldest burst waiting at the fault.
+  task automatic case_bid_after_error();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned stall_before;
+    int unsigned cycles;
+    string name;
+    name = "BID after an error response";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    bursts_before = u_host.write_bursts;
+    beats_before = write_beats_sent;
+    stall_before = u_host.stall_percent;
+    u_host.stall_percent = 0;
+    reports_exact = 1'b0;
+    write_request(WriteArea + 64'h400, 32, 1'b1, 2'b11);
+    cycles = 0;
+    while (u_host.response_queue.size() == 0 && cycles < CaseWait) begin
+      step_or_fail(name, "the first burst's last beat", cycles);
+    end
+    u_host.hold_wready = 1'b1;
+    cycles = 0;
+    while (!(m_axi_bvalid && !u_host.b_stray_q) && cycles < CaseWait) begin
+      step_or_fail(name, "the DECERR response", cycles);
+    end
+    @(negedge clk);
+    if (u_dut.b_count_q != 1) fail($sformatf("%s: %0d bursts open", name, u_dut.b_count_q));
+    u_host.inject_bids.push_back(0);
+    fault_expected = 1'b1;
+    repeat (5) @(negedge clk);
+    u_host.hold_wready = 1'b0;
+    u_host.stall_percent = stall_before;
+    wait_outcomes(name, outcomes_before + 1);
+    wait_host_responses(name);
+    if (u_host.write_bursts != bursts_before + 2 || write_beats_sent != beats_before + 32) begin
+      fail($sformatf("%s: %0d bursts and %0d beats reached the host", name,
+                     u_host.write_bursts - bursts_before, write_beats_sent - beats_before));
+    end
+    check_reports(name, reports_before, 2);
+    reset_all();
+    $display("%s: the outcome keeps DECERR at the first burst", name);
+  endtask
+
+  // The limit: a second response with BID 0 while write 1's burst waits for its own is taken as
+  // that burst's, so write 1 ends with the made-up OKAY and the manager is quiet while the host
+  // still owes its real response. That one then comes with no write open and is only dropped and
+  // reported, with no write fault.
+  task automatic case_duplicate_response();
+    /*verilator no_inline_task*/
+    int unsigned reports_before;
+    int unsigned outcomes_before;
+    int unsigned cycles;
+    string name;
+    name = "duplicate response";
+    reports_before = unknown_rid_reports;
+    outcomes_before = outcomes_seen;
+    u_host.min_latency = 150;
+    u_host.max_latency = 150;
+    reports_exact = 1'b0;
+    write_request(WriteArea + 64'h400, 1);
+    cycles = 0;
+    while (u_host.response_queue.size() == 0 && cycles < CaseWait) begin
+      step_or_fail(name, "the last beat", cycles);
+    end
+    u_host.inject_bids.push_back(0);
+    quiet_unchecked = 1'b1;
+    u_host.min_latency = 1;
+    u_host.max_latency = 60;
+    wait_outcomes(name, outcomes_before + 1);
+    check_reports(name, reports_before, 0);
+    if (!axi_client_quiet || u_host.response_queue.size() == 0) begin
+      fail($sformatf("%s: quiet %b with %0d responses owed", name, axi_client_quiet,
+                     u_host.response_queue.size()));
+    end
+    wait_host_responses(name);
+    quiet_unchecked = 1'b0;
+    check_reports(name, reports_before, 1);
+    if (u_dut.wr_fault_q) fail($sformatf("%s: write fault", name));
+    reset_all();
+    $display("%s: taken as the write's own, the host's DECERR response dropped later", name);
+  endtask
+
   // Sequence, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -1162,6 +1504,15 @@ module arl_tb_axi_manager;
     if (only_case inside {"", "other_fits"}) case_other_fits();
     if (only_case inside {"", "wrong_bid"}) case_wrong_bid();
     if (only_case inside {"", "wrong_bid_bursts"}) case_wrong_bid_bursts();
+    if (only_case inside {"", "legal_overlap"}) case_legal_overlap();
+    if (only_case inside {"", "bid_at_handshake"}) case_bid_second_write(1'b0);
+    if (only_case inside {"", "bid_at_last_beat"}) case_bid_second_write(1'b1);
+    if (only_case inside {"", "bid_at_load_open"}) case_bid_at_load(1'b1);
+    if (only_case inside {"", "bid_at_load_idle"}) case_bid_at_load(1'b0);
+    if (only_case inside {"", "bid_half_sent_held"}) case_bid_half_sent(1'b1);
+    if (only_case inside {"", "bid_half_sent"}) case_bid_half_sent(1'b0);
+    if (only_case inside {"", "bid_after_error"}) case_bid_after_error();
+    if (only_case inside {"", "duplicate_response"}) case_duplicate_response();
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;
