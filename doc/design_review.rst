@@ -23,7 +23,8 @@ back in the pool, and rows 49 and 50 from a review of two timing changes, the
 delayed park touch of the fixed levels and the registered init flag of the
 command processor, and rows 51 and 52 from a review of the spare memory's
 late-blocked scrub ports and of the head registers of its per-level
-table-write queues. Each row gives the
+table-write queues, and rows 53 to 57 from a review of the AXI manager's
+write fault, worked case by case through its RTL. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -337,3 +338,28 @@ yet.
      - low
      - The text now gives the drop on a write to the held word, the old word landing before the entry's write, and the two exceptions to the timing. The RTL is unchanged.
      - The spare_level unit test: the blocked write-backs of the written word and of another word of the page.
+   * - 53
+     - We worked the write fault through the RTL cycle by cycle and found no fault in it. A legal host that answers in the cycle after WLAST meets ``b_due_q`` already counted, and a burst load in that cycle leaves ``b_count_q`` unchanged, since the load and the pop cancel. Two due writes are answered in order. A response with BID 2 in the cycle of write 2's AW handshake, or of its WLAST, with write 1 due, sets ``wr_fault_q`` at the next edge, after write 2's address or beat has gone, so write 2 still sends everything and both writes get SLVERR in order. At half of a 16-beat burst, a second burst held in the AW register by AWREADY was loaded with ``aw_silent_q`` clear and still goes out once AWREADY rises, and the third is silent. With AWREADY high all three addresses are out before the fault. A burst loaded in the fault's own cycle takes ``aw_silent_q`` from the old ``wr_fault_q`` and goes out, as the interface says. With no write open, a response in the cycle of the first load finds ``b_count_q`` at 0 and is only dropped. ``b_fill`` pops the oldest due burst each cycle, so the SLVERR answers follow burst order, and a host response after the fault only sets unknown_rid. A resume retries the write as a silent burst and halts with 0x204, and STATUS.quiet stays clear with CTRL.enable at 0. A reset of the block alone clears the fault, but the host may still owe responses, which then come with no write open or meet a new write, and software cannot see STATUS.quiet set during the fault, so it has no reason to reset alone.
+     - none
+     - No change. The axi_manager unit test now has these cases with a host that never stalls, each checking that the response lands in the named cycle.
+     - The axi_manager unit test, cases ``legal_overlap``, ``bid_at_handshake``, ``bid_at_last_beat``, ``bid_at_load_open``, ``bid_at_load_idle``, ``bid_half_sent_held`` and ``bid_half_sent``, seeds 1 to 5. A copy that faults only with a burst due (``b_due_q`` in place of ``b_count_q``) fails ``bid_half_sent_held``, ``bid_half_sent`` and ``bid_after_error``, and a copy that silences the burst loaded in the fault's own cycle fails ``bid_at_load_open`` alone, both with seed 1. The cmd_proc unit test's completion write fault covers the resume, quiet and IRQ. A reset of the block alone is not tested, because its host model shares the block's reset.
+   * - 54
+     - A completion write that crosses a 4 KB boundary goes out as two bursts. If the host answers the first with DECERR and a response that fits nothing then comes while the second is open, the merge keeps the first error, so the block halts with ERR_STATUS 0x30C and ERR_ADDR at the first burst. The interface said that ERR_STATUS reads 0x20C and ERR_ADDR holds the oldest burst waiting at the fault. It also said that the resumed halt reads 0x204, but a response that the host still owes sets unknown_rid again, which reads 0x20C.
+     - low
+     - The interface now gives both exceptions and says that the values hold once STATUS.halted is set. The RTL is unchanged, because keeping the first error of a write is the rule of every write.
+     - The axi_manager unit test, case ``bid_after_error``, which must end the 32-beat write with DECERR at its first burst. No cmd_proc case builds a completion write across a 4 KB boundary.
+   * - 55
+     - A response with BID 0 that is not a burst's own, for example a second one, fits the oldest burst waiting for its response and is taken as that burst's. In ``duplicate_response`` a one-beat write in a DECERR region ends with the made-up OKAY, the manager is quiet while the host still owes the DECERR, and that response then comes with no write open and is only dropped and reported. The interface did not list this among the cases that are not caught.
+     - low
+     - The interface lists it as the third case that is not caught, with what follows from it. The RTL is unchanged, because no check can tell such a response from the burst's own.
+     - The axi_manager unit test, case ``duplicate_response``, which must see the OKAY outcome, quiet set with a response owed, one report and no write fault. Its host owes a response that the manager cannot know of, so the test's quiet model is off during the case.
+   * - 56
+     - We checked the read-side limit against ``r_fits``, which takes a beat with RLAST equal to ``rd_at_last`` of an open burst of its RID, and the interface states it as the RTL behaves. The read that loses the beat either meets its own RLAST one beat early, which faults, or waits for ever with its burst open, so the surplus beat of the read that took it causes the fault once no burst of that read expects it. The interface's example, however, gave the ring read a one-beat burst, while every ring burst carries whole 64-byte entries and has 4, 8, 12 or 16 beats.
+     - low
+     - The example now uses a one-beat release burst that takes the last beat of a four-beat ring burst. The interface also says which reads can have one-beat bursts.
+     - The axi_manager unit test, case ``other_fits``, with generic client IDs. No cmd_proc case sends a beat that fits another read.
+   * - 57
+     - The known weakness of a one-beat read whose only beat comes no later than its AR handshake, while no other read is open, can be ended by the rule of the write side. If ``rd_fault_q`` were set by a beat that fits nothing while any read is counted from its AR load (``rd_count_q`` not 0) instead of while one is open (``rd_open_q`` not 0), that beat would cause the read fault, and the fill would end the read with an SLVERR beat. A legal host never sends a beat that fits nothing, so it would never fault. The host models of the unit tests, however, send stray R beats whenever no read is open at the host, which includes a read whose AR is still waiting, and a copy with that rule fails the axi_manager random traffic with seed 1 on a client beat ended with SLVERR.
+     - low
+     - Open. The rule is one term in the RTL, but the stray beats of the host models would have to wait until the manager holds no read, and the interface's second uncaught case would go.
+     - Not covered. The planted copy above was built and run with seed 1 only.

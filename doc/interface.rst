@@ -1656,10 +1656,13 @@ sends all its beats. No later address goes out. The beats of those later bursts 
 completion writer and dropped. The manager answers every write burst that it has issued, and
 every one it is asked for later, with an SLVERR response of its own once the last beat of that
 burst has been sent or dropped. The completion writer then halts the command processor as on an
-SLVERR response to a completion write (see `AXI error responses`_). ERR_STATUS reads 0x20C
-(cpl_write and unknown_rid, resp 2), ERR_ADDR holds the start address of the oldest burst that
-still waited for its response at the fault, and CPL_PROD does not advance past the entries of
-that completion write. A write response that does not fit while no write burst is open leaves the
+SLVERR response to a completion write (see `AXI error responses`_). Once STATUS.halted is set,
+ERR_STATUS reads 0x20C (cpl_write and unknown_rid, resp 2), ERR_ADDR holds the start address of
+the oldest burst that still waited for its response at the fault, and CPL_PROD does not advance
+past the entries of that completion write. A completion write that crosses a 4 KB boundary is
+sent as two bursts, and if the host has already answered the first of them with SLVERR or DECERR,
+resp and ERR_ADDR are those of that first burst instead, as for any write whose first error
+response is kept. A write response that does not fit while no write burst is open leaves the
 writes alone. The two faults are independent, so reads go on as usual during a write fault and
 writes during a read fault.
 
@@ -1676,22 +1679,38 @@ still hold beats or responses of the block's bursts, so the block cannot be rese
 CTRL.resume after the halt fetches again or retries the completion write, but every read or write
 then ends the same way, so the command processor halts again. After a read fault it halts at the
 command's ring entry with ERR_STATUS 0x201, and after a write fault at the retried completion
-write with ERR_STATUS 0x204, in both cases without an address on the bus.
+write with ERR_STATUS 0x204, in both cases without an address on the bus. A beat or response
+that the host still owes for a burst that went out sets unknown_rid again whenever it comes, and
+ERR_STATUS then reads 0x209 or 0x20C.
 
-Two cases are not caught. The first is a read beat with the RID of another of the block's reads,
+Three cases are not caught. The first is a read beat with the RID of another of the block's reads,
 sent while that read has a burst open and exactly where that burst expects it, that is, with
 RLAST on that burst's last beat or without RLAST on any earlier beat. It fits that read and is
 taken as its data with the response the host gave, and no check can tell it from the read's own
 beat. The beats that follow are then one place off, and in time a beat of one of the two reads
 fits no burst and causes a read fault, but the entries completed before that are used as usual.
 A ring or list entry that holds the wrong beat can therefore be executed, or a bulk load entry
-written into a table. For example, the ring read has a one-beat burst open whose beat the host
-has not sent yet, and the last beat of a four-beat list burst comes back with RID 0. The ring read
-takes it as its entry's last beat. The ring's own beat, which comes later while no other ring
-burst is open, fits no burst, and the read fault follows, with the list burst's last beat made an
-SLVERR beat.
+written into a table. For example, the release read has a one-beat burst open whose beat the
+host has not sent yet, and the last beat of a four-beat ring burst comes back with RID 2. The
+release read takes it as its entry. The release read's own beat, which comes later while no other
+release burst is open, fits no burst, and the read fault follows, with the ring burst's last beat
+made an SLVERR beat. Ring bursts carry whole 64-byte entries, so they have 4, 8, 12 or 16 beats,
+and a ring read never has a one-beat burst open.
 
 The second is a beat that comes in the cycle of its burst's address handshake, or earlier. It is
 dropped as one for a read with no burst open. When no other read is open and the burst has one
-beat, that read never completes. A longer burst still ends in a read fault, because its RLAST then
-comes one beat early. A read or write that the host never answers is waited for without limit.
+beat, that read never completes. Only list and release reads have one-beat bursts. A longer burst
+still ends in a read fault, because its RLAST then comes one beat early.
+
+The third is a write response with BID 0 that comes while a burst of the block waits for its
+response, but is not that burst's own, for example a second response to a burst already answered.
+It fits the oldest waiting burst and is taken as its response. The host's own response to that
+burst then comes later. It is taken for the next burst that waits for its response, or causes a
+write fault if a burst is open but none waits, and with no write open it is only dropped and
+reported. In that last case every write has ended, possibly with a response that was not its
+own, and STATUS.quiet can be set while the host still owes that response. For example, a one-beat
+completion write is answered first with an OKAY that belongs to no burst and then with its own
+DECERR. The completion writer takes the OKAY and advances CPL_PROD, although the host did not
+write the entry, and the DECERR is only dropped and reported through unknown_rid.
+
+A read or write that the host never answers is waited for without limit.
