@@ -639,6 +639,34 @@ Row 43
    offer its third read five cycles later. CMD_SIZE then goes back to 16, the
    block is enabled again with ARREADY free, and the fences must complete.
 
+Rows 53 to 55
+   The axi_manager unit test runs its write fault cases with a host that
+   never stalls, and each case fails unless the host's response, AWREADY or
+   WREADY lands in the cycle it names. In ``legal_overlap`` the host answers a
+   one-beat write in the cycle after its WLAST while the next write's first
+   burst is loaded, and then two writes must wait for their responses
+   together, the second answered with DECERR, with no report and no fault. In
+   ``bid_at_handshake`` and ``bid_at_last_beat`` write 1 waits for its
+   response while a response with BID 2 comes in the cycle of write 2's AW
+   handshake or of its WLAST. Both writes must end with SLVERR in order,
+   write 2 must reach the host with its beat, the host's two responses must
+   be reported, and a third write must send nothing. ``bid_at_load_open``
+   sends a response with BID 2 in the cycle in which a 40-beat write loads its
+   first burst while write 1 waits, and only that burst may follow write 1 to
+   the host. ``bid_at_load_idle`` sends one with BID 0 in the same cycle with
+   no write open, which must be reported once and leave the write to finish
+   as usual. ``bid_half_sent_held`` and ``bid_half_sent`` send a response with
+   BID 0 after eight beats of the first burst of a 40-beat write, with AWREADY
+   held low from that burst's handshake or left high. Two or three bursts must
+   then reach the host, and the write must end with SLVERR at its start.
+   ``bid_after_error`` answers the first burst of a 32-beat write with DECERR
+   and sends a response with BID 0 while the second burst's beats are held,
+   and the outcome must keep DECERR at the first burst. In
+   ``duplicate_response`` a response with BID 0 comes while a one-beat write
+   in a DECERR region waits for its response. The write must end with OKAY
+   and the manager must be quiet while the host still owes its DECERR, which
+   must then be reported once with no write fault.
+
 Update rate with page returns
 -----------------------------
 
