@@ -1043,7 +1043,7 @@ module arl_tb_axi_manager;
              u_host.first_cycle_responses - responses_before);
   endtask
 
-  // Waits at most CaseWait cycles for a condition sampled by the caller at each falling edge
+  // One falling edge of a wait that the caller ends, which fails once it has taken CaseWait cycles
   task automatic step_or_fail(input string name, input string what, inout int unsigned cycles);
     /*verilator no_inline_task*/
     @(negedge clk);
