@@ -302,6 +302,54 @@
     $display("completion write fault: halted with ERR_STATUS 0x20C, halted again after the resume");
   endtask
 
+  // Ring slots 3 and 4 lie on both sides of the 4 KB boundary at CplBase + 0x40, so a batch of
+  // the two goes out as two one-beat bursts. The host answers the first with DECERR, and the
+  // response of the second comes back with BID 2. The write fault answers the second with SLVERR,
+  // but the completion write keeps its first error, so the block halts with ERR_STATUS 0x30C and
+  // ERR_ADDR at slot 3.
+  task automatic completion_write_fault_split();
+    /*verilator no_inline_task*/
+    longint unsigned slot_addr;
+    logic [31:0] prod;
+    logic [31:0] value;
+    longint unsigned start;
+    do begin
+      simple(OpFence, CplDone);
+      wait_drained("before the split completion write fault");
+      reg_read(RegCplProd, prod);
+    end while (prod % CplSize != 2);
+    slot_addr = CplBase + 16 * 3;
+    u_host.add_region(slot_addr, slot_addr + 16, 2'b11);
+
+    // The write of slot 2 waits at AWREADY while the next two completions become ready
+    u_host.hold_awready = 1'b1;
+    simple(OpFence, CplDone);
+    start = cycle;
+    while (!m_axi_awvalid && cycle - start < 2000) @(negedge clk);
+    if (!m_axi_awvalid) fail("split completion write fault: no write of slot 2");
+    simple(OpFence, CplDone, 1'b1);
+    simple(OpFence, CplDone);
+    repeat (300) @(negedge clk);
+    u_host.hold_awready = 1'b0;
+
+    start = cycle;
+    while (!(m_axi_bvalid && !u_host.b_stray_q && m_axi_bresp == 2'b11) && cycle - start < 2000) begin
+      @(negedge clk);
+    end
+    if (m_axi_bresp != 2'b11) fail("split completion write fault: no DECERR response");
+    u_host.bid_flip = 2;
+    wait_halted("split completion write fault");
+    repeat (300) @(negedge clk);
+    if (u_host.bid_flip != 0) fail("split completion write fault: no second response was sent");
+    expect_read(RegErrStatus, 32'h30C, "split completion write fault: ERR_STATUS");
+    expect_read(RegErrAddrLo, slot_addr[31:0], "split completion write fault: ERR_ADDR_LO");
+    expect_read(RegErrAddrHi, slot_addr[63:32], "split completion write fault: ERR_ADDR_HI");
+    expect_read(RegCplProd, prod + 1, "split completion write fault: CPL_PROD");
+    reg_read(RegStatus, value);
+    if (value[4]) fail("split completion write fault: quiet");
+    $display("split completion write fault: DECERR kept, ERR_STATUS 0x30C with ERR_ADDR at slot 3");
+  endtask
+
   task automatic read_fault_cases();
     /*verilator no_inline_task*/
     reset_block(1'b1);
@@ -316,6 +364,8 @@
     reset_block(1'b1);
     normal_stream("commands after the reset that ends the commit read fault");
     completion_write_fault();
+    reset_block(1'b1);
+    completion_write_fault_split();
     reset_block(1'b0);
     normal_stream("commands after the reset that ends the completion write fault");
     expect_read(RegCplProd, cmd_prod + reports_checked - reports_at_reset,
