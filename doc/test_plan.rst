@@ -667,6 +667,12 @@ Rows 53 to 55
    and the manager must be quiet while the host still owes its DECERR, which
    must then be reported once with no write fault.
 
+   In the cmd_proc unit test, a batch of two completions at ring slots 3 and
+   4 straddles the 4 KB boundary inside the completion ring. The host answers
+   the first burst with DECERR and returns the second burst's response with
+   BID 2, and the block must halt with ERR_STATUS 0x30C, ERR_ADDR at slot 3,
+   CPL_PROD at 3 and STATUS.quiet clear.
+
 Update rate with page returns
 -----------------------------
 
