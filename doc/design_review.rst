@@ -347,7 +347,7 @@ yet.
      - A completion write that crosses a 4 KB boundary goes out as two bursts. If the host answers the first with DECERR and a response that fits nothing then comes while the second is open, the merge keeps the first error, so the block halts with ERR_STATUS 0x30C and ERR_ADDR at the first burst. The interface said that ERR_STATUS reads 0x20C and ERR_ADDR holds the oldest burst waiting at the fault. It also said that the resumed halt reads 0x204, but a response that the host still owes sets unknown_rid again, which reads 0x20C.
      - low
      - The interface now gives both exceptions and says that the values hold once STATUS.halted is set. The RTL is unchanged, because keeping the first error of a write is the rule of every write.
-     - The axi_manager unit test, case ``bid_after_error``, which must end the 32-beat write with DECERR at its first burst, and the cmd_proc unit test, split completion write fault, which must halt with ERR_STATUS 0x30C, ERR_ADDR at ring slot 3 and CPL_PROD at slot 3, seeds 1 to 5. The resumed halt with a response still owed is not tested.
+     - The axi_manager unit test, case ``bid_after_error``, which must end the 32-beat write with DECERR at its first burst, and the cmd_proc unit test, split completion write fault, which must halt with ERR_STATUS 0x30C, ERR_ADDR at ring slot 3 and CPL_PROD counting slot 2 but not slots 3 and 4, seeds 1 to 5. The resumed halt with a response still owed is not tested.
    * - 55
      - A response with BID 0 that is not a burst's own, for example a second one, fits the oldest burst waiting for its response and is taken as that burst's. In ``duplicate_response`` a one-beat write in a DECERR region ends with the made-up OKAY, the manager is quiet while the host still owes the DECERR, and that response then comes with no write open and is only dropped and reported. The interface did not list this among the cases that are not caught.
      - low

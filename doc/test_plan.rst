@@ -671,7 +671,7 @@ Rows 53 to 55
    4 straddles the 4 KB boundary inside the completion ring. The host answers
    the first burst with DECERR and returns the second burst's response with
    BID 2, and the block must halt with ERR_STATUS 0x30C, ERR_ADDR at slot 3,
-   CPL_PROD at 3 and STATUS.quiet clear.
+   CPL_PROD counting slot 2 but not slots 3 and 4, and STATUS.quiet clear.
 
 Update rate with page returns
 -----------------------------
