@@ -249,18 +249,24 @@ limit of a tool.
 - A host that breaks AXI4 towards the AXI manager (an R beat or B response that fits none of the
   block's bursts) is reported through ERR_STATUS.unknown_rid and IRQ_STATUS.error, and the beat
   changes no burst count (`doc/interface.rst`, Host protocol errors). A read beat that does not fit
-  while a read is open puts the manager into a read fault: it ends every read with its own SLVERR
-  beats, the command processor halts, and only a reset of the block together with the interconnect
-  recovers. The command processor's halt, its second halt after CTRL.resume without a read
-  address, and the reset are checked in the `cmd_proc` unit test (read fault cases, `make unit
-  U=cmd_proc`, seeds 1 to 5 pass). Two cases are still not caught. A beat with the RID of another of the block's reads
-  that has a burst open is taken as that read's data, and a write response with a damaged BID
-  leaves its completion write open, so the completion writer waits without halting (`axi_manager`
-  unit test, cases `lost_last` and `wrong_bid`, `make unit U=axi_manager`).
+  while a read is open puts the manager into a read fault, and a write response that does not fit
+  while a write is open puts it into a write fault. The manager then ends every read with its own
+  SLVERR beats, or answers every write with its own SLVERR response; the command processor halts,
+  CTRL.resume halts it again, STATUS.quiet stays clear, and only a reset of the block together with
+  the interconnect recovers. These are checked in the `axi_manager` unit test and the `cmd_proc`
+  unit test (read fault cases and the completion write fault cases, `make unit`, seeds 1 to 5
+  pass). Three cases are not caught, because a legal response looks the same: a read beat with the
+  RID of another of the block's reads that lands exactly where that read's open burst expects a
+  beat is taken as that read's data, and the read fault follows only at a later beat, so an entry
+  completed before it can be used (case `other_fits`); a BID 0 response that is not the waiting
+  burst's own is taken as its response and can leave STATUS.quiet set while the host still owes a
+  response (case `duplicate_response`); and the early one-beat read of the next item.
 - A host that breaks AXI4 by returning the only beat of a one-beat read no later than that read's
   address handshake, while no other read is open, leaves that read waiting for ever with
   STATUS.quiet clear. ERR_STATUS.unknown_rid reports it (`doc/interface.rst`, Host protocol
-  errors, design review row 36).
+  errors, design review row 36). A read fault on a stray beat while any read is counted from its
+  address load would end it without faulting a legal host, but the unit tests' host models send
+  such stray beats on purpose, so the rule is not adopted (design review row 57, open).
 - Of the ring registers that software writes, the block checks only the sizes: with CTRL.enable
   at 1 and a size that is not a power of two from 2 to 65,536 (the reset value 0 included), the
   command processor stays stopped and sets ERR_STATUS.ring_size. Two cases stay rules for
