@@ -104,6 +104,25 @@ def check_unit(root, work, unit):
     return f"{unit:14s} {len(checked):3d} outputs known after reset: {' '.join(checked)}"
 
 
+def measured(command, prefix, limit):
+    """Run one step under /usr/bin/time within limit seconds, with its output in prefix.log, and
+    print its wall time and largest process."""
+    usage = prefix + "_resources.txt"
+    result = subprocess.run(["/usr/bin/time", "-v", "-o", usage, *command], capture_output=True,
+                            text=True, timeout=limit)
+    with open(prefix + ".log", "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    with open(usage) as handle:
+        text = handle.read()
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not memory:
+        raise CheckError(f"no resource figures in {usage}")
+    print(f"{os.path.basename(prefix)}: wall time {wall.group(1)}, largest process "
+          f"{int(memory.group(1)) // 1024} MB", flush=True)
+    return result
+
+
 def simulate(root, netlist, top, folder, limit):
     """Build and run the reset testbench of one netlist, each step within limit seconds; the
     control outputs it checked."""
@@ -122,15 +141,11 @@ def simulate(root, netlist, top, folder, limit):
     sources = [bench, netlist, *cells, os.path.join(stdcell, "empty.v"),
                os.path.join(root, "dv", "unit", "sram_sp_macro", "arl_asap7_macro_models.sv")]
     simulation = os.path.join(folder, "sim.vvp")
-    build = subprocess.run(["iverilog", "-g2012", "-o", simulation, "-s", "arl_gate_reset_tb",
-                            *sources], capture_output=True, text=True, timeout=limit)
-    with open(os.path.join(folder, "build.log"), "w") as handle:
-        handle.write(build.stdout + build.stderr)
+    build = measured(["iverilog", "-g2012", "-o", simulation, "-s", "arl_gate_reset_tb",
+                      *sources], os.path.join(folder, "build"), limit)
     if build.returncode != 0:
         raise CheckError(f"iverilog failed, see {folder}/build.log")
-    run = subprocess.run(["vvp", "-n", simulation], capture_output=True, text=True, timeout=limit)
-    with open(os.path.join(folder, "run.log"), "w") as handle:
-        handle.write(run.stdout + run.stderr)
+    run = measured(["vvp", "-n", simulation], os.path.join(folder, "run"), limit)
     verdicts = [line for line in run.stdout.splitlines() if line.startswith("GATE RESET")]
     if run.returncode != 0 or len(verdicts) != 1 or not verdicts[0].startswith("GATE RESET PASSED"):
         unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
