@@ -93,7 +93,10 @@ gate_models() {
 # Simulation build
 # The testbench's package is built at the layout size too, because its reference model and block
 # ledger read the table depths. The testbench's tasks are not inlined, as in dv/tb/run_top.sh, and
-# run only from initial blocks, so IMPURE is waived.
+# run only from initial blocks, so IMPURE is waived. Verilator joins its C++ files into one unit
+# for each build job unless told otherwise, and on the gates each unit grows with the design
+# (690 MB of cc1plus for one of the two units of 112,000 cells), so the files are compiled one by
+# one instead.
 build_sim() {
   local design
   if [ "${ARL_GATE_RTL:-0}" = 1 ]; then
@@ -110,6 +113,7 @@ build_sim() {
   /usr/bin/time -v -o "$obj/build_resources.txt" \
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -j "${ARL_GATE_JOBS:-2}" \
+    --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+ARL_LAYOUT_SIZE \
     "${design[@]}" dv/unit/sram_sp_macro/arl_asap7_macro_models.sv \
     +incdir+dv/tb +incdir+dv/gate dv/tb/arl_tb_pkg.sv dv/tb/arl_tb_axi_mem.sv \
@@ -118,6 +122,7 @@ build_sim() {
     --top-module arl_gate_tb_top -Mdir "$obj" -o sim >"$obj/build.log" 2>&1 ||
     { tail -30 "$obj/build.log" >&2; echo "gate-level simulation did not build" >&2; exit 1; }
   report_resources "build" "$obj/build_resources.txt"
+  sed -n 's/^- Verilator: //p' "$obj/build.log"
 }
 
 report_resources() {
