@@ -98,7 +98,13 @@ gate_models() {
 # (690 MB of cc1plus for one of the two units of 112,000 cells), so the files are compiled one by
 # one instead.
 build_sim() {
-  local design
+  local design objcache
+  # Compiler cache, set as in the Makefile, so that a netlist copy with one module changed
+  # compiles only the C++ files that changed
+  objcache=$(command -v ccache || true)
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   if [ "${ARL_GATE_RTL:-0}" = 1 ]; then
     design=(+define+ARL_ASAP7_MACROS -f rtl/arl_top.f)
     obj="$work/sim_rtl"
@@ -113,8 +119,8 @@ build_sim() {
   /usr/bin/time -v -o "$obj/build_resources.txt" \
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -j "${ARL_GATE_JOBS:-2}" \
-    --output-groups 0 \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+ARL_LAYOUT_SIZE \
+    --output-groups 0 -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    +define+ARL_LAYOUT_SIZE \
     "${design[@]}" dv/unit/sram_sp_macro/arl_asap7_macro_models.sv \
     +incdir+dv/tb +incdir+dv/gate dv/tb/arl_tb_pkg.sv dv/tb/arl_tb_axi_mem.sv \
     dv/tb/arl_tb_cpu.sv dv/tb/arl_tb_traffic.sv dv/tb/arl_tb_consumer.sv \
