@@ -5,6 +5,8 @@
 # simulation and runs the test. ARL_GATE_NETLIST simulates another netlist instead (for a copy
 # with a planted fault, with a build dir of its own), ARL_GATE_RTL=1 runs the same test on the RTL at the layout size with the
 # macro models, SEED sets the seed (1) and ARL_GATE_TIMEOUT the run's limit in seconds (7200).
+# ARL_GATE_REUSE names an earlier build dir: a module whose netlist text is the same as there
+# takes that build's gate model instead of a new Yosys run.
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
@@ -59,6 +61,12 @@ liberty_commands() {
 }
 gate_module() {
   local module=$1
+  if [ -n "$reuse_gates" ] && cmp -s "$split/$module.v" "$reuse_gates/split/$module.v" &&
+    [ -f "$reuse_gates/modules/$module.v" ]; then
+    cp "$reuse_gates/modules/$module.v" "$gates/$module.v"
+    echo "reused from $reuse_gates" >"$gates/$module.log"
+    return 0
+  fi
   yosys -q -p "${liberty}read_verilog $split/$module.v; hierarchy -top $module; flatten; \
     opt_clean -purge; write_verilog -noattr $gates/$module.v" >"$gates/$module.log" 2>&1 ||
     { echo "$module FAILED, see $gates/$module.log"; return 1; }
@@ -77,7 +85,13 @@ gate_models() {
   rm -rf "$work/gates"
   mkdir -p "$split" "$gates"
   liberty=$(liberty_commands)
-  export split gates liberty
+  reuse_gates=""
+  if [ -n "${ARL_GATE_REUSE:-}" ]; then
+    reuse_gates=$(realpath "$ARL_GATE_REUSE")/gates
+    [ "$reuse_gates" != "$work/gates" ] ||
+      { echo "ARL_GATE_REUSE must name another build dir" >&2; exit 1; }
+  fi
+  export split gates liberty reuse_gates
   awk -v folder="$split" '
     /^module / { name = $2; sub(/\(.*/, "", name); file = (folder "/" name ".v"); print name >(folder "/order.txt") }
     file != "" { print >file }
@@ -87,7 +101,8 @@ gate_models() {
     { echo "gate models not written" >&2; exit 1; }
   while read -r module; do cat "$gates/$module.v"; done <"$split/order.txt" >"$work/gates/arl_top_gates.v"
   echo "$hash" >"$work/gates/netlist.sha256"
-  echo "gate models: $(wc -l <"$split/order.txt") modules in $work/gates/arl_top_gates.v"
+  echo "gate models: $(wc -l <"$split/order.txt") modules in $work/gates/arl_top_gates.v," \
+    "$(grep -l "^reused" "$gates"/*.log | wc -l) of them reused"
 }
 
 # Simulation build
