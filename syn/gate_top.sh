@@ -112,6 +112,52 @@ gate_models() {
 # for each build job unless told otherwise, and on the gates each unit grows with the design
 # (690 MB of cc1plus for one of the two units of 112,000 cells), so the files are compiled one by
 # one instead.
+sim_flags=(--assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+  --timescale 1ps/1ps --output-groups 0)
+
+# Units of the gate models
+# Verilated in one piece, the gate models went past 12 GB, and Verilator's --hierarchical mode
+# reads every module in its first process too (7.5 GB). So each unit below arl_top is verilated
+# into a library of its own from its own modules, two units at a time, and the top is built
+# against the libraries' wrappers.
+gate_units=(arl_cmd_proc 'arl_fixed_level_*' arl_key_front_end arl_nh_resolver arl_regs
+  arl_result_fifo arl_scrubber arl_spare_alloc 'arl_spare_level_*' arl_spare_mem
+  arl_update_walker arl_vrf_stats)
+build_unit() {
+  local unit=$1
+  local folder="$obj/units/$unit"
+  mkdir -p "$folder"
+  # shellcheck disable=SC2086
+  verilator --cc --build $unit_flags -j 1 \
+    -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --lib-create "$unit" --prefix "V$unit" --top-module "$unit" "$modules/$unit.v" \
+    -y "$modules" +libext+.v "$root/dv/unit/sram_sp_macro/arl_asap7_macro_models.sv" \
+    -Mdir "$folder" >"$folder/build.log" 2>&1 ||
+    { echo "unit $unit FAILED, see $folder/build.log"; return 1; }
+  echo "unit $unit: $(sed -n 's/^- Verilator: Walltime //p' "$folder/build.log")"
+}
+export -f build_unit
+build_units() {
+  local pattern file
+  modules="$work/gates/modules"
+  unit_flags="${sim_flags[*]}"
+  export obj modules unit_flags objcache root
+  for pattern in "${gate_units[@]}"; do
+    for file in "$modules"/$pattern.v; do
+      [ -f "$file" ] || { echo "no gate model for the unit $pattern" >&2; exit 1; }
+      basename "$file" .v
+    done
+  done >"$obj/units.txt"
+  /usr/bin/time -v -o "$obj/units_resources.txt" \
+    xargs -P 2 -I{} bash -c 'build_unit {}' <"$obj/units.txt" >"$obj/units.log" 2>&1 ||
+    { grep FAILED "$obj/units.log" >&2; echo "gate-level units did not build" >&2; exit 1; }
+  report_resources "units ($(wc -l <"$obj/units.txt"))" "$obj/units_resources.txt"
+  design=(rtl/arl_pkg.sv -y "$modules" +libext+.v)
+  while read -r unit; do
+    design+=("$obj/units/$unit/$unit.sv" "$obj/units/$unit/lib$unit.a")
+  done <"$obj/units.txt"
+}
+
 build_sim() {
   local design objcache
   # Compiler cache, set as in the Makefile, so that a netlist copy with one module changed
@@ -121,20 +167,21 @@ build_sim() {
   export CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   if [ "${ARL_GATE_RTL:-0}" = 1 ]; then
-    design=(+define+ARL_ASAP7_MACROS -f rtl/arl_top.f)
     obj="$work/sim_rtl"
+    rm -rf "$obj"
+    mkdir -p "$obj"
+    design=(+define+ARL_ASAP7_MACROS -f rtl/arl_top.f)
   else
     [ -f "$netlist" ] || { echo "missing netlist $netlist" >&2; exit 1; }
     gate_models
-    design=(rtl/arl_pkg.sv "$work/gates/arl_top_gates.v")
     obj="$work/sim"
+    rm -rf "$obj"
+    mkdir -p "$obj"
+    build_units
   fi
-  rm -rf "$obj"
-  mkdir -p "$obj"
   /usr/bin/time -v -o "$obj/build_resources.txt" \
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-    --x-assign unique --x-initial unique --timescale 1ps/1ps -j "${ARL_GATE_JOBS:-2}" \
-    --output-groups 0 -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    verilator --binary --timing "${sim_flags[@]}" -Wno-IMPURE -j "${ARL_GATE_JOBS:-2}" \
+    -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     +define+ARL_LAYOUT_SIZE \
     "${design[@]}" dv/unit/sram_sp_macro/arl_asap7_macro_models.sv \
     +incdir+dv/tb +incdir+dv/gate dv/tb/arl_tb_pkg.sv dv/tb/arl_tb_axi_mem.sv \
