@@ -6,7 +6,8 @@
 # with a planted fault, with a build dir of its own), ARL_GATE_RTL=1 runs the same test on the RTL at the layout size with the
 # macro models, SEED sets the seed (1) and ARL_GATE_TIMEOUT the run's limit in seconds (7200).
 # ARL_GATE_REUSE names an earlier build dir: a module whose netlist text is the same as there
-# takes that build's gate model instead of a new Yosys run.
+# takes that build's gate model instead of a new Yosys run, and a unit whose gate models are all
+# the same takes that build's library.
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
@@ -123,9 +124,25 @@ sim_flags=(--assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initia
 gate_units=(arl_cmd_proc 'arl_fixed_level_*' arl_key_front_end arl_nh_resolver arl_regs
   arl_result_fifo arl_scrubber arl_spare_alloc 'arl_spare_level_*' arl_spare_mem
   arl_update_walker arl_vrf_stats)
+# A unit whose gate models are all the same as in the ARL_GATE_REUSE build takes its library.
+unit_unchanged() {
+  local unit=$1 file compared=0
+  [ -n "$reuse_work" ] && [ -f "$reuse_work/sim/units/$unit/lib$unit.a" ] || return 1
+  while read -r file; do
+    cmp -s "$file" "$modules/$(basename "$file")" || return 1
+    compared=$((compared + 1))
+  done < <(sed -n "s|^S .* \"\($reuse_work/gates/modules/[^\"]*\)\"\$|\1|p" \
+    "$reuse_work/sim/units/$unit/V${unit}__verFiles.dat")
+  [ "$compared" -gt 0 ]
+}
 build_unit() {
   local unit=$1
   local folder="$obj/units/$unit"
+  if unit_unchanged "$unit"; then
+    cp -a "$reuse_work/sim/units/$unit" "$folder"
+    echo "unit $unit reused from $reuse_work"
+    return 0
+  fi
   mkdir -p "$folder"
   # shellcheck disable=SC2086
   verilator --cc --build $unit_flags -j 1 \
@@ -136,12 +153,15 @@ build_unit() {
     { echo "unit $unit FAILED, see $folder/build.log"; return 1; }
   echo "unit $unit: $(sed -n 's/^- Verilator: Walltime //p' "$folder/build.log")"
 }
-export -f build_unit
+export -f unit_unchanged build_unit
 build_units() {
   local pattern file
   modules="$work/gates/modules"
   unit_flags="${sim_flags[*]}"
-  export obj modules unit_flags objcache root
+  reuse_work=""
+  [ -z "${ARL_GATE_REUSE:-}" ] || reuse_work=$(realpath "$ARL_GATE_REUSE")
+  export obj modules unit_flags objcache root reuse_work
+  mkdir -p "$obj/units"
   for pattern in "${gate_units[@]}"; do
     for file in "$modules"/$pattern.v; do
       [ -f "$file" ] || { echo "no gate model for the unit $pattern" >&2; exit 1; }
