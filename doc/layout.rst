@@ -291,12 +291,29 @@ flow configuration or the synthesis scripts has changed.
 
 Neither simulator takes that netlist with the platform's Verilog cell models on this machine.
 Verilator passed 7 GB and Icarus 5 GB within a minute, and on the register block alone Verilator
-wrote about 2 KB of C++ per cell for the UDP flops and timing checks of those models. So ``syn/gate_top.sh`` runs every module of the netlist through Yosys on its own,
-with the cells read from the platform's Liberty files (typical corner, RVT) and flattened into it,
-and writes it back as gates (``build/gate_top/gates/arl_top_gates.v``). Instances of other modules
-and of the macros are kept, and the macros are simulated with the project's models. Note that the
-flops of these gate models take an unknown asynchronous set or reset as inactive, where the
-platform's models give an unknown output.
+wrote about 2 KB of C++ per cell for the UDP flops and timing checks of those models. So
+``syn/gate_top.sh`` runs every module of the netlist through Yosys on its own, with the cells read
+from the platform's Liberty files (typical corner, RVT) and flattened into it, and writes it back as
+gates (``build/gate_top/gates/modules``, one file a module, and ``arl_top_gates.v`` with all of
+them). Instances of other modules and of the macros are kept, and the macros are simulated with the
+project's models. Note that the flops of these gate models take an unknown asynchronous set or reset
+as inactive, where the platform's models give an unknown output.
+
+Verilator does not take the gate models in one piece either. A flat build was at 12.3 GB after six
+minutes and still growing when we stopped it, and the first process of Verilator's
+``--hierarchical`` mode reads every module of the design, which had passed 7.3 GB when it was
+stopped. So ``syn/gate_top.sh`` verilates each of the 19 units below ``arl_top`` (the six fixed
+levels, the three spare levels, ``spare_mem``, ``nh_resolver``, ``cmd_proc`` and the other direct
+children except the reset synchronizer and the scrub hold) into a library of its own with
+``--lib-create``, reading only that unit's gate models. Two units are built at a time, and then the
+testbench and ``arl_top`` are built against the libraries' wrappers. The C++ files are compiled one
+by one (``--output-groups 0``). Otherwise Verilator joins them into one file for each build job, and
+on the gates such a file grows with the design (690 MB of ``cc1plus`` for one of the two files of
+112,000 cells).
+
+``ARL_GATE_REUSE`` names an earlier build folder. A module whose netlist text is the same as there
+takes its gate model, and a unit whose gate models are all the same takes its library, so a netlist
+copy with one changed module rebuilds one unit and the top.
 
 ``make gate-top`` simulates the gates in Verilator with the testbench of ``dv/gate``, which drives
 only the block's ports. It reuses the CPU model, host memory, lookup source, result consumer,
@@ -319,30 +336,54 @@ netlist, such as a copy with a planted fault.
 ``make gate-reset-top`` simulates the same gates in Icarus with ``syn/gate_reset.py``, as
 ``make gate-reset`` does for each unit. Every flop and macro starts unknown, ``rst_n`` is held low
 for four cycles with every other input at zero, and the 13 control outputs are sampled on 32
-falling edges after the release.
+falling edges after the release. The script prints the wall time and largest process of the
+``iverilog`` and ``vvp`` steps.
 
-Results so far, from runs on an 8-core machine shared with other work:
+Both checks pass. The netlist was made from the RTL of 453aa77, and the checks ran with the scripts
+of f9409a5 (eda07ea for the copies with planted faults), on an 8-core machine shared with layout
+and simulation runs of other work at a load average of about 18, so the wall times are those of a
+busy machine.
 
-================================ ==================================================================
-Step                             Result
-================================ ==================================================================
-netlist (``syn/synth_top.sh``)   1,199,245 cells (1,198,967 standard cells and 278 macros: 226
-                                 ``fakeram7_2048x39``, 32 ``fakeram7_256x256`` and 20
-                                 ``fakeregfile_128x64``), 216 distinct modules for 428 instances,
-                                 63 minutes with three module runs, 0.42 GB at most
-gate models                      216 modules, 3.5 million lines, 5.5 minutes
-``gate_top`` on the RTL          passed with seeds 1 to 4, 1,800 lookups in about 23,300 cycles
-``make gate-top``                not run to the end: the Verilator build of the gates was stopped at
-                                 5.7 GB after 47 s, with 2 GB of the machine left
-``make gate-reset-top``          not run to the end: ``iverilog`` was stopped at 4.1 GB after 30 s
-================================ ==================================================================
+============================== ====================================================================
+Step                           Result
+============================== ====================================================================
+netlist                        1,195,116 cells (1,194,838 standard cells and 278 macros: 226
+                               ``fakeram7_2048x39``, 32 ``fakeram7_256x256`` and 20
+                               ``fakeregfile_128x64``), 216 distinct modules for 428 instances,
+                               25.7 minutes with three module runs, 0.3 GB at most
+gate models                    216 modules, 3,510,909 lines, 8 minutes with three Yosys runs
+``make gate-top`` units        19 libraries in 44 minutes, two at a time, largest process 2.9 GB
+                               (``spare_mem``, 11 minutes)
+``make gate-top`` top build    51 s, 350 MB
+``make gate-top`` run          passed with seeds 1 to 4 (``SEED``). With seed 1, 1,800 lookups were
+                               checked (1,505 forward, 253 miss, 16 drop, 24 trap and 2 error
+                               results) in 23,592 cycles, 143 answers were changed by the add and
+                               139 by the delete, in 71 s and 59 MB. Seeds 2 to 4 took 32 to 44 s.
+``make gate-reset-top``        passed, all 13 control outputs known in the 32 sampled cycles,
+                               ``iverilog`` 7 minutes 16 s and 7.4 GB, ``vvp`` 46 s and 2.8 GB
+============================== ====================================================================
 
-Both whole-block runs need more memory than the machine had free while other runs held it, and
-neither has a figure for its peak yet. Faults planted in a copy of the whole netlist have
-therefore not been run either. What was run in their place:
+Each check was also run on a copy of the netlist with one fault planted, and each copy failed. The
+copy goes to ``gate_top`` through ``ARL_GATE_NETLIST`` and to the reset check through
+``syn/gate_reset.py --netlist``.
 
-- The test on a copy of the testbench whose reference model expects every next hop with its
-  lowest bit flipped, built against the RTL, failed on 1,532 of its 1,800 lookups.
-- The reset check of a named top, run on the gate models of ``arl_regs`` and ``arl_error_log``
-  alone, found its six control outputs known. A copy with ``irq`` tied to an unknown value failed
-  with 32 unknown values.
+=============== ===================================================================================
+Check           Planted fault and outcome
+=============== ===================================================================================
+``gate_top``    In ``arl_nh_resolver`` the inverter that drives ``resolver_fifo_result[0]`` (bit 0
+                of the next hop) was changed to a buffer (``INVx1`` to ``BUFx2``). The test failed
+                on all 1,800 lookups, each with bit 0 of the next hop flipped. With
+                ``ARL_GATE_REUSE`` naming the build above, 18 libraries were taken from it and
+                only ``nh_resolver`` was built again (3 minutes for the units, 56 s for the top).
+reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop was tied to
+                ``1'b1``. The check failed with 32 unknown values, ``s_axil_bvalid`` in every
+                sampled cycle (``iverilog`` 7 minutes 24 s and 7.4 GB, ``vvp`` 36 s and 2.8 GB).
+=============== ===================================================================================
+
+The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seeds 1 to 4 on an
+earlier commit and was not run again on 453aa77.
+
+Note that ``gate_top`` runs in Verilator, which has no unknown values. Its flops start from random
+values (``+verilator+rand+reset+2``), so the test shows that the gates leave reset and work from one
+random start for each seed, and unknown state is covered only by the reset check in Icarus. That
+check holds every input at zero, so it says nothing about the gates during a load or a lookup.
