@@ -118,7 +118,7 @@ sim_flags=(--assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initia
 
 # Units of the gate models
 # Verilated in one piece, the gate models went past 12 GB, and Verilator's --hierarchical mode
-# reads every module in its first process too (7.5 GB). So each unit below arl_top is verilated
+# reads every module in its first process too (past 7.3 GB). So each unit below arl_top is verilated
 # into a library of its own from its own modules, two units at a time, and the top is built
 # against the libraries' wrappers.
 gate_units=(arl_cmd_proc 'arl_fixed_level_*' arl_key_front_end arl_nh_resolver arl_regs
