@@ -317,8 +317,9 @@ copy with one changed module rebuilds one unit and the top.
 
 ``make gate-top`` simulates the gates in Verilator with the testbench of ``dv/gate``, which drives
 only the block's ports. It reuses the CPU model, host memory, lookup source, result consumer,
-scoreboard and port checker of ``dv/tb``, and it binds no checker and loads nothing directly. The
-test (``gate_top``) runs as follows:
+scoreboard and port checker of ``dv/tb``, wired to the block by the include of the top-level
+testbench (``dv/tb/arl_tb_dut.svh``), and it binds no checker and loads nothing directly. The test
+(``gate_top``) runs as follows:
 
 #. Reset, ``STATUS.init_done`` and the ring setup.
 #. Bulk loads through the command ring of random resolver tables (256 next hops, 16 ECMP groups)
@@ -351,9 +352,10 @@ netlist                        1,195,116 cells (1,194,838 standard cells and 278
                                ``fakeram7_2048x39``, 32 ``fakeram7_256x256`` and 20
                                ``fakeregfile_128x64``), 216 distinct modules for 428 instances,
                                25.7 minutes with three module runs, 0.3 GB at most
-gate models                    216 modules, 3,510,909 lines, 8 minutes with three Yosys runs
-``make gate-top`` units        19 libraries in 44 minutes, two at a time, largest process 2.9 GB
-                               (``spare_mem``, 11 minutes)
+gate models                    216 modules, 3,510,909 lines, 4 minutes with three Yosys runs
+``make gate-top`` units        19 libraries in 44 minutes, two at a time, largest process 2.9 GB.
+                               Verilator allocated 2.2 GB at most, for ``spare_mem``, which took
+                               11 minutes.
 ``make gate-top`` top build    51 s, 350 MB
 ``make gate-top`` run          passed with seeds 1 to 4 (``SEED``). With seed 1, 1,800 lookups were
                                checked (1,505 forward, 253 miss, 16 drop, 24 trap and 2 error
@@ -380,8 +382,9 @@ reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop
                 sampled cycle (``iverilog`` 7 minutes 24 s and 7.4 GB, ``vvp`` 36 s and 2.8 GB).
 =============== ===================================================================================
 
-The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seeds 1 to 4 on an
-earlier commit and was not run again on 453aa77.
+The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seed 1 on db5f978,
+whose RTL is that of 453aa77, with 1,800 lookups checked in 23,327 cycles (build 2 minutes 19 s and
+561 MB, run 2 s). It passed with seeds 1 to 4 on an earlier commit.
 
 Note that ``gate_top`` runs in Verilator, which has no unknown values. Its flops start from random
 values (``+verilator+rand+reset+2``), so the test shows that the gates leave reset and work from one
