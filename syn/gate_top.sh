@@ -5,6 +5,9 @@
 # simulation and runs the test. ARL_GATE_NETLIST simulates another netlist instead (for a copy
 # with a planted fault, with a build dir of its own), ARL_GATE_RTL=1 runs the same test on the RTL at the layout size with the
 # macro models, SEED sets the seed (1) and ARL_GATE_TIMEOUT the run's limit in seconds (7200).
+# ARL_GATE_REUSE names an earlier build dir: a module whose netlist text is the same as there
+# takes that build's gate model instead of a new Yosys run, and a unit whose gate models are all
+# the same takes that build's library.
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
@@ -59,6 +62,12 @@ liberty_commands() {
 }
 gate_module() {
   local module=$1
+  if [ -n "$reuse_gates" ] && cmp -s "$split/$module.v" "$reuse_gates/split/$module.v" &&
+    [ -f "$reuse_gates/modules/$module.v" ]; then
+    cp "$reuse_gates/modules/$module.v" "$gates/$module.v"
+    echo "reused from $reuse_gates" >"$gates/$module.log"
+    return 0
+  fi
   yosys -q -p "${liberty}read_verilog $split/$module.v; hierarchy -top $module; flatten; \
     opt_clean -purge; write_verilog -noattr $gates/$module.v" >"$gates/$module.log" 2>&1 ||
     { echo "$module FAILED, see $gates/$module.log"; return 1; }
@@ -77,7 +86,13 @@ gate_models() {
   rm -rf "$work/gates"
   mkdir -p "$split" "$gates"
   liberty=$(liberty_commands)
-  export split gates liberty
+  reuse_gates=""
+  if [ -n "${ARL_GATE_REUSE:-}" ]; then
+    reuse_gates=$(realpath "$ARL_GATE_REUSE")/gates
+    [ "$reuse_gates" != "$work/gates" ] ||
+      { echo "ARL_GATE_REUSE must name another build dir" >&2; exit 1; }
+  fi
+  export split gates liberty reuse_gates
   awk -v folder="$split" '
     /^module / { name = $2; sub(/\(.*/, "", name); file = (folder "/" name ".v"); print name >(folder "/order.txt") }
     file != "" { print >file }
@@ -87,30 +102,107 @@ gate_models() {
     { echo "gate models not written" >&2; exit 1; }
   while read -r module; do cat "$gates/$module.v"; done <"$split/order.txt" >"$work/gates/arl_top_gates.v"
   echo "$hash" >"$work/gates/netlist.sha256"
-  echo "gate models: $(wc -l <"$split/order.txt") modules in $work/gates/arl_top_gates.v"
+  echo "gate models: $(wc -l <"$split/order.txt") modules in $work/gates/arl_top_gates.v," \
+    "$(grep -l "^reused" "$gates"/*.log | wc -l) of them reused"
 }
 
 # Simulation build
 # The testbench's package is built at the layout size too, because its reference model and block
 # ledger read the table depths. The testbench's tasks are not inlined, as in dv/tb/run_top.sh, and
-# run only from initial blocks, so IMPURE is waived.
+# run only from initial blocks, so IMPURE is waived. Verilator joins its C++ files into one unit
+# for each build job unless told otherwise, and on the gates each unit grows with the design
+# (690 MB of cc1plus for one of the two units of 112,000 cells), so the files are compiled one by
+# one instead.
+sim_flags=(--assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+  --timescale 1ps/1ps --output-groups 0)
+
+# Units of the gate models
+# Verilated in one piece, the gate models went past 12 GB, and Verilator's --hierarchical mode
+# reads every module in its first process too (past 7.3 GB). So each unit below arl_top is verilated
+# into a library of its own from its own modules, two units at a time, and the top is built
+# against the libraries' wrappers.
+gate_units=(arl_cmd_proc 'arl_fixed_level_*' arl_key_front_end arl_nh_resolver arl_regs
+  arl_result_fifo arl_scrubber arl_spare_alloc 'arl_spare_level_*' arl_spare_mem
+  arl_update_walker arl_vrf_stats)
+# A unit whose gate models are all the same as in the ARL_GATE_REUSE build takes its library.
+unit_unchanged() {
+  local unit=$1 file compared=0
+  [ -n "$reuse_work" ] && [ -f "$reuse_work/sim/units/$unit/lib$unit.a" ] || return 1
+  while read -r file; do
+    cmp -s "$file" "$modules/$(basename "$file")" || return 1
+    compared=$((compared + 1))
+  done < <(sed -n "s|^S .* \"\($reuse_work/gates/modules/[^\"]*\)\"\$|\1|p" \
+    "$reuse_work/sim/units/$unit/V${unit}__verFiles.dat")
+  [ "$compared" -gt 0 ]
+}
+build_unit() {
+  local unit=$1
+  local folder="$obj/units/$unit"
+  if unit_unchanged "$unit"; then
+    cp -a "$reuse_work/sim/units/$unit" "$folder"
+    echo "unit $unit reused from $reuse_work"
+    return 0
+  fi
+  mkdir -p "$folder"
+  # shellcheck disable=SC2086
+  verilator --cc --build $unit_flags -j 1 \
+    -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --lib-create "$unit" --prefix "V$unit" --top-module "$unit" "$modules/$unit.v" \
+    -y "$modules" +libext+.v "$root/dv/unit/sram_sp_macro/arl_asap7_macro_models.sv" \
+    -Mdir "$folder" >"$folder/build.log" 2>&1 ||
+    { echo "unit $unit FAILED, see $folder/build.log"; return 1; }
+  echo "unit $unit: $(sed -n 's/^- Verilator: Walltime //p' "$folder/build.log")"
+}
+export -f unit_unchanged build_unit
+build_units() {
+  local pattern file
+  modules="$work/gates/modules"
+  unit_flags="${sim_flags[*]}"
+  reuse_work=""
+  [ -z "${ARL_GATE_REUSE:-}" ] || reuse_work=$(realpath "$ARL_GATE_REUSE")
+  export obj modules unit_flags objcache root reuse_work
+  mkdir -p "$obj/units"
+  for pattern in "${gate_units[@]}"; do
+    for file in "$modules"/$pattern.v; do
+      [ -f "$file" ] || { echo "no gate model for the unit $pattern" >&2; exit 1; }
+      basename "$file" .v
+    done
+  done >"$obj/units.txt"
+  /usr/bin/time -v -o "$obj/units_resources.txt" \
+    xargs -P 2 -I{} bash -c 'build_unit {}' <"$obj/units.txt" >"$obj/units.log" 2>&1 ||
+    { grep FAILED "$obj/units.log" >&2; echo "gate-level units did not build" >&2; exit 1; }
+  report_resources "units ($(wc -l <"$obj/units.txt"))" "$obj/units_resources.txt"
+  design=(rtl/arl_pkg.sv -y "$modules" +libext+.v)
+  while read -r unit; do
+    design+=("$obj/units/$unit/$unit.sv" "$obj/units/$unit/lib$unit.a")
+  done <"$obj/units.txt"
+}
+
 build_sim() {
-  local design
+  local design objcache
+  # Compiler cache, set as in the Makefile, so that a netlist copy with one module changed
+  # compiles only the C++ files that changed
+  objcache=$(command -v ccache || true)
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   if [ "${ARL_GATE_RTL:-0}" = 1 ]; then
-    design=(+define+ARL_ASAP7_MACROS -f rtl/arl_top.f)
     obj="$work/sim_rtl"
+    rm -rf "$obj"
+    mkdir -p "$obj"
+    design=(+define+ARL_ASAP7_MACROS -f rtl/arl_top.f)
   else
     [ -f "$netlist" ] || { echo "missing netlist $netlist" >&2; exit 1; }
     gate_models
-    design=(rtl/arl_pkg.sv "$work/gates/arl_top_gates.v")
     obj="$work/sim"
+    rm -rf "$obj"
+    mkdir -p "$obj"
+    build_units
   fi
-  rm -rf "$obj"
-  mkdir -p "$obj"
   /usr/bin/time -v -o "$obj/build_resources.txt" \
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-    --x-assign unique --x-initial unique --timescale 1ps/1ps -j "${ARL_GATE_JOBS:-2}" \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+ARL_LAYOUT_SIZE \
+    verilator --binary --timing "${sim_flags[@]}" -Wno-IMPURE -j "${ARL_GATE_JOBS:-2}" \
+    -MAKEFLAGS "OBJCACHE=$objcache OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    +define+ARL_LAYOUT_SIZE \
     "${design[@]}" dv/unit/sram_sp_macro/arl_asap7_macro_models.sv \
     +incdir+dv/tb +incdir+dv/gate dv/tb/arl_tb_pkg.sv dv/tb/arl_tb_axi_mem.sv \
     dv/tb/arl_tb_cpu.sv dv/tb/arl_tb_traffic.sv dv/tb/arl_tb_consumer.sv \
@@ -118,6 +210,7 @@ build_sim() {
     --top-module arl_gate_tb_top -Mdir "$obj" -o sim >"$obj/build.log" 2>&1 ||
     { tail -30 "$obj/build.log" >&2; echo "gate-level simulation did not build" >&2; exit 1; }
   report_resources "build" "$obj/build_resources.txt"
+  sed -n 's/^- Verilator: //p' "$obj/build.log"
 }
 
 report_resources() {
