@@ -384,6 +384,10 @@ task automatic test_reset_mid_bulk_load();
   // Nothing moves on the manager port before the rings are set up, and every lookup misses
   wait_init();
   progress("init done after the reset");
+
+  // The count runs with a consumer that never stalls, because the consumer's long stalls
+  // alone leave fewer than 1,000 ready cycles in 3,000 in about one run of eight
+  start_traffic(1, 100);
   checked_before = results_checked;
   repeat (3000) @(posedge clk);
   drain();
