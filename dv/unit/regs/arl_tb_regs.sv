@@ -150,6 +150,8 @@ module arl_tb_regs;
   endfunction
 
   // ECC event model
+  localparam logic [31:0] CounterNearFull = 32'hFFFF_FFFF - 32'd200;
+  localparam longint unsigned CounterMax = 64'h0000_0000_FFFF_FFFF;
   longint unsigned corrected_model = 0;
   longint unsigned uncorrectable_model = 0;
   logic drive_ecc = 1'b0;
@@ -637,6 +639,28 @@ module arl_tb_regs;
     expect_read(RegEccUncorrectable, 32'(uncorrectable_model), "ECC_UNCORRECTABLE kept");
     axil_write(RegEccUncorrectable, 0);
     expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
+
+    // Both counters saturate. They start from the value that 2^32 - 201 events would leave,
+    // put into the flops directly, because the events themselves would take over 10^9 cycles.
+    u_dut.ecc_corrected_q = CounterNearFull;
+    u_dut.ecc_uncorrectable_q = CounterNearFull;
+    corrected_model = longint'(CounterNearFull);
+    uncorrectable_model = longint'(CounterNearFull);
+    drive_ecc = 1'b1;
+    repeat (300) @(negedge clk);
+    drive_ecc = 1'b0;
+    repeat (4) @(negedge clk);
+    if (corrected_model <= CounterMax || uncorrectable_model <= CounterMax)
+      fail($sformatf("counters not driven past saturation (%0d and %0d events)",
+                     corrected_model, uncorrectable_model));
+    expect_read(RegEccCorrected, 32'hFFFF_FFFF, "ECC_CORRECTED saturated");
+    expect_read(RegEccUncorrectable, 32'hFFFF_FFFF, "ECC_UNCORRECTABLE saturated");
+    axil_write(RegEccCorrected, 0);
+    axil_write(RegEccUncorrectable, 0);
+    expect_read(RegEccCorrected, 0, "ECC_CORRECTED cleared after saturation");
+    expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared after saturation");
+    corrected_model = 0;
+    uncorrectable_model = 0;
 
     // Statistics: a write starts one snapshot, and the four halves are latched together
     expect_read(arl_stats_pkg::RegStatsCtrl, 32'd0, "STATS_CTRL reset");
