@@ -26,6 +26,7 @@ module arl_tb_cmd_proc;
   localparam int unsigned CompletionDepth = 32;
   localparam logic [7:0] failure_statuses[3] = '{CplRebuildNeeded, CplEccAbort, CplBadCommand};
   localparam logic [31:0] bad_ring_sizes[3] = '{32'd0, 32'd3, 32'd131072};
+  localparam int unknown_memory_kinds[5] = '{0, 1, 6, 7, 8};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -920,9 +921,20 @@ module arl_tb_cmd_proc;
       write = random_write();
       if (i == bad_at) begin
         table_t table_entry;
-        case ((bad_kind >= 0) ? bad_kind : $urandom % 6)
-          0: write.table_id = 8'h14;
-          1: write.table_id = 8'h85;
+        int kind;
+        kind = (bad_kind >= 0) ? bad_kind : $urandom % 6;
+        case (kind)
+          // Memories that the unit does not have, at an address that every table holds
+          0, 1, 6, 7, 8: begin
+            case (kind)
+              1: write.table_id = 8'h85;
+              6: write.table_id = 8'h01 + 8'($urandom % 15);
+              7: write.table_id = 8'h73 + 8'($urandom % 13);
+              8: write.table_id = 8'h86 + 8'($urandom % 10);
+              default: write.table_id = 8'h14;
+            endcase
+            write.addr = 24'($urandom % 64);
+          end
           2, 3, 4: begin  // a spare table word in a pool page, often the last one
             write.table_id = 8'h70 + 8'(((bad_kind >= 0) ? bad_kind : $urandom % 3 + 2) - 2);
             write.addr = ($urandom % 2 == 0) ? 24'(software_first(write.table_id) - 1)
@@ -1775,6 +1787,14 @@ module arl_tb_cmd_proc;
     for (int kind = 2; kind <= 4; kind++) begin
       bulk(3, 1, 1'b1, kind);
       skipped_tail($sformatf("bulk load stopped in a pool page, table %0d", kind - 2));
+    end
+
+    // Memories that their unit does not have: a fixed level's, the front end's, the spare
+    // unit's and the resolver's
+    foreach (unknown_memory_kinds[n]) begin
+      bulk(3, 1, 1'b1, unknown_memory_kinds[n]);
+      skipped_tail($sformatf("bulk load stopped at an unknown memory, kind %0d",
+                             unknown_memory_kinds[n]));
     end
     software_page_bulk();
     simple(OpFence, CplDone);
