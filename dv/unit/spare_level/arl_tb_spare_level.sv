@@ -24,6 +24,8 @@ module arl_tb_spare_level;
   localparam int unsigned PageSwap = 7;
   localparam int unsigned PageFillerFirst = 8;
   localparam int unsigned FillerPages = 8;
+  localparam int unsigned PageMeetSoftware = 30;
+  localparam int unsigned PageMeetAllocator = 31;
 
   logic clk;
   logic rst_n;
@@ -142,6 +144,7 @@ module arl_tb_spare_level;
   int unsigned descents_at_level[SpareLevels+1];
   int unsigned stale_sibling_stops;
   int unsigned owner_errors;
+  int unsigned owner_meets = 0;
   int unsigned owner_window_lookups;
   int unsigned action_owner_errors;
   int unsigned ecc_errors_seen;
@@ -1009,6 +1012,46 @@ module arl_tb_spare_level;
     repeat (ChainLatency + 8) step(scrub_slot(ScrubTableNone, 0), '0);
   endtask
 
+  // The owner entry of one page written by a table-write slot, and the allocator's owner change
+  // of another page in the cycle that the slot's write takes effect. Both must land.
+  task automatic owner_writes_meet();
+    /*verilator no_inline_task*/
+    table_write_t writes[$];
+    spare_owner_t software_owner;
+    spare_owner_t allocator_owner;
+    int unsigned waited;
+    software_owner = '{valid: 1'b1, level: 2'($urandom_range(1, 3))};
+    allocator_owner = '{valid: 1'b1, level: 2'($urandom_range(1, 3))};
+    writes.push_back(make_write(MemSpareOwner, PageMeetSoftware,
+                                TableWriteDataWidth'(software_owner)));
+    table_write_slot(writes);
+    waited = 0;
+    while (!u_mem.owner_apply && waited < ChainLatency + 8) begin
+      step(passing_slot(), '0);
+      waited++;
+    end
+    if (!u_mem.owner_apply) begin
+      fail("the owner write of a table-write slot never took effect");
+      return;
+    end
+    owner_write.valid = 1'b1;
+    owner_write.page = SparePageWidth'(PageMeetAllocator);
+    owner_write.owner = allocator_owner;
+    step(passing_slot(), '0);
+    owner_write = '0;
+    model_owner[PageMeetAllocator] = allocator_owner;
+    if (u_mem.owner_q[PageMeetSoftware] !== software_owner) begin
+      fail($sformatf("software owner write lost beside an allocator change: page %0d owner %h",
+                     PageMeetSoftware, u_mem.owner_q[PageMeetSoftware]));
+    end
+    if (u_mem.owner_q[PageMeetAllocator] !== allocator_owner) begin
+      fail($sformatf("allocator owner change lost beside a software write: page %0d owner %h",
+                     PageMeetAllocator, u_mem.owner_q[PageMeetAllocator]));
+    end
+    owner_meets++;
+    repeat (ChainLatency + 8) step(passing_slot(), '0);
+  endtask
+
   task automatic scrub_block_cases();
     /*verilator no_inline_task*/
     int unsigned held_row;
@@ -1478,6 +1521,8 @@ module arl_tb_spare_level;
              walk_token_aborts);
     if (walk_token_aborts != 4) fail("token error passes missing");
     if (walk_replaces != 1) fail("replace pass missing");
+    owner_writes_meet();
+    if (owner_meets != 1) fail("no software owner write met an allocator owner change");
     if (errors == 0) begin
       $display("TEST PASSED spare_level");
       $finish;
