@@ -311,11 +311,12 @@ Row 12
 Row 13
    ``reset_mid_bulk_load`` asserts rst_n with list bursts still queued in the
    host memory, which is reset with the block, and lookups running. After init
-   every lookup must miss, no completion or manager transfer may appear before
-   the rings are set up again, and a new bulk load must give exactly its own
-   tables. ``reset_first_cycle`` offers a register write, a register read and a
-   lookup as rst_n rises and sets up the rings during init, checked against the
-   acceptance cycles of the interface. The port checker's reset checks run in
+   every lookup must miss, more than 1,000 of them must be answered in 3,000
+   cycles with a consumer that never stalls, no completion or manager transfer
+   may appear before the rings are set up again, and a new bulk load must give
+   exactly its own tables. ``reset_first_cycle`` offers a register write, a
+   register read and a lookup as rst_n rises and sets up the rings during init,
+   checked against the acceptance cycles of the interface. The port checker's reset checks run in
    every top-level test, and ``reset_mid_traffic`` also resets a bulk load in
    flight.
 

@@ -640,8 +640,9 @@ module arl_tb_regs;
     axil_write(RegEccUncorrectable, 0);
     expect_read(RegEccUncorrectable, 0, "ECC_UNCORRECTABLE cleared");
 
-    // Both counters saturate. They start from the value that 2^32 - 201 events would leave,
-    // put into the flops directly, because the events themselves would take over 10^9 cycles.
+    // Both counters saturate. They start from the value that 2^32 - 201 events would leave, put
+    // into the flops directly, because the events would take over 4 * 10^8 cycles even at ten
+    // per cycle.
     u_dut.ecc_corrected_q = CounterNearFull;
     u_dut.ecc_uncorrectable_q = CounterNearFull;
     corrected_model = longint'(CounterNearFull);
