@@ -77,8 +77,8 @@ measure are ``measure`` (lookups only), ``update_measure`` (lookups with adds an
      - ``TESTS=scrub_rate dv/tb/run_top.sh``, seed 1
    * - coverage
      - 90 % of the RTL's lines and branches, every test-plan cover point
-     - 99.4 % of line points (790 of 795) and 98.9 % of branch points (1,356 of 1,371) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit
-     - ``make coverage`` (after ``make test COVERAGE=1``), fresh-clone ``.ci/run``
+     - On 453aa77, 99.4 % of line points (814 of 819) and 99.1 % of branch points (1,393 of 1,405) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit (see Coverage). On 082d926, 99.4 % (790 of 795) and 98.9 % (1,356 of 1,371)
+     - ``make coverage`` (after ``make test COVERAGE=1``), seed 1: outside CI on 453aa77, fresh-clone ``.ci/run`` on 082d926
    * - formal
      - ordering, nothing lost or duplicated, fixed latency, at small sizes
      - 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction
@@ -317,27 +317,102 @@ assignments.
 Coverage
 ========
 
-In the fresh-clone ``.ci/run`` on 082d926, ``make coverage`` counted 99.4 % of the line points (790
-of 795) and 98.9 % of the branch points (1,356 of 1,371) of ``rtl/*.sv``, with 28 points excluded
-as unreachable, and hit all 19 cover points of the test plan.
+On 453aa77, ``make test COVERAGE=1`` and then ``make coverage`` with seed 1, run outside CI with
+two jobs on a shared machine, passed all 84 runs and counted 99.4 % of the line points (814 of
+819) and 99.1 % of the branch points (1,393 of 1,405) of ``rtl/*.sv``, with 28 points excluded as
+unreachable. All 19 cover points of the test plan were hit.
 
-The 20 points that read zero are listed in ``build/coverage/uncovered.txt`` by
-``make coverage``: a table write naming a memory that its unit does not have, the executor's own
-table-write budget clamp, a commit's first target post waiting for a table-write slot (no longer
-reached since the list and release windows pass through a register stage, which gives the budget
-two more cycles to free up), a completion request still waiting after its last data beat,
-TW_BUDGET written with 0 or above its maximum, saturated ECC counters, an error-log clear in the
-cycle of a new event, a grant in the cycle a block of the same page is pushed, a software owner
-write meeting an allocator owner change, a software node write routed to a level that owns its
-page, and a scrub of an owned spare page.
+The 17 points that read zero are listed in ``build/coverage/uncovered.txt`` by ``make coverage``.
+Nine of them are run by the tests but never counted by Verilator 5.052. It counts nothing inside
+package functions that it inlines, so five points of ``arl_pkg.sv`` (lines 349, 360, 365 twice and
+377, in ``access_slot_of``, ``ecc_event_of`` and ``ecc_event_merge``) stay at zero although every
+test runs them. It also never counts an ``if`` arm whose body is a ``return``. These are the two
+arms of ``clamp_budget`` in ``arl_regs.sv`` (lines 74 and 75), which ``tw_budget_commit`` takes
+when it writes TW_BUDGET with 0, 7 and 5, the owned-page arm of ``write_level`` in
+``arl_spare_write_queue.sv`` (line 159), which ``update_software_spare_page`` takes when it
+bulk-loads page 2's owner entry before the page's nodes, and the owned-page arm of ``scrubs_page``
+in ``arl_spare_mem.sv`` (line 148). The functions keep their early ``return``.
 
-Verilator counts nothing inside package functions that it inlines, so five points of
-``arl_pkg.sv`` stay at zero although every test runs them. Verilator also never counts an ``if``
-arm whose body is a ``return``, so the points for a software node write to an owned page
-(``write_level`` in ``arl_spare_write_queue.sv``) and for a scrub of an owned page (``scrubs_page``
-in ``arl_spare_mem.sv``) read zero, although ``update_software_spare_page`` writes page 2's owner
-entry before its nodes and so takes that arm of ``write_level`` (see ``doc/test_plan.rst``,
-Points). Both functions keep their early ``return``.
+The other eight points are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 33 45
+
+   * - Point
+     - Case
+     - Reached by
+   * - ``arl_cmd_decode.sv`` 55 (``else``), 71 and 78 (``default``)
+     - a bulk-load entry naming a memory that the front end, the spare unit or the resolver does
+       not have
+     - the ``cmd_proc`` unit test (see below)
+   * - ``arl_regs.sv`` 190 (``cond_then``)
+     - ECC_CORRECTED or ECC_UNCORRECTABLE passing 2^32 - 1
+     - the ``regs`` unit test (see below)
+   * - ``arl_cmd_complete.sv`` 221 (``else``)
+     - the completion write request still waiting for the AXI manager after its last data beat
+     - no stimulus, see below
+   * - ``arl_cmd_exec.sv`` 162 (``if``)
+     - a table-write budget of 0 at the executor
+     - no stimulus, see below
+   * - ``arl_spare_alloc.sv`` 520 (``else``)
+     - a grant in the cycle in which a block of the same page is pushed into a recycle FIFO
+     - no stimulus from the block's ports, see below
+   * - ``arl_spare_mem.sv`` 80 (``if``)
+     - a software owner write applied in the cycle of an allocator owner change
+     - the ``spare_level`` unit test (see below)
+
+The ``cmd_proc`` unit test now stops a bulk load at an entry whose table names a memory that its
+unit lacks, once for each unit: fixed level 0 table 0x14, the front end (0x01 to 0x0F), the spare
+unit (0x73 to 0x7F) and the resolver (0x85 to 0x8F). The entry's address is below 64, so every
+table of the build would hold it, and only the memory decides. The command must complete bad
+command, the entry before it must be written and the commands behind it must complete skipped.
+On its coverage build with seed 1 the three points of ``arl_cmd_decode.sv`` read 9, 9 and 24. On
+copies of the decoder that gave the front end's other memories the root table's depth, the spare
+unit's unknown memories the owner table's depth, or the resolver's the group table's depth, the
+test failed with seed 1 on a table write that it did not expect.
+
+The ECC counters saturate only after 2^32 - 1 events, which would take over 4 x 10^8 cycles even
+with all ten sources of the ``regs`` unit test reporting in every cycle. The test therefore puts 2^32 - 201 into both counter flops
+through their hierarchical paths, the value that as many events would have left, drives random
+events for 300 cycles, checks that its event model went past 2^32 - 1 for both, and reads
+0xFFFFFFFF from both registers. A write of 0 must then clear each of them. The point read 362 on
+the unit's coverage build with seed 1, and on a copy of ``arl_regs.sv`` whose counters wrap
+instead of saturating the test failed with both counters read at their wrapped values.
+
+The completion writer is the AXI manager's only write client. The manager takes a write request
+only while it has no write open (``axi_client_wr_req_ready`` is ``!wr_active_q``) and accepts a
+burst's data only after that burst's address went out. When the writer reaches
+``WriterResponse``, its last beat has been accepted, so every burst address has been loaded,
+``wr_active_q`` is clear and the request is long taken. The ``else`` arm would need a manager that
+takes data ahead of the request.
+
+``arl_regs.sv`` clamps every TW_BUDGET write to 1 to 4 and resets the register to 4, so the
+executor never sees a budget of 0. Its second clamp at line 163 reads 63 hits, one per top-level
+run. The register never holds 5 to 7 after a reset, so these hits come from the random value that
+it holds before the first reset, which is the same in every run of seed 1.
+
+The allocator pushes a block into a recycle FIFO when a pass is cancelled, when a grace bank ends
+and when a release is accepted. With the shipped walker none of these meets a grant. A cancelled
+pass waits for ``alloc_walker_retry_ready``, which stays low until its returned grants are pushed.
+A grace end comes with the command's completion, 62 cycles after write slot A's grant, and at
+most six pushes follow at one per cycle, while the next command's first request comes more than
+90 cycles after the write slot that unlinked the freed blocks. Releases run only with no walker
+command and no slot in flight. The allocator's own rules do allow a grace end during the next
+pass (the second grace bank is there for that), so a ``spare_alloc`` unit case could reach the
+point. Its harness ends grace only between passes, and no such case has been written.
+
+Line 80 of ``arl_spare_mem.sv`` is the arm in which a software owner write (a table-write slot of
+a bulk load or commit, for a page above SPARE_POOL_SIZE) and an allocator owner change (a pool
+page taken or returned) take effect in the same cycle, for two different pages. This can happen
+in the block, because the executor starts an add without waiting for the table-write slots of the
+bulk load before it, so the add's pass can take a pool page while a software page's owner entry
+is still on its way to the spare memory. No top-level test lines the two up. The ``spare_level`` unit test,
+which drives the allocator's owner writes itself, now writes the owner entry of page 30 in a
+table-write slot and changes the owner of page 31 in the cycle in which the write queue applies
+that entry (``owner_apply``). Both pages must then hold their new owners. The point read 1 on the
+unit's coverage build with seed 1, and on a copy of ``arl_spare_mem.sv`` that dropped the
+allocator's change in such a cycle the test failed with seed 1 on page 31's owner.
 
 Seed sweep
 ==========
@@ -440,6 +515,46 @@ On 21986e9, after the allocator's background purge, every test of the top-level 
 ran again with seeds 2, 3 and 4 from one build with the build step of ``dv/tb/run_top.sh``, with
 the script's arguments and 1800 s time-out, two at a time on a shared machine (wall times 4 to
 382 s). All 177 runs passed.
+
+On 453aa77, after the IPv4 key clear, the ring size check, the AXI manager's read fault, the
+allocator's stale flags, the spare memory's late block and the delayed park touch, every test of
+the top-level list (63) ran again with seeds 2, 3 and 4. Seed 2 ran through ``dv/tb/run_top.sh``
+itself, and seeds 3 and 4 ran from the binary that it built, with the script's arguments and
+1800 s time-out. Runs went two at a time on 6 cores of a shared 8-core machine whose load average
+was between 10 and 22 (wall times 2 to 92 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Seed
+     - Runs
+     - Passed
+     - Failed
+   * - all 63 of ``dv/tb/run_top.sh``
+     - 2
+     - 63
+     - 63
+     - none
+   * - all 63
+     - 3
+     - 63
+     - 63
+     - none
+   * - all 63
+     - 4
+     - 63
+     - 62
+     - ``reset_mid_bulk_load``
+
+So 188 of the 189 runs passed. The failure repeated in two reruns from the same binary, the first
+with a log identical to the sweep's, and it was a fault of the test. After the reset and init, the test counts the lookups answered in
+3,000 cycles and requires more than 1,000, with the consumer's random stalls still on. With seed 4
+it counted 934 at cycle 24,927, with no checker assertion and no wrong result. The consumer is
+ready in 60 % of its cycles and starts a stall of 40 to 300 cycles with a chance of 3 in 1,000 per
+cycle, which leaves 1,000 or fewer ready cycles in 3,000 in about 13 % of runs (a Python model of
+the consumer, 20,000 draws). The count now runs with a consumer that never stalls. The fixed test
+passed seeds 1 to 20 from one plain build.
 
 Formal
 ======
