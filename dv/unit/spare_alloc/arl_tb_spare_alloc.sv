@@ -1977,6 +1977,72 @@ module arl_tb_spare_alloc;
     quiet();
   endtask
 
+  // Grants in the cycle that a block of the same page goes into a recycle FIFO
+  int grant_push_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_alloc.grant_valid && u_alloc.blocks_fifo_push.valid) begin
+      if (page_of(int'(u_alloc.grant_block)) == page_of(int'(u_alloc.blocks_fifo_push.block))) begin
+        grant_push_meets++;
+      end
+    end
+  end
+
+  // Directed: a pass requests blocks of level 1 while the grace bank of the pass before it ends
+  // and pushes two freed blocks of the same page, which the allocator's rules allow because a
+  // pass may settle one cycle before the previous grace end
+  task automatic directed_grant_meets_push();
+    /*verilator no_inline_task*/
+    alloc_answer_e answer;
+    owner_tag_t tags[2];
+    int blocks[2];
+    bit failed;
+    int meets_before = grant_push_meets;
+    command_seq++;
+    quiet();
+    foreach (tags[n]) begin
+      tags[n] = random_tag(0);
+      request_tagged(0, tags[n], answer);
+      if (answer != AllocGranted) fail("grant meets push: first pass not granted");
+    end
+    idle(4);
+    settle();
+    quiet();
+    grace_end();
+    quiet();
+    foreach (tags[n]) blocks[n] = pass_free_target(tags[n]);
+
+    // Both blocks freed and settled into a grace bank
+    command_seq++;
+    foreach (blocks[n]) begin
+      tick();
+      free_now(blocks[n]);
+    end
+    idle(8);
+    settle();
+    quiet();
+
+    // The grace end, and requests in every cycle while its blocks are pushed
+    command_seq++;
+    grace_end();
+    failed = 1'b0;
+    for (int n = 0; n < 4 && !failed; n++) begin
+      request(0, answer);
+      if (answer != AllocGranted) failed = 1'b1;
+    end
+    idle(16);
+    if (failed) begin
+      cancel();
+      wait_retry_ready();
+    end else begin
+      settle();
+      quiet();
+      grace_end();
+    end
+    quiet();
+    if (grant_push_meets == meets_before) fail("no grant met a push of a block of its page");
+  endtask
+
   // Full pool, then a pool below 64 pages, then none
   task automatic run_full_pool();
     /*verilator no_inline_task*/
@@ -2108,6 +2174,9 @@ module arl_tb_spare_alloc;
     check_quiet("parking return");
     start_pool(Pages);
     directed_reset_in_purge();
+    start_pool(Pages);
+    directed_grant_meets_push();
+    check_quiet("grant meets push");
     start_pool(0);
     run_empty_pool();
 
