@@ -357,7 +357,8 @@ The other eight points are these:
      - no stimulus, see below
    * - ``arl_spare_alloc.sv`` 520 (``else``)
      - a grant in the cycle in which a block of the same page is pushed into a recycle FIFO
-     - no stimulus from the block's ports, see below
+     - the ``spare_alloc`` unit test, although no stimulus at the block's ports reaches it (see
+       below)
    * - ``arl_spare_mem.sv`` 80 (``if``)
      - a software owner write applied in the cycle of an allocator owner change
      - the ``spare_level`` unit test (see below)
@@ -399,8 +400,15 @@ A grace end comes with the command's completion, 62 cycles after write slot A's 
 most six pushes follow at one per cycle, while the next command's first request comes more than
 90 cycles after the write slot that unlinked the freed blocks. Releases run only with no walker
 command and no slot in flight. The allocator's own rules do allow a grace end during the next
-pass (the second grace bank is there for that), so a ``spare_alloc`` unit case could reach the
-point. Its harness ends grace only between passes, and no such case has been written.
+pass (the second grace bank is there for that), so the ``spare_alloc`` unit test has a directed
+case for it on a fresh pool. One pass takes two blocks of spare level 1 and settles, the next
+frees both and settles, and the third ends that grace bank and requests a level 1 block in each
+of the next four cycles. While the two freed blocks are pushed into the level's FIFO, the grants
+come from the same page's next free blocks, and the test requires at least one grant in the
+cycle of such a push. Every answer, report and owner write is checked against the test's model,
+as in the rest of the test. The point read 2 on the unit's coverage build with seed 1. On a copy
+of ``arl_spare_alloc.sv`` whose live count went up at every grant, push or not, the checker's
+``live_count_a`` stopped the test in this case with seed 1.
 
 Line 80 of ``arl_spare_mem.sv`` is the arm in which a software owner write (a table-write slot of
 a bulk load or commit, for a page above SPARE_POOL_SIZE) and an allocator owner change (a pool
