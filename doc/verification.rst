@@ -564,6 +564,12 @@ cycle, which leaves 1,000 or fewer ready cycles in 3,000 in about 13 % of runs (
 the consumer, 20,000 draws). The count now runs with a consumer that never stalls. The fixed test
 passed seeds 1 to 20 from one plain build.
 
+The unit tests that gained coverage cases (see Coverage) ran with more seeds: ``regs`` and
+``cmd_proc`` passed seeds 1 to 5 and ``spare_alloc`` seeds 1 to 3. ``spare_level`` passed seeds 1
+and 2 but failed seed 3 with ``random passes stored too few routes`` (4 routes stored, at least 10
+required). The unchanged ``spare_level`` test of 453aa77 fails seed 3 in the same way, so the new
+case is not the cause. Its cause has not been looked into.
+
 Formal
 ======
 
