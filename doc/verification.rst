@@ -77,8 +77,8 @@ measure are ``measure`` (lookups only), ``update_measure`` (lookups with adds an
      - ``TESTS=scrub_rate dv/tb/run_top.sh``, seed 1
    * - coverage
      - 90 % of the RTL's lines and branches, every test-plan cover point
-     - On 453aa77, 99.4 % of line points (814 of 819) and 99.1 % of branch points (1,393 of 1,405) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit (see Coverage). On 082d926, 99.4 % (790 of 795) and 98.9 % (1,356 of 1,371)
-     - ``make coverage`` (after ``make test COVERAGE=1``), seed 1: outside CI on 453aa77, fresh-clone ``.ci/run`` on 082d926
+     - On 5cc91a4, 99.6 % of line points (816 of 819) and 99.4 % of branch points (1,397 of 1,405) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit (see Coverage). On 082d926, 99.4 % (790 of 795) and 98.9 % (1,356 of 1,371)
+     - ``make coverage`` (after ``make test COVERAGE=1``), seed 1, outside CI on 5cc91a4 and in a fresh-clone ``.ci/run`` on 082d926
    * - formal
      - ordering, nothing lost or duplicated, fixed latency, at small sizes
      - 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction
@@ -317,23 +317,28 @@ assignments.
 Coverage
 ========
 
-On 453aa77, ``make test COVERAGE=1`` and then ``make coverage`` with seed 1, run outside CI with
-two jobs on a shared machine, passed all 84 runs and counted 99.4 % of the line points (814 of
-819) and 99.1 % of the branch points (1,393 of 1,405) of ``rtl/*.sv``, with 28 points excluded as
-unreachable. All 19 cover points of the test plan were hit.
+On 5cc91a4, ``make test COVERAGE=1`` and then ``make coverage`` with seed 1, run outside CI with
+two jobs on a shared machine, passed all 84 runs and counted 99.6 % of the line points (816 of
+819) and 99.4 % of the branch points (1,397 of 1,405) of ``rtl/*.sv``, with 28 points excluded as
+unreachable. All 19 cover points of the test plan were hit. The 11 points that read zero, listed
+in ``build/coverage/uncovered.txt`` by ``make coverage``, are the nine that Verilator does not
+count and the two that no stimulus reaches, both described below.
 
-The 17 points that read zero are listed in ``build/coverage/uncovered.txt`` by ``make coverage``.
-Nine of them are run by the tests but never counted by Verilator 5.052. It counts nothing inside
-package functions that it inlines, so five points of ``arl_pkg.sv`` (lines 349, 360, 365 twice and
-377, in ``access_slot_of``, ``ecc_event_of`` and ``ecc_event_merge``) stay at zero although every
-test runs them. It also never counts an ``if`` arm whose body is a ``return``. These are the two
+On 453aa77, before the unit cases below, the same targets passed all 84 runs and counted 99.4 %
+of the line points (814 of 819) and 99.1 % of the branch points (1,393 of 1,405), with 17 points
+at zero.
+
+Nine of the points at zero are run by the tests but never counted by Verilator 5.052. It counts
+nothing inside package functions that it inlines, so five points of ``arl_pkg.sv`` (lines 349,
+360, 365 twice and 377, in ``access_slot_of``, ``ecc_event_of`` and ``ecc_event_merge``) stay at
+zero although every test runs them. It also never counts an ``if`` arm whose body is a ``return``. These are the two
 arms of ``clamp_budget`` in ``arl_regs.sv`` (lines 74 and 75), which ``tw_budget_commit`` takes
 when it writes TW_BUDGET with 0, 7 and 5, the owned-page arm of ``write_level`` in
 ``arl_spare_write_queue.sv`` (line 159), which ``update_software_spare_page`` takes when it
 bulk-loads page 2's owner entry before the page's nodes, and the owned-page arm of ``scrubs_page``
 in ``arl_spare_mem.sv`` (line 148). The functions keep their early ``return``.
 
-The other eight points are these:
+The other eight points of the 453aa77 run are these:
 
 .. list-table::
    :header-rows: 1
