@@ -329,14 +329,14 @@ of the line points (814 of 819) and 99.1 % of the branch points (1,393 of 1,405)
 at zero.
 
 Nine of the points at zero are run by the tests but never counted by Verilator 5.052. It counts
-nothing inside package functions that it inlines, so five points of ``arl_pkg.sv`` (lines 349,
-360, 365 twice and 377, in ``access_slot_of``, ``ecc_event_of`` and ``ecc_event_merge``) stay at
-zero although every test runs them. It also never counts an ``if`` arm whose body is a ``return``. These are the two
-arms of ``clamp_budget`` in ``arl_regs.sv`` (lines 74 and 75), which ``tw_budget_commit`` takes
-when it writes TW_BUDGET with 0, 7 and 5, the owned-page arm of ``write_level`` in
-``arl_spare_write_queue.sv`` (line 159), which ``update_software_spare_page`` takes when it
-bulk-loads page 2's owner entry before the page's nodes, and the owned-page arm of ``scrubs_page``
-in ``arl_spare_mem.sv`` (line 148). The functions keep their early ``return``.
+nothing inside package functions that it inlines, so five points of ``arl_pkg.sv`` (lines 349, 360,
+365 twice and 377, in ``access_slot_of``, ``ecc_event_of`` and ``ecc_event_merge``) stay at zero
+although every test runs them. It also never counts an ``if`` arm whose body is a ``return``. These
+are the two arms of ``clamp_budget`` in ``arl_regs.sv`` (lines 74 and 75), which
+``tw_budget_commit`` takes when it writes TW_BUDGET with 0, 7 and 5, the owned-page arm of
+``write_level`` in ``arl_spare_write_queue.sv`` (line 159), which ``update_software_spare_page``
+takes when it bulk-loads page 2's owner entry before the page's nodes, and the owned-page arm of
+``scrubs_page`` in ``arl_spare_mem.sv`` (line 148). The functions keep their early ``return``.
 
 The other eight points of the 453aa77 run are these:
 
@@ -379,12 +379,12 @@ unit's unknown memories the owner table's depth, or the resolver's the group tab
 test failed with seed 1 on a table write that it did not expect.
 
 The ECC counters saturate only after 2^32 - 1 events, which would take over 4 x 10^8 cycles even
-with all ten sources of the ``regs`` unit test reporting in every cycle. The test therefore puts 2^32 - 201 into both counter flops
-through their hierarchical paths, the value that as many events would have left, drives random
-events for 300 cycles, checks that its event model went past 2^32 - 1 for both, and reads
-0xFFFFFFFF from both registers. A write of 0 must then clear each of them. The point read 362 on
-the unit's coverage build with seed 1, and on a copy of ``arl_regs.sv`` whose counters wrap
-instead of saturating the test failed with both counters read at their wrapped values.
+with all ten sources of the ``regs`` unit test reporting in every cycle. The test therefore puts
+2^32 - 201 into both counter flops through their hierarchical paths, the value that as many events
+would have left, drives random events for 300 cycles, checks that its event model went past 2^32 - 1
+for both, and reads 0xFFFFFFFF from both registers. A write of 0 must then clear each of them. The
+point read 362 on the unit's coverage build with seed 1, and on a copy of ``arl_regs.sv`` whose
+counters wrap instead of saturating the test failed with both counters read at their wrapped values.
 
 The completion writer is the AXI manager's only write client. The manager takes a write request
 only while it has no write open (``axi_client_wr_req_ready`` is ``!wr_active_q``) and accepts a
