@@ -415,17 +415,17 @@ as in the rest of the test. The point read 2 on the unit's coverage build with s
 of ``arl_spare_alloc.sv`` whose live count went up at every grant, push or not, the checker's
 ``live_count_a`` stopped the test in this case with seed 1.
 
-Line 80 of ``arl_spare_mem.sv`` is the arm in which a software owner write (a table-write slot of
-a bulk load or commit, for a page above SPARE_POOL_SIZE) and an allocator owner change (a pool
-page taken or returned) take effect in the same cycle, for two different pages. This can happen
-in the block, because the executor starts an add without waiting for the table-write slots of the
-bulk load before it, so the add's pass can take a pool page while a software page's owner entry
-is still on its way to the spare memory. No top-level test lines the two up. The ``spare_level`` unit test,
+Line 80 of ``arl_spare_mem.sv`` is the arm in which a software owner write (a table-write slot of a
+bulk load or commit, for a page above SPARE_POOL_SIZE) and an allocator owner change (a pool page
+taken or returned) take effect in the same cycle, for two different pages. This can happen in the
+block, because the executor starts an add without waiting for the table-write slots of the bulk load
+before it, so the add's pass can take a pool page while a software page's owner entry is still on
+its way to the spare memory. No top-level test lines the two up. The ``spare_level`` unit test,
 which drives the allocator's owner writes itself, now writes the owner entry of page 30 in a
-table-write slot and changes the owner of page 31 in the cycle in which the write queue applies
-that entry (``owner_apply``). Both pages must then hold their new owners. The point read 1 on the
-unit's coverage build with seed 1, and on a copy of ``arl_spare_mem.sv`` that dropped the
-allocator's change in such a cycle the test failed with seed 1 on page 31's owner.
+table-write slot and changes the owner of page 31 in the cycle in which the write queue applies that
+entry (``owner_apply``). Both pages must then hold their new owners. The point read 1 on the unit's
+coverage build with seed 1, and on a copy of ``arl_spare_mem.sv`` that dropped the allocator's
+change in such a cycle the test failed with seed 1 on page 31's owner.
 
 Seed sweep
 ==========
