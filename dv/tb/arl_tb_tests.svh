@@ -909,3 +909,4 @@ end
 `include "arl_tb_tests_scrub_rate.svh"
 `include "arl_tb_tests_budget.svh"
 `include "arl_tb_tests_rings.svh"
+`include "arl_tb_tests_interface.svh"

@@ -25,7 +25,8 @@ tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_unif
   update_commit_order update_block_reuse update_skipped_commit update_stale_release
   update_directed_image vrf_stats reset_mid_traffic update_release_regrant scrub_updates
   ecmp_replace update_owner_order stats_random_vrfs add_delete_skip ecc_uncorrectable
-  cmd_ring_move_busy ipv4_key_low_bits
+  cmd_ring_move_busy ipv4_key_low_bits default_rootless_vrf table_last_rows ctrl_writes_busy
+  update_dirty_address completion_room_reports stats_token_slots
   stats_one_vrf scrub_correct"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
