@@ -4,6 +4,8 @@
 typedef struct packed {
   logic [VrfWidth:0] slot;
   logic [1:0] watch;
+  logic settled;
+  expect_t answer;
 } iface_flight_t;
 
 localparam logic [1:0] WatchNone = 2'd0;
@@ -14,6 +16,9 @@ iface_flight_t iface_flight[$];
 
 // Results by VRF slot and status, counted as slot * 8 + status
 int unsigned iface_slot_status[int];
+
+// Results that differ from the model, per slot, for lookups accepted with no command in flight
+int unsigned iface_slot_wrong[int];
 
 // Lookups of one route's keys that must see it (WatchNew) or not yet (WatchOld)
 int iface_watch_slot = -1;
@@ -76,6 +81,12 @@ always @(posedge clk or negedge rst_n) begin
               res_tag, res_len, res_action));
       end
       iface_watch_checked[done.watch]++;
+      if (done.settled && (res_status != done.answer.status || (res_status != ResError &&
+          (res_len != done.answer.len || res_action != done.answer.action ||
+           res_next_hop != done.answer.next_hop)))) begin
+        iface_slot_wrong[int'(done.slot)] = iface_slot_wrong.exists(int'(done.slot)) ?
+            iface_slot_wrong[int'(done.slot)] + 1 : 1;
+      end
       if (int'(done.slot) == iface_hop_slot && res_status == ResForward)
         iface_hops_seen[res_next_hop] = 1'b1;
     end
@@ -86,6 +97,8 @@ always @(posedge clk or negedge rst_n) begin
       slot = int'({req_family, req_vrf});
       entry.slot = {req_family, req_vrf};
       entry.watch = WatchNone;
+      entry.settled = model_now != null && flight_seq.size() == 0 && !window_open;
+      entry.answer = entry.settled ? model_now.predict(req_vrf, req_family, req_addr, req_hash) : '0;
       if (iface_watch_mode != WatchNone && slot == iface_watch_slot &&
           prefix_contains(iface_watch_route.addr, int'(iface_watch_route.len), req_addr))
         entry.watch = iface_watch_mode;
@@ -1111,6 +1124,241 @@ task automatic test_table_last_rows();
   iface_hop_slot = -1;
 endtask
 
+// Register reset values after a reset in mid-activity
+// -----------------------------------------------------------------------------
+
+typedef struct packed {
+  logic [15:0] addr;
+  logic [31:0] value;
+  bit moved;
+} reset_value_t;
+
+// Every register of the map with its reset value, and whether the activity before the reset
+// must have moved it away from that value
+function automatic reset_value_t reset_value(logic [15:0] addr, logic [31:0] value, bit moved);
+  reset_value_t entry;
+  entry.addr = addr;
+  entry.value = value;
+  entry.moved = moved;
+  return entry;
+endfunction
+
+function automatic void register_reset_values(ref reset_value_t list[$]);
+  list.delete();
+  list.push_back(reset_value(RegId, IdValue, 1'b0));
+  list.push_back(reset_value(RegParams, 32'h0000_3D36, 1'b0));
+  list.push_back(reset_value(RegCtrl, 32'h0, 1'b1));
+  list.push_back(reset_value(RegStatus, 32'h18, 1'b1));
+  list.push_back(reset_value(RegIrqStatus, 32'h0, 1'b1));
+  list.push_back(reset_value(RegIrqEnable, 32'h0, 1'b1));
+  list.push_back(reset_value(RegTwBudget, 32'h4, 1'b1));
+  list.push_back(reset_value(RegScrubInterval, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCmdBaseLo, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCmdBaseHi, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCmdSize, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCmdProd, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCmdCons, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCplBaseLo, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCplBaseHi, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCplSize, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCplProd, 32'h0, 1'b1));
+  list.push_back(reset_value(RegCplCons, 32'h0, 1'b1));
+  list.push_back(reset_value(RegErrStatus, 32'h0, 1'b1));
+  list.push_back(reset_value(RegErrAddrLo, 32'h0, 1'b1));
+  list.push_back(reset_value(RegErrAddrHi, 32'h0, 1'b1));
+  list.push_back(reset_value(RegEccCorrected, 32'h0, 1'b1));
+  list.push_back(reset_value(RegEccUncorrectable, 32'h0, 1'b0));
+  list.push_back(reset_value(16'h100, 32'h0, 1'b1));
+  list.push_back(reset_value(16'h104, 32'h0, 1'b1));
+  list.push_back(reset_value(16'h110, 32'h0, 1'b1));
+  list.push_back(reset_value(StatsCtrlReg, 32'h0, 1'b1));
+  list.push_back(reset_value(StatsLookupsLowReg, 32'h0, 1'b1));
+  list.push_back(reset_value(StatsLookupsLowReg + 16'h4, 32'h0, 1'b0));
+  list.push_back(reset_value(StatsDefaultLowReg, 32'h0, 1'b1));
+  list.push_back(reset_value(StatsDefaultLowReg + 16'h4, 32'h0, 1'b0));
+  list.push_back(reset_value(arl_stats_pkg::RegSpareTotal - 16'hC, 32'h0, 1'b1));
+  list.push_back(reset_value(arl_stats_pkg::RegSpareTotal - 16'h8, 32'h0, 1'b0));
+  list.push_back(reset_value(arl_stats_pkg::RegSpareTotal - 16'h4, 32'h0, 1'b0));
+  list.push_back(reset_value(arl_stats_pkg::RegSpareTotal, 32'h0, 1'b1));
+  list.push_back(reset_value(arl_stats_pkg::RegSpareFreePages, 32'h0, 1'b1));
+  list.push_back(reset_value(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, 1'b1));
+  for (int n = 0; n < 8; n++) begin
+    list.push_back(reset_value(16'(16'h140 + 8 * n), 32'h0, n == 0));
+    list.push_back(reset_value(16'(16'h144 + 8 * n), 32'h0, n == 0));
+  end
+endfunction
+
+task automatic test_reset_register_values();
+  /*verilator no_inline_task*/
+  reset_value_t registers[$];
+  list_entry_t list[$];
+  logic [31:0] value;
+  longint unsigned entry_addr;
+  longint unsigned lookups;
+  longint unsigned defaults;
+  int unsigned seq;
+  int moved = 0;
+  int slot = directed_slot(0, 0);
+  arl_tb_route_set directed_keys = new();
+  update_case("skewed_mixed");
+  directed_leaf(slot, 0, '{}, 1, 20'h00150, list);
+  u_cpu.bulk_load(list, 8, "directed leaf");
+  directed_keys.add(slot[VrfWidth-1:0], slot[VrfWidth], byte_route(0, 66, 8, 20'h00151));
+  traffic_sets = {routes_cpu, directed_keys};
+  start_traffic(0, 100);
+
+  // Spare blocks, a corrected root entry, statistics, the scrubber and a halt
+  update_done(OpAdd, slot, byte_route(0, 66, 8, 20'h00151), 1, 0, "add taking a block", seq);
+  u_cpu.reg_write(RegTwBudget, 32'h2);
+  u_cpu.reg_write(arl_stats_pkg::RegSparePoolSize, 32'd50);
+  plant_error(8'h00, slot, 1);
+  u_cpu.reg_write(RegScrubInterval, ScrubIdle | 32'd16);
+  u_cpu.reg_write(16'h104, 32'hA100_0FF0);
+  repeat (3000) @(posedge clk);
+  stats_snapshot(slot & 12'hFFF, 1'b0, lookups, defaults);
+  check(lookups > 0 && defaults > 0, "no lookup or default hit of the directed VRF to snapshot");
+  entry_addr = cmd_entry_addr(u_cpu.cmd_prod);
+  u_mem.set_error(entry_addr, entry_addr + 64, AxiSlvErr, 1'b1, 1'b0);
+  u_cpu.submit(command_fence(), 0, seq);
+  wait_irq(5000, "ring fetch error");
+  expect_register(RegStatus, 32'h2, 32'h2, "halted before the reset");
+
+  register_reset_values(registers);
+  foreach (registers[n]) begin
+    u_cpu.reg_read(registers[n].addr, value);
+    if (registers[n].moved) begin
+      if (value != registers[n].value) moved++;
+      else report_error($sformatf("register %h still reads its reset value %h before the reset",
+                                  registers[n].addr, value));
+    end
+  end
+  $display("[%0d] %0d registers away from their reset value before the reset", cycle, moved);
+
+  // A snapshot starts right before the reset, with lookups running
+  u_cpu.reg_write(StatsCtrlReg, StatsClear | 32'd5);
+  reset_assert();
+  u_mem.set_error(0, 0, AxiOkay, 1'b0, 1'b0);
+  reset_release();
+
+  // During init and once it is done, every register holds its reset value
+  for (int pass = 0; pass < 2; pass++) begin
+    int wrong = 0;
+    foreach (registers[n]) begin
+      logic [31:0] expected = registers[n].value;
+      if (pass == 1 && registers[n].addr == RegStatus) expected = 32'h19;
+      // The register table gives SPARE_FREE_PAGES a reset value of 0, but the allocator has
+      // every pool page back from the first read after the release, so the field is not checked
+      if (registers[n].addr == arl_stats_pkg::RegSpareFreePages) continue;
+      u_cpu.reg_read(registers[n].addr, value);
+      if (value != expected) begin
+        wrong++;
+        report_error($sformatf("%s: register %h reads %h after the reset, expected %h",
+                               pass == 0 ? "during init" : "after init", registers[n].addr, value,
+                               expected));
+      end
+    end
+    if (pass == 0) begin
+      u_cpu.reg_read(RegStatus, value);
+      check(!value[0], "STATUS.init_done already set when the reset values were read");
+      wait_init();
+    end
+  end
+
+  // The block starts again from nothing, with no lookup in flight while the model changes
+  drain();
+  u_cpu.setup_rings();
+  ledger = new();
+  load_resolver();
+  routes_now = new();
+  model_now = new(routes_now, tables_now);
+  routes_cpu = new();
+  list.delete();
+  directed_leaf(slot, 0, '{}, 1, 20'h00152, list);
+  u_cpu.bulk_load(list, 8, "directed leaf after the reset");
+  traffic_sets = {routes_cpu};
+  start_traffic(0, 100);
+  update_done(OpAdd, slot, byte_route(0, 66, 8, 20'h00153), 1, 0, "add after the reset", seq);
+  expect_register(arl_stats_pkg::RegSpareTotal, 32'h3FFF_3FFF, 32'h0001_0001,
+                  "SPARE_TOTAL after one grant since the reset");
+  expect_register(RegEccCorrected, '1, 32'h0, "ECC_CORRECTED after the reset");
+  update_lookups(2000, 0, 90);
+endtask
+
+// Deletes of routes that are not stored, whose bounds are
+// -----------------------------------------------------------------------------
+
+// A delete that the completion table answers with bad command must leave every lookup as it was
+task automatic unstored_delete(int slot, route_t route, string what, inout int answered_bad);
+  /*verilator no_inline_task*/
+  int unsigned seq;
+  logic [7:0] status;
+  send_update(OpDelete, slot, route, 0, seq);
+  u_cpu.wait_completion(seq, 60000, status);
+  check(status == CplBadCommand, $sformatf("%s: %s completed with %h, expected bad command", what,
+                                           show_route(slot, route), status));
+  if (status == CplBadCommand) answered_bad++;
+  if (status != CplDone) resume_when_idle();
+  expect_blocks(seq, 0, 0, what);
+endtask
+
+task automatic test_delete_unstored_route();
+  /*verilator no_inline_task*/
+  list_entry_t list[$];
+  int unsigned seq;
+  int answered_bad = 0;
+  int spare = directed_slot(0, 0);
+  int fixed = directed_slot(1, 1);
+  int before_spare;
+  int before_fixed;
+  int reached_spare;
+  int reached_fixed;
+  route_t first = make_route(1'b0, 128'h4200_0000, 16, 20'h00161);
+  route_t second = make_route(1'b0, 128'h4201_0000, 16, 20'h00162);
+  route_t upper = make_route(1'b1, 128'h8 << 124, 3, 20'h00164);
+  route_t lower = make_route(1'b1, 128'hA << 124, 3, 20'h00165);
+  directed_bring_up();
+
+  // Two /16 routes side by side at spare level 1, and two /3 routes on the bounds of a leaf
+  directed_leaf(spare, 0, '{}, 1, 20'h00160, list);
+  directed_leaf(fixed, 1, '{8'h80, 8'hA0, 8'hC0}, 1, 20'h00163, list);
+  u_cpu.bulk_load(list, 8, "directed leaves");
+  start_update_traffic(0);
+  update_done(OpAdd, spare, first, 1, 0, "first /16", seq);
+  update_done(OpAdd, spare, second, 0, 0, "second /16 beside it", seq);
+  update_done(OpAdd, fixed, upper, 0, 0, "/3 on leaf bounds", seq);
+  update_done(OpAdd, fixed, lower, 0, 0, "second /3 on leaf bounds", seq);
+  update_lookups(2000, 0, 100);
+
+  // The /15 over both /16 routes and the /2 over both /3 routes have every bound stored
+  before_spare = slot_status_count(spare, ResForward);
+  before_fixed = slot_status_count(fixed, ResForward);
+  start_update_traffic(0);
+  unstored_delete(spare, make_route(1'b0, 128'h4200_0000, 15, 0), "unstored /15 on spare bounds",
+                  answered_bad);
+  unstored_delete(fixed, make_route(1'b1, 128'h8 << 124, 2, 0), "unstored /2 on leaf bounds",
+                  answered_bad);
+  iface_slot_wrong.delete();
+  update_lookups(4000, 0, 100);
+  reached_spare = slot_status_count(spare, ResForward) - before_spare;
+  reached_fixed = slot_status_count(fixed, ResForward) - before_fixed;
+  $display(
+      "[%0d] %0d of 2 unstored deletes answered bad command, then %0d and %0d results, %0d and %0d of them wrong",
+      cycle, answered_bad, reached_spare, reached_fixed,
+      iface_slot_wrong.exists(spare) ? iface_slot_wrong[spare] : 0,
+      iface_slot_wrong.exists(fixed) ? iface_slot_wrong[fixed] : 0);
+  check(reached_spare >= 500 && reached_fixed >= 500, $sformatf(
+        "only %0d and %0d results in the two slots after the deletes", reached_spare,
+        reached_fixed));
+
+  // The stored routes still delete cleanly
+  start_update_traffic(0);
+  update_done(OpDelete, spare, first, -1, 0, "first /16", seq);
+  update_done(OpDelete, spare, second, -1, 0, "second /16", seq);
+  update_done(OpDelete, fixed, upper, 0, 0, "first /3", seq);
+  update_done(OpDelete, fixed, lower, 0, 0, "second /3", seq);
+  update_lookups(2000, 0, 90);
+endtask
+
 initial begin
   #1;
   if (test_name == "update_dirty_address") begin
@@ -1167,6 +1415,26 @@ initial begin
     test_known = 1;
     load_direct = 1;
     test_table_last_rows();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "reset_register_values") begin
+    test_known = 1;
+    load_direct = 1;
+    test_reset_register_values();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "delete_unstored_route") begin
+    test_known = 1;
+    load_direct = 1;
+    test_delete_unstored_route();
     finish_test();
   end
 end

@@ -26,7 +26,8 @@ tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_unif
   update_directed_image vrf_stats reset_mid_traffic update_release_regrant scrub_updates
   ecmp_replace update_owner_order stats_random_vrfs add_delete_skip ecc_uncorrectable
   cmd_ring_move_busy ipv4_key_low_bits default_rootless_vrf table_last_rows ctrl_writes_busy
-  update_dirty_address completion_room_reports stats_token_slots
+  update_dirty_address completion_room_reports stats_token_slots reset_register_values
+  delete_unstored_route
   stats_one_vrf scrub_correct"}
 obj=$build/tb_top/obj
 mkdir -p "$obj"
