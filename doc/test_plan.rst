@@ -893,12 +893,14 @@ reached and fails when a phase reached too little.
        pending or 3 stops hold commands queued
    * - ``stats_token_slots``
      - SCRUB_INTERVAL 0, a lookup offered in every cycle and a consumer that never stalls, so the
-       only slots that are not lookups are those of a stream of updates in even VRFs. 50 pairs of
-       snapshots of odd VRFs, back to back, some with clear.
+       only slots that are not lookups are those of a stream of updates in even VRFs. Half the
+       lookups go to 2,000 VRFs without routes, so that a parked count is seldom emptied by the
+       next lookup of its VRF. 80 pairs of snapshots of odd VRFs, back to back, some with clear.
      - a snapshot lies outside the lookups answered before its request and those accepted by
        its end, stays busy longer than the first update slot that reaches the resolver after the
        request allows (6 cycles and 12 cycles of polling on top), the counters differ after the
-       drain, or fewer than 8 snapshots waited for an update slot and 5 took the read at once
+       drain, or fewer than 8 snapshots waited, 8 waited with an update slot in flight or
+       granted during the wait, or 5 took the read at once
    * - ``table_last_rows``
      - A bulk load of one word into the last row of each of the 34 tables and one into the row
        after it. IPv6 VRF 4095 then has its trie on level 5's last node, whose child 3 takes the
@@ -929,6 +931,14 @@ the update rules only make a delete fail when one of its bounds is missing. Both
 done. The spare one also takes the counters of 66.0.0.0 and 66.2.0.0 to zero, removes both bounds
 and merges their children, so lookups under the two /16 routes and above them return wrong
 answers until the routes are written again.
+
+``ctrl_writes_busy`` is listed in ``dv/known_failures.txt`` as well, although seed 1 passes. With
+seeds 2 and 3 the ``budget_kept`` assertion of ``arl_cmd_proc_checker`` stops the run, because
+the test lowers TW_BUDGET to 1 while two table-write slots are in flight. The interface allows
+that, since a new value applies from the next grant. On a copy of the tree without that one
+assertion, seed 2 passed with ``grant_in_budget`` still bound, and a count on the copy showed two
+slots in flight against a budget of 1 from the cycle of the stop. With every assertion turned off
+(``+verilator+noassert``) seeds 2 and 3 pass.
 
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a

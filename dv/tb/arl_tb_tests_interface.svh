@@ -782,6 +782,7 @@ bit token_watch = 0;
 longint unsigned token_slot_cycles[$];
 bit token_reader_done = 0;
 int unsigned token_waited = 0;
+int unsigned token_slot_bounded = 0;
 int unsigned token_at_once = 0;
 int unsigned token_snapshots = 0;
 
@@ -820,21 +821,25 @@ task automatic token_snapshot(int vrf, bit clear, string what);
   high_count = (vrf_accepted.exists(vrf) ? vrf_accepted[vrf] : 0) - base_count;
   high_default = (vrf_accepted.exists(vrf) ? vrf_accepted_default[vrf] : 0) - base_default;
   // An update slot granted up to one latency before the request can still reach the resolver
-  // after it, so the first such slot bounds the wait
+  // after it, so the first such slot bounds the wait. The next lookup of the parked VRF also
+  // empties the buffer, so a wait can end before any update slot, which the test cannot see.
   foreach (token_slot_cycles[n]) begin
-    if (next_slot == 0 && token_slot_cycles[n] + ExpectedLatency >= requested)
-      next_slot = token_slot_cycles[n] + ExpectedLatency;
+    if (next_slot == 0 && token_slot_cycles[n] + longint'(ExpectedLatency) >= requested)
+      next_slot = token_slot_cycles[n];
   end
-  check(next_slot != 0 || busy <= 30, $sformatf(
-        "%s: snapshot of VRF %0d busy for %0d cycles with no update slot in flight or after it",
-        what, vrf, busy));
   if (next_slot != 0 && busy > 30) begin
-    check(requested + busy <= next_slot + 6 + 12, $sformatf(
-          "%s: snapshot of VRF %0d busy for %0d cycles, an update slot reached the resolver about %0d cycles after the request",
+    check(requested + busy <= next_slot + longint'(ExpectedLatency) + 6 + 12, $sformatf(
+          "%s: snapshot of VRF %0d busy for %0d cycles, an update slot was granted %0d cycles after the request",
           what, vrf, busy, longint'(next_slot) - longint'(requested)));
   end
-  if (busy > 30) token_waited++;
-  else token_at_once++;
+  if (busy > 30) begin
+    token_waited++;
+    $display("[%0d] %s: snapshot of VRF %0d busy for %0d cycles, first update slot in reach granted at %0d from the request",
+             cycle, what, vrf, busy, next_slot == 0 ? 0 : longint'(next_slot) - longint'(requested));
+  end else begin
+    token_at_once++;
+  end
+  if (busy > 30 && next_slot != 0 && next_slot <= requested + busy) token_slot_bounded++;
   token_snapshots++;
   check(control[11:0] == 12'(vrf) && !control[30], $sformatf(
         "%s: STATS_CTRL reads %h after a snapshot of VRF %0d", what, control, vrf));
@@ -862,7 +867,7 @@ endtask
 task automatic token_reader(int vrfs[$]);
   /*verilator no_inline_task*/
   token_reader_done = 0;
-  for (int pair = 0; pair < 50; pair++) begin
+  for (int pair = 0; pair < 80; pair++) begin
     int first = $urandom_range(vrfs.size() - 1);
     int second = (first + $urandom_range(vrfs.size() - 1, 1)) % vrfs.size();
     repeat ($urandom_range(400, 50)) @(posedge clk);
@@ -878,6 +883,7 @@ task automatic test_stats_token_slots();
   int update_slots[$];
   int vrfs[$];
   int batches = 0;
+  arl_tb_route_set rare_vrfs = new();
   update_case("skewed_mixed");
   image_root_slots("skewed_mixed", slots);
 
@@ -897,9 +903,12 @@ task automatic test_stats_token_slots();
   vrf_cleared_default.delete();
   foreach (vrfs[n]) check_vrf_counters(vrfs[n], 1, 0, "before traffic");
 
-  // No scrub slot, a lookup offered in every cycle and a consumer that never stalls
+  // No scrub slot, a lookup offered in every cycle and a consumer that never stalls. Half the
+  // lookups go to 2,000 VRFs without routes, so a parked count is seldom emptied by the next
+  // lookup of its VRF and the snapshot behind it waits for an update slot.
+  for (int vrf = 100; vrf < 2100; vrf++) rare_vrfs.add_vrf(12'(vrf), vrf[0]);
   u_cpu.reg_write(RegScrubInterval, 32'd0);
-  traffic_sets = {routes_cpu};
+  traffic_sets = {routes_cpu, rare_vrfs};
   start_traffic(1, 100);
   token_slot_cycles.delete();
   token_watch = 1;
@@ -918,10 +927,13 @@ task automatic test_stats_token_slots();
   drain();
   foreach (vrfs[n]) check_vrf_counters(vrfs[n], 1, 0, "after traffic");
   $display(
-      "[%0d] %0d snapshots beside %0d update batches: %0d waited for an update slot, %0d took the read at once, %0d update slots",
-      cycle, token_snapshots, batches, token_waited, token_at_once, token_slot_cycles.size());
-  check(token_waited >= 8, $sformatf("only %0d snapshots waited for an update slot",
-                                     token_waited));
+      "[%0d] %0d snapshots beside %0d update batches: %0d waited, %0d of them with an update slot in flight or granted in the wait, %0d took the read at once, %0d update slots",
+      cycle, token_snapshots, batches, token_waited, token_slot_bounded, token_at_once,
+      token_slot_cycles.size());
+  check(token_waited >= 8, $sformatf("only %0d snapshots waited", token_waited));
+  check(token_slot_bounded >= 8, $sformatf(
+        "only %0d snapshots waited with an update slot in flight or granted in the wait",
+        token_slot_bounded));
   check(token_at_once >= 5, $sformatf("only %0d snapshots took the read at once", token_at_once));
   stats_watch = 0;
   update_lookups(2000, 0, 90);
