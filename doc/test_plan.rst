@@ -898,7 +898,7 @@ reached and fails when a phase reached too little.
        next lookup of its VRF. 80 pairs of snapshots of odd VRFs, back to back, some with clear.
      - a snapshot lies outside the lookups answered before its request and those accepted by
        its end, stays busy longer than the first update slot that reaches the resolver after the
-       request allows (6 cycles and 12 cycles of polling on top), the counters differ after the
+       request allows (6 cycles and 30 cycles of polling on top), the counters differ after the
        drain, or fewer than 8 snapshots waited, 8 waited with an update slot in flight or
        granted during the wait, or 5 took the read at once
    * - ``table_last_rows``

@@ -790,6 +790,19 @@ always @(posedge clk) begin
   if (rst_n && token_watch && req_valid && !req_ready) token_slot_cycles.push_back(cycle);
 end
 
+// STATS_CTRL polled with a gap after every read, because back to back polls would keep the
+// update process off the register port, and with it every update slot
+task automatic token_wait_idle(output logic [31:0] control);
+  /*verilator no_inline_task*/
+  int polls = 0;
+  do begin
+    u_cpu.reg_read(StatsCtrlReg, control);
+    polls++;
+    if (control[31]) repeat (4) @(posedge clk);
+  end while (control[31] && polls < 4000);
+  check(!control[31], "STATS_CTRL.busy still set after 4000 polls");
+endtask
+
 // A snapshot under traffic lies between the lookups answered before the request and those
 // accepted by the end of the read, and it completes within the pipeline after the first update
 // slot that follows the request
@@ -811,12 +824,12 @@ task automatic token_snapshot(int vrf, bit clear, string what);
   longint unsigned low_default;
   longint unsigned high_count;
   longint unsigned high_default;
-  wait_stats_idle(control);
+  token_wait_idle(control);
   done_count = vrf_done.exists(vrf) ? vrf_done[vrf] : 0;
   done_default = vrf_done.exists(vrf) ? vrf_done_default[vrf] : 0;
   u_cpu.reg_write(StatsCtrlReg, (clear ? StatsClear : 32'h0) | 32'(vrf));
   requested = cycle;
-  wait_stats_idle(control);
+  token_wait_idle(control);
   busy = cycle - requested;
   high_count = (vrf_accepted.exists(vrf) ? vrf_accepted[vrf] : 0) - base_count;
   high_default = (vrf_accepted.exists(vrf) ? vrf_accepted_default[vrf] : 0) - base_default;
@@ -828,7 +841,7 @@ task automatic token_snapshot(int vrf, bit clear, string what);
       next_slot = token_slot_cycles[n];
   end
   if (next_slot != 0 && busy > 30) begin
-    check(requested + busy <= next_slot + longint'(ExpectedLatency) + 6 + 12, $sformatf(
+    check(requested + busy <= next_slot + longint'(ExpectedLatency) + 6 + 30, $sformatf(
           "%s: snapshot of VRF %0d busy for %0d cycles, an update slot was granted %0d cycles after the request",
           what, vrf, busy, longint'(next_slot) - longint'(requested)));
   end
