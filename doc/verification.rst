@@ -441,6 +441,51 @@ ran again with seeds 2, 3 and 4 from one build with the build step of ``dv/tb/ru
 the script's arguments and 1800 s time-out, two at a time on a shared machine (wall times 4 to
 382 s). All 177 runs passed.
 
+The eight tests of the test plan's section Interface rules at the top level ran on 21806f3 with
+seeds 1 to 3 from one build of ``dv/tb/run_top.sh``, each run with that binary and the script's
+arguments, two at a time pinned to six cores of a shared machine. The two failing tests are in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - ``update_dirty_address``
+     - passed
+     - passed
+     - passed
+   * - ``default_rootless_vrf``
+     - passed
+     - passed
+     - passed
+   * - ``completion_room_reports``
+     - passed
+     - passed
+     - passed
+   * - ``ctrl_writes_busy``
+     - passed
+     - failed, ``budget_kept`` of ``arl_cmd_proc_checker``
+     - failed, ``budget_kept`` of ``arl_cmd_proc_checker``
+   * - ``stats_token_slots``
+     - passed
+     - passed
+     - passed
+   * - ``table_last_rows``
+     - passed
+     - passed
+     - passed
+   * - ``reset_register_values``
+     - passed
+     - passed
+     - passed
+   * - ``delete_unstored_route``
+     - failed, 994 of 1,927 results wrong
+     - failed, 1,023 of 1,985 results wrong
+     - failed, 1,026 of 1,987 results wrong
+
 Formal
 ======
 
