@@ -272,9 +272,11 @@ would: the eight fixed-level rows took 482 s of CPU from the coverage cache, aga
 plain cache and 513 s when a cold plain unmutated run has to come first, all eight killed each
 time (measured on a shared machine).
 
-A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
-build error or a missing result is a failure. The time-outs are guards, well above the measured
-run times:
+A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a build
+error or a missing result is a failure. A top-level test that fails on a coverage build ends with
+``$finish`` instead of ``$fatal``, because a run stopped by ``$fatal`` writes no data file and a
+test listed in ``dv/known_failures.txt`` still needs one. It fails all the same, on its missing
+``TEST PASSED`` line. The time-outs are guards, well above the measured run times:
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +484,9 @@ arguments, two at a time pinned to six cores of a shared machine. The two failin
      - passed
      - passed
    * - ``delete_unstored_route``
-     - failed, 994 of 1,927 results wrong
-     - failed, 1,023 of 1,985 results wrong
-     - failed, 1,026 of 1,987 results wrong
+     - failed, 994 of 1,927 results in the spare slot wrong
+     - failed, 1,023 of 1,985 results in the spare slot wrong
+     - failed, 1,026 of 1,987 results in the spare slot wrong
 
 Formal
 ======

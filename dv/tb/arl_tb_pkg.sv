@@ -150,7 +150,11 @@ package arl_tb_pkg;
       $finish;
     end else begin
       $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, error_count);
-      $fatal(1, "top-level test failed");
+      // A coverage run ends with $finish, because a run stopped by $fatal writes no data file
+      // and a test listed in dv/known_failures.txt still needs one. The runner fails the test
+      // on the missing PASSED line whatever the exit status.
+      if ($test$plusargs("verilator+coverage+file+")) $finish;
+      else $fatal(1, "top-level test failed");
     end
   endtask
 
