@@ -928,9 +928,10 @@ reached and fails when a phase reached too little.
 ``delete_unstored_route`` is listed in ``dv/known_failures.txt``. The completion table of
 ``doc/interface.rst`` gives bad command for a delete that names a route that is not stored, but
 the update rules only make a delete fail when one of its bounds is missing. Both deletes complete
-done. The spare one also takes the counters of 66.0.0.0 and 66.2.0.0 to zero, removes both bounds
-and merges their children, so lookups under the two /16 routes and above them return wrong
-answers until the routes are written again.
+done. The one on leaf bounds changes no answer. After the spare one, lookups under the first /16
+return the default route and lookups from 66.2.0.0 up return the second /16, as if both bounds had
+been removed and each merged child had kept the entry of its left neighbour (994 of 1,927 results
+in that VRF wrong with seed 1).
 
 ``ctrl_writes_busy`` is listed in ``dv/known_failures.txt`` as well, although seed 1 passes. With
 seeds 2 and 3 the ``budget_kept`` assertion of ``arl_cmd_proc_checker`` stops the run, because
