@@ -272,9 +272,11 @@ would: the eight fixed-level rows took 482 s of CPU from the coverage cache, aga
 plain cache and 513 s when a cold plain unmutated run has to come first, all eight killed each
 time (measured on a shared machine).
 
-A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a
-build error or a missing result is a failure. The time-outs are guards, well above the measured
-run times:
+A test passes only when it prints its verdict and exits with status 0. A time-out, a crash, a build
+error or a missing result is a failure. A top-level test that fails on a coverage build ends with
+``$finish`` instead of ``$fatal``, because a run stopped by ``$fatal`` writes no data file and a
+test listed in ``dv/known_failures.txt`` still needs one. It fails all the same, on its missing
+``TEST PASSED`` line. The time-outs are guards, well above the measured run times:
 
 .. list-table::
    :header-rows: 1
@@ -574,6 +576,51 @@ The unit tests that gained coverage cases (see Coverage) ran with more seeds: ``
 and 2 but failed seed 3 with ``random passes stored too few routes`` (4 routes stored, at least 10
 required). The unchanged ``spare_level`` test of 453aa77 fails seed 3 in the same way, so the new
 case is not the cause. Its cause has not been looked into.
+
+The eight tests of the test plan's section Interface rules at the top level ran on 21806f3 with
+seeds 1 to 3 from one build of ``dv/tb/run_top.sh``, each run with that binary and the script's
+arguments, two at a time pinned to six cores of a shared machine. The two failing tests are in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - ``update_dirty_address``
+     - passed
+     - passed
+     - passed
+   * - ``default_rootless_vrf``
+     - passed
+     - passed
+     - passed
+   * - ``completion_room_reports``
+     - passed
+     - passed
+     - passed
+   * - ``ctrl_writes_busy``
+     - passed
+     - failed, ``budget_kept`` of ``arl_cmd_proc_checker``
+     - failed, ``budget_kept`` of ``arl_cmd_proc_checker``
+   * - ``stats_token_slots``
+     - passed
+     - passed
+     - passed
+   * - ``table_last_rows``
+     - passed
+     - passed
+     - passed
+   * - ``reset_register_values``
+     - passed
+     - passed
+     - passed
+   * - ``delete_unstored_route``
+     - failed, 994 of 1,927 results in the spare slot wrong
+     - failed, 1,023 of 1,985 results in the spare slot wrong
+     - failed, 1,026 of 1,987 results in the spare slot wrong
 
 Formal
 ======
