@@ -766,7 +766,8 @@ Bits    Field      Meaning
 
 Any write to SPARE_LEVEL1 to 3 or SPARE_TOTAL sets its high_water to the current blocks value,
 whatever the data and strobes. SPARE_FREE_PAGES[6:0] is the number of pool pages that no spare
-level holds. Software pages (see below) are never counted, and neither are their nodes in the
+level holds. It reads 0 for the first three cycles after reset, and from then on, before the
+pool is fixed, SPARE_POOL_SIZE.size_in_effect (64 after reset). Software pages (see below) are never counted, and neither are their nodes in the
 block counts.
 
 SPARE_POOL_SIZE
@@ -864,11 +865,21 @@ The opcodes do the following:
 add
    Adds route (vrf, family, address, length) with the given action, or with ``replace`` set,
    gives an existing route a new action. The update walker carries it out (see
-   `Update semantics`_).
+   ``doc/update_rules.rst``).
 delete
    Removes the route. ``replacement_valid`` with ``replacement_length`` and
-   ``replacement_action`` name the longest remaining route that contains it, which takes over
-   the deleted route's ranges.
+   ``replacement_action`` name the longest remaining route that contains it, which takes over the
+   deleted route's ranges. Software deletes only routes that are stored: it names the
+   replacement, so it keeps the list of stored routes anyway. The block refuses a delete with bad
+   command when a spare bound of the route is missing or its counter is already zero (see
+   ``doc/update_rules.rst``, Counters and removal), but it cannot tell a route that is not stored
+   when both its bounds are stored bounds of other routes. Such a delete completes done, lowers
+   the counters of those bounds and can remove them, after which lookups in and next to the
+   ranges of those other routes may return wrong answers until software deletes and adds them
+   again. For example, with 66.0.0.0/16 and 66.1.0.0/16 stored in spare levels and nothing else
+   on their outer bounds, a delete of 66.0.0.0/15 completes done, and lookups from 66.0.0.0 up
+   then answer as if bounds 66.0.0.0 and 66.2.0.0 had been removed (top-level test
+   ``delete_unstored_route``).
 bulk load
    Fetches ``count`` table-write list entries from ``list_address`` and writes each to its table,
    in list order, one table-write slot per entry.
@@ -980,7 +991,8 @@ Code   Status           Meaning
                         but /0). Nothing written.
 0x02   ECC abort        An update read hit an uncorrectable error, nothing written
 0x03   bad command      The command failed a check (see `Command checks`_), or a delete
-                        named a route that is not stored
+                        named a route with a spare bound missing or at a zero counter
+                        (a route that is not stored is not always found, see delete)
 0x04   not supported    Reserved. This build executes every valid command.
 0x05   skipped          Not executed because of the skipping rule below
 ====== ================ ===============================================================
