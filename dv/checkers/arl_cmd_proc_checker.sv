@@ -123,9 +123,10 @@ module arl_cmd_proc_checker
   request_seq_posted :
   assert property (cp_fe_tw_valid && !cp_table_write.valid |-> posted_seq_q == cp_fe_tw_seq);
 
-  // Budget: granted and not done never exceeds TW_BUDGET
+  // Budget: granted and not done never grows past TW_BUDGET. A lower TW_BUDGET applies to the next
+  // grant, so slots granted under the old value may stay above the new one until they are done.
   budget_kept :
-  assert property (outstanding_q <= budget);
+  assert property (outstanding_q <= $past(outstanding_q) || outstanding_q <= $past(budget));
   grant_in_budget :
   assert property (cp_fe_tw_valid && fe_cp_tw_grant |-> outstanding_q < budget);
 
