@@ -997,20 +997,20 @@ reached and fails when a phase reached too little.
        still holds the four routes
 
 ``delete_unstored_route`` is listed in ``dv/known_failures.txt``. The completion table of
-``doc/interface.rst`` gives bad command for a delete that names a route that is not stored, but
-the update rules only make a delete fail when one of its bounds is missing. Both deletes complete
-done. The one on leaf bounds changes no answer. After the spare one, lookups under the first /16
-return the default route and lookups from 66.2.0.0 up return the second /16, as if both bounds had
-been removed and each merged child had kept the entry of its left neighbour (994 of 1,927 results
-in that VRF wrong with seed 1).
+``doc/interface.rst`` gave bad command for a delete that names a route that is not stored, but
+the update rules only make a delete fail when one of its bounds is missing or at a zero counter.
+Both deletes complete done. The one on leaf bounds changes no answer. After the spare one, lookups
+under the first /16 return the default route and lookups from 66.2.0.0 up return the second /16,
+as if both bounds had been removed and each merged child had kept the entry of its left neighbour
+(994 of 1,927 results in that VRF wrong with seed 1). The interface now makes deleting only stored
+routes a rule for software and says which deletes the block refuses; the test still expects bad
+command and stays a known failure.
 
-``ctrl_writes_busy`` is listed in ``dv/known_failures.txt`` as well, although seed 1 passes. With
-seeds 2 and 3 the ``budget_kept`` assertion of ``arl_cmd_proc_checker`` stops the run, because
-the test lowers TW_BUDGET to 1 while two table-write slots are in flight. The interface allows
-that, since a new value applies from the next grant. On a copy of the tree without that one
-assertion, seed 2 passed with ``grant_in_budget`` still bound, and a count on the copy showed two
-slots in flight against a budget of 1 from the cycle of the stop. With every assertion turned off
-(``+verilator+noassert``) seeds 2 and 3 pass.
+``ctrl_writes_busy`` failed with seeds 2 and 3 on the ``budget_kept`` assertion of
+``arl_cmd_proc_checker``, because the test lowers TW_BUDGET to 1 while two table-write slots are
+in flight. The interface allows that, since a new value applies from the next grant. The
+assertion now lets the count of slots in flight stay above a lowered budget while it does not
+grow, and the test passes seeds 1 to 3.
 
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a
