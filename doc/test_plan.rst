@@ -1014,4 +1014,4 @@ grow, and the test passes seeds 1 to 3.
 
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a
-page.
+page. The interface now says that it reads 0 for the first three cycles after reset only.
