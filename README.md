@@ -203,14 +203,13 @@ limit of a tool.
   The port budgets still assume an ideal clock at the launching and capturing flops outside the
   unit, which the hold buffers pay for. Modelling the clock's insertion delay in the port budgets
   would be a change of the constraints and has not been made.
-- No synthesized netlist has run a top-level test. `make gate-top` and `make gate-reset-top` exist
-  but have not run to the end: at the layout size the whole block is 1,199,245 cells after
-  synthesis (216 distinct modules, 63 minutes with three module runs, above the 40 minutes aimed
-  at), and the Verilator build of its gates was stopped at 5.7 GB after 47 s and iverilog at 4.1
-  GB after 30 s, on a machine shared with other runs. Their peaks are unknown, and no fault planted
-  in a copy of the whole netlist has been run. The test itself, `gate_top`, passes on the RTL at
-  the layout size with seeds 1 to 4 (`ARL_GATE_RTL=1`). `make gate-reset` checks only that four
-  unit netlists leave reset with their control outputs known.
+- The whole-block gate checks run outside CI and take about an hour on a shared 8-core machine
+  when nothing can be reused. `make gate-top` builds each of the 19 units below `arl_top` as its
+  own Verilator library (44 minutes, largest process 2.9 GB), because the gate models in one piece
+  passed 12 GB. `gate_top` passes with seeds 1 to 4, but Verilator has no unknown values, so
+  unknown state is covered only by `make gate-reset-top` (iverilog 7.4 GB, 7 minutes), which holds
+  every input at zero. Both checks fail on a netlist copy with a planted fault (see
+  `doc/layout.rst`, Whole-block netlist checks).
 - The whole-block gate checks simulate gates written from the ASAP7 Liberty functions, not the
   platform's Verilog cell models, whose netlist form passed 7 GB in Verilator and 5 GB in Icarus.
   These gate flops treat an unknown asynchronous set or reset as inactive, so the reset check is
@@ -246,6 +245,15 @@ limit of a tool.
 
 ### Weaknesses
 
+- A delete of a route that is not stored is refused with bad command only when one of its spare
+  bounds is missing or at a zero counter. When both its bounds are stored bounds of other routes,
+  the delete completes done, lowers their counters and can remove them, and lookups in and next to
+  those routes' ranges then return wrong answers (`delete_unstored_route`, a known failure: with
+  66.0.0.0/16 and 66.1.0.0/16 stored at spare level 1, a delete of 66.0.0.0/15 makes 994 of 1,927
+  results of that VRF wrong). The interface makes deleting only stored routes a rule for software,
+  which names the replacement route of every delete and so keeps the stored routes anyway. A bound
+  whose counter reaches zero separates two entries that must then be equal; refusing the delete
+  when they differ would catch this case, and is not built.
 - A host that breaks AXI4 towards the AXI manager (an R beat or B response that fits none of the
   block's bursts) is reported through ERR_STATUS.unknown_rid and IRQ_STATUS.error, and the beat
   changes no burst count (`doc/interface.rst`, Host protocol errors). A read beat that does not fit
@@ -341,11 +349,13 @@ limit of a tool.
 - The equivalence proof of mutant m24 assumes that every prefetch queue sees a restart after
   reset before it fetches. That rule of the executor is asserted in simulation by the command
   processor's checker but not proved, so m24 is settled only for executors that keep it.
-- On 21986e9 every test of the top-level list then (59) ran with seeds 2, 3 and 4, and all 177
-  runs passed, but the changes of this tree since then (the IPv4 key clear, the ring size check,
-  the AXI manager's read fault, the allocator's stale flags, the spare memory's late block and the
-  delayed park touch) ran the top-level list with seed 1 only. The four tests added since then ran
-  with seeds 1 to 3 or 1 to 5 (see `doc/verification.rst`, Seed sweep).
+- On 453aa77 every test of the top-level list (63) ran with seeds 2, 3 and 4, and 188 of the 189
+  runs passed. `reset_mid_bulk_load` failed seed 4 through a fault of the test, whose count of
+  answers after the reset still ran with the consumer's random stalls; it now counts with a
+  consumer that never stalls and passes seeds 1 to 20 (see `doc/verification.rst`, Seed sweep).
+  The AXI manager's write fault and the eight tests added since then ran with seeds 1 to 3 or 1 to
+  5 only. The `spare_level` unit test fails seed 3 on 453aa77 with too few routes stored by its
+  random passes (4 of at least 10), and the cause is not known; CI runs seed 1.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset, and it was not reproduced. The testbench's
   host memory model has since been fixed: it could serve a later burst of one read ID first, or
@@ -370,16 +380,14 @@ limit of a tool.
   and constants at unit ports stay in the netlist. On 71c796e its elaboration and module runs took
   95.6 minutes and the timing as synthesized about 17 minutes and 12.8 GB (see `doc/timing.rst`,
   Whole block).
-- Coverage misses 17 points of `rtl/*.sv` (line 99.4 %, branch 99.1 % on 823f0ea), listed in
-  `build/coverage/uncovered.txt` by `make coverage` and described in `doc/verification.rst`,
-  Coverage. Some are cases that no test builds. Nine are points that Verilator 5.052 does not
-  count: five in package functions that it inlines and four `if` arms whose body is a `return`
-  (`write_level` in `arl_spare_write_queue.sv`, which `update_software_spare_page` takes,
-  `scrubs_page` in `arl_spare_mem.sv`, and the two arms of `clamp_budget` in `arl_regs.sv`, which
-  `tw_budget_commit` and `add_delete_skip` take when they write TW_BUDGET with 0, 5 and 7). The
-  executor's own budget clamp (`arl_cmd_exec.sv:162`) cannot be reached, because the register
-  holds 1 to 4. The commit's first target waiting for a table-write slot is now reached by
-  `tw_budget_commit`, and the error-log clear in the cycle of a new event by `clear_meets_event`.
+- Coverage misses 11 points of `rtl/*.sv` (line 99.6 %, branch 99.4 % on 5cc91a4, `make coverage`
+  after `make test COVERAGE=1`), listed in `build/coverage/uncovered.txt` and described in
+  `doc/verification.rst`, Coverage. Nine are points that Verilator 5.052 does not count: five in
+  package functions that it inlines and four `if` arms whose body is a `return`. The other two
+  cannot be reached: the completion writer's request still waiting after its last data beat
+  (`arl_cmd_complete.sv:221`, the AXI manager takes data only after the request) and the
+  executor's own budget clamp (`arl_cmd_exec.sv:162`, the register holds 1 to 4). Neither is
+  excluded from the figures.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
   checkers and of the testbench's port checker therefore start at the second edge, and with some
