@@ -4,7 +4,8 @@
 module arl_fixed_level_checker #(
     parameter int unsigned Level         = 0,
     parameter int unsigned Latency       = arl_pkg::FixedLevelLatency,
-    parameter int unsigned WalkInfoWidth = 2 + 1 + 5 + arl_pkg::MaxBounds + arl_pkg::NodeAddrWidth
+    parameter int unsigned WalkInfoWidth = 2 + 1 + 5 + arl_pkg::MaxBounds + arl_pkg::NodeAddrWidth,
+    localparam int unsigned MemTables = 4
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -14,7 +15,12 @@ module arl_fixed_level_checker #(
     input arl_pkg::action_result_t                     next_action,
     input logic                                        init_done,
     input arl_pkg::ecc_event_t                         ecc_event,
-    input logic                    [WalkInfoWidth-1:0] pe_walk_info
+    input logic                    [WalkInfoWidth-1:0] pe_walk_info,
+    // RAM write enables and their three writers, indexed by memory id
+    input logic                    [   MemTables-1:0] ram_write,
+    input logic                    [   MemTables-1:0] table_write,
+    input logic                    [   MemTables-1:0] pending_write,
+    input logic                    [   MemTables-1:0] write_back
 );
 
   import arl_pkg::*;
@@ -130,6 +136,91 @@ module arl_fixed_level_checker #(
   a_prev_action_error_valid :
   assert property (@(posedge clk) disable iff (!rst_n) prev_action.error |-> prev_action.valid);
 
+  // Write slots of the level's RAMs
+  //
+  // Each RAM is written only at its access point and only by the writer that the slot there
+  // allows: the buffered table write in a table-write slot, a pending entry in write slot A or B,
+  // and the scrub write-back in an idle slot or a scrub slot that names another memory. Lookups
+  // and token slots read, and a scrub slot that names the memory reads it.
+  localparam int unsigned ChildAccessDelay = 2;
+  localparam int unsigned NodeTable = 32'(MemNode);
+  localparam int unsigned ActionTable = 32'(MemAction);
+
+  slot_kind_e [ChildAccessDelay-1:0] child_kind_q;
+  table_id_t [ChildAccessDelay-1:0] child_target_q;
+  slot_kind_e [MemTables-1:0] access_kind;
+  table_id_t [MemTables-1:0] access_target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_kind_q   <= {ChildAccessDelay{SlotIdle}};
+      child_target_q <= '0;
+    end else begin
+      child_kind_q   <= {child_kind_q[ChildAccessDelay-2:0], prev_slot.kind};
+      child_target_q <= {child_target_q[ChildAccessDelay-2:0], scrub_table_of(prev_slot)};
+    end
+  end
+
+  function automatic table_id_t scrub_table_of(slot_t slot);
+    scrub_target_t target;
+    target = scrub_target_t'(slot.key[ScrubTargetWidth-1:0]);
+    return target.table_id;
+  endfunction
+
+  always_comb begin
+    for (int unsigned index = 0; index < MemTables; index++) begin
+      access_kind[index]   = child_kind_q[ChildAccessDelay-1];
+      access_target[index] = child_target_q[ChildAccessDelay-1];
+    end
+    access_kind[NodeTable]     = prev_slot.kind;
+    access_target[NodeTable]   = scrub_table_of(prev_slot);
+    access_kind[ActionTable]   = next_slot.kind;
+    access_target[ActionTable] = scrub_table_of(next_slot);
+  end
+
+  for (genvar index = 0; index < MemTables; index++) begin : gen_table
+    localparam table_id_t OwnTable = table_id_t'({4'(UnitFixedFirst + Level), 4'(index)});
+
+    logic update_slot;
+    logic free_slot;
+
+    assign update_slot = access_kind[index] == SlotTableWrite
+        || access_kind[index] == SlotWriteA || access_kind[index] == SlotWriteB;
+    assign free_slot = access_kind[index] == SlotIdle
+        || (access_kind[index] == SlotScrub && access_target[index] != OwnTable);
+
+    ram_write_slot_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_write[index] |-> update_slot || free_slot)
+    else $error("fixed level %0d memory %0d written in a slot of kind %0d", Level, index,
+                access_kind[index]);
+
+    table_write_slot_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_write[index] |-> access_kind[index] == SlotTableWrite)
+    else $error("fixed level %0d memory %0d: table write in a slot of kind %0d", Level, index,
+                access_kind[index]);
+
+    pending_write_slot_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending_write[index] |-> access_kind[index] == SlotWriteA
+        || access_kind[index] == SlotWriteB)
+    else $error("fixed level %0d memory %0d: pending write in a slot of kind %0d", Level, index,
+                access_kind[index]);
+
+    write_back_slot_a :
+    assert property (@(posedge clk) disable iff (!rst_n) write_back[index] |-> free_slot)
+    else $error("fixed level %0d memory %0d: scrub write-back in a slot of kind %0d", Level,
+                index, access_kind[index]);
+
+    one_writer_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0({table_write[index], pending_write[index], write_back[index]})
+        && ram_write[index] == (table_write[index] || pending_write[index] || write_back[index]))
+    else $error("fixed level %0d memory %0d: writers %b meet at the RAM", Level, index,
+                {table_write[index], pending_write[index], write_back[index]});
+  end
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -145,5 +236,24 @@ bind arl_fixed_level arl_fixed_level_checker #(
     .next_action (next_action),
     .init_done   (init_done),
     .ecc_event   (ecc_event),
-    .pe_walk_info(pe_walk_info)
+    .pe_walk_info(pe_walk_info),
+    .ram_write   ({
+      u_mem.u_action_ram.req && u_mem.u_action_ram.write,
+      u_mem.u_pointer_ram.req && u_mem.u_pointer_ram.write,
+      u_mem.u_length_ram.req && u_mem.u_length_ram.write,
+      u_mem.u_node_ram.req && u_mem.u_node_ram.write
+    }),
+    .table_write ({
+      u_mem.u_write.action_write,
+      u_mem.u_write.pointer_write,
+      u_mem.u_write.length_write,
+      u_mem.u_write.node_write
+    }),
+    .pending_write({
+      u_mem.u_write.action_pending_write,
+      u_mem.u_write.child_pending_write,
+      u_mem.u_write.child_pending_write,
+      u_mem.u_write.node_pending_write
+    }),
+    .write_back  (u_mem.scrub_write)
 );
