@@ -16,6 +16,7 @@ dv/checkers/arl_result_fifo_checker.sv
 dv/checkers/arl_slot_scheduler_checker.sv
 dv/checkers/arl_spare_level_checker.sv
 dv/checkers/arl_spare_mem_checker.sv
+dv/checkers/arl_spare_page_port_checker.sv
 dv/checkers/arl_spare_write_queue_checker.sv
 dv/checkers/arl_spare_tw_queue_checker.sv
 dv/checkers/arl_spare_walk_checker.sv
