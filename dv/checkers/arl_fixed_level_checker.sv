@@ -2,10 +2,10 @@
 // The checker looks at a few fields of each slot
 /* verilator lint_off UNUSEDSIGNAL */
 module arl_fixed_level_checker #(
-    parameter int unsigned Level         = 0,
-    parameter int unsigned Latency       = arl_pkg::FixedLevelLatency,
-    parameter int unsigned WalkInfoWidth = 2 + 1 + 5 + arl_pkg::MaxBounds + arl_pkg::NodeAddrWidth,
-    localparam int unsigned MemTables = 4
+    parameter  int unsigned Level         = 0,
+    parameter  int unsigned Latency       = arl_pkg::FixedLevelLatency,
+    parameter  int unsigned WalkInfoWidth = 2 + 1 + 5 + arl_pkg::MaxBounds + arl_pkg::NodeAddrWidth,
+    localparam int unsigned MemTables     = 4
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -17,10 +17,10 @@ module arl_fixed_level_checker #(
     input arl_pkg::ecc_event_t                         ecc_event,
     input logic                    [WalkInfoWidth-1:0] pe_walk_info,
     // RAM write enables and their three writers, indexed by memory id
-    input logic                    [   MemTables-1:0] ram_write,
-    input logic                    [   MemTables-1:0] table_write,
-    input logic                    [   MemTables-1:0] pending_write,
-    input logic                    [   MemTables-1:0] write_back
+    input logic                    [    MemTables-1:0] ram_write,
+    input logic                    [    MemTables-1:0] table_write,
+    input logic                    [    MemTables-1:0] pending_write,
+    input logic                    [    MemTables-1:0] write_back
 );
 
   import arl_pkg::*;
@@ -183,42 +183,39 @@ module arl_fixed_level_checker #(
 
     logic update_slot;
     logic free_slot;
+    logic [2:0] writers;
 
     assign update_slot = access_kind[index] == SlotTableWrite
         || access_kind[index] == SlotWriteA || access_kind[index] == SlotWriteB;
     assign free_slot = access_kind[index] == SlotIdle
         || (access_kind[index] == SlotScrub && access_target[index] != OwnTable);
+    assign writers = {table_write[index], pending_write[index], write_back[index]};
 
     ram_write_slot_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_write[index] |-> update_slot || free_slot)
-    else $error("fixed level %0d memory %0d written in a slot of kind %0d", Level, index,
-                access_kind[index]);
+    else $error("memory %0d written in a slot of kind %0d", index, access_kind[index]);
 
     table_write_slot_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         table_write[index] |-> access_kind[index] == SlotTableWrite)
-    else $error("fixed level %0d memory %0d: table write in a slot of kind %0d", Level, index,
-                access_kind[index]);
+    else $error("memory %0d: table write in a slot of kind %0d", index, access_kind[index]);
 
     pending_write_slot_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         pending_write[index] |-> access_kind[index] == SlotWriteA
         || access_kind[index] == SlotWriteB)
-    else $error("fixed level %0d memory %0d: pending write in a slot of kind %0d", Level, index,
-                access_kind[index]);
+    else $error("memory %0d: pending write in a slot of kind %0d", index, access_kind[index]);
 
     write_back_slot_a :
     assert property (@(posedge clk) disable iff (!rst_n) write_back[index] |-> free_slot)
-    else $error("fixed level %0d memory %0d: scrub write-back in a slot of kind %0d", Level,
-                index, access_kind[index]);
+    else $error("memory %0d: write-back in a slot of kind %0d", index, access_kind[index]);
 
     one_writer_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0({table_write[index], pending_write[index], write_back[index]})
-        && ram_write[index] == (table_write[index] || pending_write[index] || write_back[index]))
-    else $error("fixed level %0d memory %0d: writers %b meet at the RAM", Level, index,
-                {table_write[index], pending_write[index], write_back[index]});
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        writers
+    ) && ram_write[index] == (|writers))
+    else $error("memory %0d: writers %b meet at the RAM", index, writers);
   end
 
 endmodule
@@ -228,22 +225,22 @@ bind arl_fixed_level arl_fixed_level_checker #(
     .Level  (Level),
     .Latency(Latency)
 ) u_fixed_level_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .prev_slot   (prev_slot),
-    .prev_action (prev_action),
-    .next_slot   (next_slot),
-    .next_action (next_action),
-    .init_done   (init_done),
-    .ecc_event   (ecc_event),
+    .clk(clk),
+    .rst_n(rst_n),
+    .prev_slot(prev_slot),
+    .prev_action(prev_action),
+    .next_slot(next_slot),
+    .next_action(next_action),
+    .init_done(init_done),
+    .ecc_event(ecc_event),
     .pe_walk_info(pe_walk_info),
-    .ram_write   ({
+    .ram_write({
       u_mem.u_action_ram.req && u_mem.u_action_ram.write,
       u_mem.u_pointer_ram.req && u_mem.u_pointer_ram.write,
       u_mem.u_length_ram.req && u_mem.u_length_ram.write,
       u_mem.u_node_ram.req && u_mem.u_node_ram.write
     }),
-    .table_write ({
+    .table_write({
       u_mem.u_write.action_write,
       u_mem.u_write.pointer_write,
       u_mem.u_write.length_write,
@@ -255,5 +252,5 @@ bind arl_fixed_level arl_fixed_level_checker #(
       u_mem.u_write.child_pending_write,
       u_mem.u_write.node_pending_write
     }),
-    .write_back  (u_mem.scrub_write)
+    .write_back(u_mem.scrub_write)
 );
