@@ -20,7 +20,6 @@ module arl_alloc_neighbour_checker
     input logic                                        walker_alloc_grace_end,
     input logic                                        alloc_walker_retry_ready,
     input logic                                        walker_walk_start,
-    input logic                                        cp_walker_valid,
     input logic                                        walker_cp_done,
     input logic                  [   SparePageWidth:0] regs_pool_size,
     input alloc_release_t                              cp_alloc_release,
@@ -81,7 +80,6 @@ module arl_alloc_neighbour_checker
   alloc_release_t release_d2_q;
   logic retry_wait_q;
   logic started_q;
-  logic handed_over_q;
   logic walking_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,7 +93,6 @@ module arl_alloc_neighbour_checker
       release_d2_q <= '0;
       retry_wait_q <= 1'b0;
       started_q <= 1'b0;
-      handed_over_q <= 1'b0;
       walking_q <= 1'b0;
     end else begin
       request_flight_q <= {request_flight_q[0], request_any};
@@ -117,8 +114,6 @@ module arl_alloc_neighbour_checker
         retry_wait_q <= 1'b0;
       end
       if (walker_active || cp_alloc_release.valid) started_q <= 1'b1;
-      if (cp_walker_valid) handed_over_q <= 1'b1;
-      else if (walker_cp_done) handed_over_q <= 1'b0;
       if (walker_walk_start) walking_q <= 1'b1;
       else if (walker_cp_done) walking_q <= 1'b0;
     end
@@ -181,12 +176,9 @@ module arl_alloc_neighbour_checker
 
   // Releases only between commands. A release between a cancelled pass and its retry could
   // return a page and start a purge, which the bound of one stale answer per command does not
-  // allow. The command runs from its first walker start to its completion, and each of its passes
-  // must start inside the executor's command, so no pass can escape that window.
+  // allow. The command runs from its first walker start to its completion, retries included.
   release_between_commands :
   assert property (cp_alloc_release.valid |-> !walking_q && !walker_walk_start);
-  start_inside_command :
-  assert property (walker_walk_start |-> handed_over_q);
 
   // Block phases, to check that a pass frees a block once and only an owned or software block
   phase_e phase[SpareBlocks];

@@ -129,7 +129,6 @@ bind arl_spare_alloc arl_alloc_neighbour_checker u_alloc_neighbour_checker (
     .walker_alloc_grace_end(walker_alloc_grace_end),
     .alloc_walker_retry_ready(alloc_walker_retry_ready),
     .walker_walk_start(arl_top.walker_walk_control.start),
-    .cp_walker_valid(arl_top.cp_walker_valid),
     .walker_cp_done(arl_top.walker_cp_done),
     .regs_pool_size(regs_pool_size),
     .cp_alloc_release(cp_alloc_release),
