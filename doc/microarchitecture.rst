@@ -488,6 +488,22 @@ word. Write slot A or B applies its entry at each memory's access point, the sam
 table-write slot would write that memory, and clears the entry's valid bit for that memory.
 ``start`` and ``drop`` clear both entries.
 
+Each of a fixed level's node, length, pointer and action RAMs has one port, so its writers share
+it by the kind of the slot at that RAM's access point:
+
+=============================================== ===========================================
+Slot at the access point                        Writer that may use the port
+=============================================== ===========================================
+table write                                     the buffered table write with the slot's seq
+write A, write B                                pending entry A or B (at levels 0 to 4 the
+                                                node RAM has none)
+idle, or scrub naming another memory            the scrub port's write-back
+lookup, token low or high, scrub naming the RAM none (the slot reads the RAM, or passes it)
+=============================================== ===========================================
+
+No two writers ever share a cycle. ``arl_fixed_level_checker`` asserts the table on all four RAMs
+of every level, from the RAMs' own enables.
+
 The stage synthesized alone for level 5 (``syn/synth_unit.sh arl_walk_stage <dir> Level=5``)
 meets 1876 ps on every path with the constraint file's 750 ps input and output delays. The worst
 slack is 341 ps, from a token input through the storing rule into the first judge cycle's

@@ -311,6 +311,14 @@ a tentative grant of the dropped pass that its cancel gives back. Only an
 entry that reads back uncorrectable can cost the same command another stale
 answer, one per such entry.
 
+A command runs here from its first walker start to its completion, retries
+included. ``arl_alloc_neighbour_checker`` asserts in every top-level test that
+no release falls in that span (``release_between_commands``). The rule also
+follows from two older assertions: the command processor's checker keeps
+releases out of the span from the hand-over of a command to its completion
+(``release_without_walker``), and the walker's checker starts no pass outside
+that span (``one_pass``).
+
 For example, a level 1 FIFO holds the 128 entries of page 3 and 127 entries of
 page 7 in turn, and page 3 goes back to the pool. A drain alone would stop at
 every page 7 entry, and an add that needs level 1 blocks would run once for

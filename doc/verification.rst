@@ -628,6 +628,41 @@ that no FIFO takes a block twice and that a FIFO holds a stale entry exactly whi
 The proof's other invariants about the lists, the state words, the purge's last entry and the
 state during a retry are not in the checker.
 
+Three rules that no proof covers are asserted in the checkers only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker, assertions
+     - Rule
+     - Planted fault, on a copy of the RTL
+     - Seen with the fault
+   * - ``arl_spare_page_port_checker`` (every spare page port), ``node_write_wins_a``, ``action_write_wins_a``, ``node_scrub_access_a``, ``action_scrub_access_a``, ``node_scrub_apart_from_read_a``, ``action_scrub_apart_from_read_a``
+     - A write to a page reaches its RAM with its own row and word, also when a scrub access of the owner's port meets it in the same cycle. A scrub access alone is applied as issued, and it never meets the owner's read.
+     - ``arl_spare_page_port`` with the scrub access ahead of the write, for both RAMs
+     - ``make unit U=spare_level`` fails ``node_write_wins_a`` on page 1 (level 3's node table write) with seeds 1 and 2. Run on with ``+verilator+error+limit+100000``, seed 1 fails it at each of the three meetings of the case (two write-backs and a read), each before the testbench's own check of that meeting. The four other assertions were not tried against a fault.
+   * - ``arl_fixed_level_checker``, ``gen_table[*].ram_write_slot_a``, ``table_write_slot_a``, ``pending_write_slot_a``, ``write_back_slot_a``, ``one_writer_a``
+     - Every write enable of a fixed level's node, length, pointer and action RAMs falls in a slot kind that allows its writer (``doc/microarchitecture.rst``, Fixed walk stage), and no two writers meet.
+     - ``arl_fixed_level`` applying pending action entry A when write slot A is at the node access point instead of the action access point
+     - ``make unit U=fixed_level`` fails ``gen_table[3].pending_write_slot_a`` at level 1 (a pending action write in a lookup slot) with seeds 1 and 2. Run on with ``+verilator+error+limit+100000``, seed 1 fails ``pending_write_slot_a`` 38 times and ``ram_write_slot_a`` 23 times at levels 1 and 5. The testbench also catches this copy on its own: with ``+verilator+noassert`` it reports action mismatches at levels 1 and 5. ``table_write_slot_a``, ``write_back_slot_a`` and ``one_writer_a`` were not tried against a fault.
+   * - ``arl_alloc_neighbour_checker``, ``release_between_commands``
+     - No release falls between a command's first walker start and its completion, retries included.
+     - none that fails it first, see below
+     - \
+
+``release_between_commands`` has not been seen to fail. It follows from two older assertions,
+``release_without_walker`` of the command processor's checker, which keeps releases out of the
+span from a command's hand-over to its completion, and ``one_pass`` of the walker's checker, which
+starts no pass outside that span. Two copies were run through the top-level testbench. A walker
+that reports a failed pass complete and then starts the pass again fails ``one_pass`` in
+``update_failed_skip``, ``update_skipped_commit`` and ``update_pool_empty``. An executor that
+completes an add or delete at its hand-over, so that the next command runs beside the walker,
+fails ``update_owns_slots`` or ``one_command`` first in ``update_release_regrant``,
+``update_stale_release``, ``update_commit_order`` and ``update_churn``. Run on with
+``+verilator+error+limit+100000``, none of these tests, nor ``update_random_skewed``,
+``update_block_reuse``, ``update_software_parent_release`` and ``commit_fail_release``, gave a
+release inside a walker command before the test stopped on its own checks.
+
 
 
 Mutants
