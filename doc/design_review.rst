@@ -331,7 +331,7 @@ yet.
      - No test reached a spare scrub access that a write of another level blocks, and with the late block the bound arl_scrubber_checker follows only the write-backs that took effect. A write-back that the port issues and then cancels still reaches the page, where only the page port's priority of the write over the scrub access keeps the new word, and no assertion checks that. In the spare_level unit test a copy of ``arl_spare_page_port`` with the scrub access ahead of the write, and a copy of ``arl_scrub_port`` that keeps a blocked read, raise no checker assertion.
      - low
      - The spare_level unit test now hands page 1 to level 3 for one node table write and back to level 1 before the write reaches level 3, so level 1's node scrub port meets it with a write-back of the written word, a write-back of another word of the page, and a read. The scrubber unit test runs a port built with LateBlock against its model, with blocking writes on pages of eight words and pending entries whose writes land a few cycles after their touch. ``arl_spare_page_port_checker``, bound to every page port, asserts that a write to the page reaches the RAM with its own row and word in every cycle, also when a scrub access meets it (``node_write_wins_a``, ``action_write_wins_a``).
-     - The spare_level unit test, seeds 1 and 2 (one blocked read and two blocked write-backs each). Both copies above fail it with seed 1, and the copy of ``arl_spare_page_port`` now fails ``node_write_wins_a`` with seeds 1 and 2 at level 3's write to page 1, before the memory compare at the end. The scrubber unit test, seeds 1 and 2 (1,952 and 2,036 blocked reads, 107 and 130 blocked write-backs, 16 and 17 old words written with an entry on them). A copy of ``arl_scrub_port`` that keeps a blocked read and one that takes a blocked write-back as done both fail it with seed 1. The assertions also run in the top-level tests, but no test is known to make an action port, or a port of level 2 or 3, meet a write.
+     - The spare_level unit test, seeds 1 and 2 (one blocked read and two blocked write-backs each). Both copies above fail it with seed 1, and the copy of ``arl_spare_page_port`` now fails ``node_write_wins_a`` with seeds 1 and 2 at level 3's write to page 1, before the testbench's check of the same case. The scrubber unit test, seeds 1 and 2 (1,952 and 2,036 blocked reads, 107 and 130 blocked write-backs, 16 and 17 old words written with an entry on them). A copy of ``arl_scrub_port`` that keeps a blocked read and one that takes a blocked write-back as done both fail it with seed 1. The assertions also run in the top-level tests, but no test is known to make an action port, or a port of level 2 or 3, meet a write.
    * - 52
      - The microarchitecture said that a blocked write-back keeps its word, but a write to the held word itself drops it (page 1, row 1020 of the new case). It also said that nothing moves an access in time right after giving a write-back that waits behind a blocked read, and that a write-back issued with a new pending entry on its word is dropped, while the corrected old word is in fact written to the page.
      - low
