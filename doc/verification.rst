@@ -644,7 +644,7 @@ Three rules that no proof covers are asserted in the checkers only:
    * - ``arl_fixed_level_checker``, ``gen_table[*].ram_write_slot_a``, ``table_write_slot_a``, ``pending_write_slot_a``, ``write_back_slot_a``, ``one_writer_a``
      - Every write enable of a fixed level's node, length, pointer and action RAMs falls in a slot kind that allows its writer (``doc/microarchitecture.rst``, Fixed walk stage), and no two writers meet.
      - ``arl_fixed_level`` applying pending action entry A when write slot A is at the node access point instead of the action access point
-     - ``make unit U=fixed_level`` fails ``gen_table[3].pending_write_slot_a`` at level 1 (a pending action write in a lookup slot) with seeds 1 and 2. Run on with ``+verilator+error+limit+100000``, seed 1 fails ``pending_write_slot_a`` 38 times and ``ram_write_slot_a`` 23 times at levels 1 and 5. The testbench also catches this copy on its own: with ``+verilator+noassert`` it reports action mismatches at levels 1 and 5. ``table_write_slot_a``, ``write_back_slot_a`` and ``one_writer_a`` were not tried against a fault.
+     - ``make unit U=fixed_level`` fails ``gen_table[3].pending_write_slot_a`` at level 1 (a pending action write in a lookup slot) with seeds 1 and 2. Run on with ``+verilator+error+limit+100000``, seed 1 fails ``pending_write_slot_a`` 38 times and ``ram_write_slot_a`` 23 times at levels 1 and 5. The testbench also catches this copy on its own: with ``+verilator+noassert`` it reports action mismatches at levels 1 and 5. A second copy, whose action scrub port takes the node access point's slot, fails ``gen_table[3].write_back_slot_a`` (a write-back in a lookup slot) with seeds 1 and 2, together with ``ram_write_slot_a``, and its testbench reports 6 mismatches without the assertions. ``table_write_slot_a`` and ``one_writer_a`` were not tried against a fault.
    * - ``arl_alloc_neighbour_checker``, ``release_between_commands``
      - No release falls between a command's first walker start and its completion, retries included.
      - none that fails it first, see below
