@@ -628,7 +628,9 @@ that no FIFO takes a block twice and that a FIFO holds a stale entry exactly whi
 The proof's other invariants about the lists, the state words, the purge's last entry and the
 state during a retry are not in the checker.
 
-Three rules that no proof covers are asserted in the checkers only:
+Three rules that no proof covers are asserted in the checkers only. Each faulty copy was built
+outside the tree by the named target with seed 1, and its other runs (seed 2, and runs that go
+on past the first error) used the same binary with the target's arguments.
 
 .. list-table::
    :header-rows: 1
