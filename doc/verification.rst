@@ -663,7 +663,8 @@ fails ``update_owns_slots`` or ``one_command`` first in ``update_release_regrant
 ``update_stale_release``, ``update_commit_order`` and ``update_churn``. Run on with
 ``+verilator+error+limit+100000``, none of these tests, nor ``update_random_skewed``,
 ``update_block_reuse``, ``update_software_parent_release`` and ``commit_fail_release``, gave a
-release inside a walker command before the test stopped on its own checks.
+release inside a walker command before the test stopped on its own checks. The walker copy, run on
+the same way in its three tests and ``update_software_spare_page``, gave none either.
 
 
 
