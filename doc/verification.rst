@@ -669,7 +669,8 @@ the same way in its three tests and ``update_software_spare_page``, gave none ei
 On the RTL of this tree, with the three checkers bound, ``make test`` passed every unit and
 top-level test with seed 1 and with seed 2 (84 passed, 0 failed each). With seed 2,
 ``update_measure_returns`` met no stale answer (0.99250 results per cycle, 200 slots taken from
-lookups), and with seed 1 it gave the figures of the table above. ``make mutants`` on the same
+lookups), as it does on 453aa77 without the checkers (``dv/tb/run_top.sh``, seed 2), where 21986e9
+had met 6. With seed 1 it gave the figures of the table above. ``make mutants`` on the same
 tree gave 55 killed and 8 proved equivalent, none waived, as before the checkers.
 
 
