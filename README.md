@@ -297,11 +297,13 @@ limit of a tool.
   pointer). `update_owner_order` shows that the rule keeps every result exact, and a probe that
   broke the rule on purpose saw 11 lookups return error.
 - The bound of one stale answer per command needs every release to fall outside the command,
-  because a release between a dropped pass and its retry can return a page and start a purge. The
-  command processor runs a commit's releases only between commands, but
-  `arl_alloc_neighbour_checker` asserts only that no release falls inside a pass. The allocator's
-  checker asserts the bound itself against the sequence number of the retried command. An entry
-  that reads back uncorrectable costs one more stale answer.
+  because a release between a dropped pass and its retry can return a page and start a purge.
+  `arl_alloc_neighbour_checker` asserts this from a command's first walker start to its completion
+  (`release_between_commands`), and it also follows from the command processor checker's
+  `release_without_walker` and the walker checker's `one_pass`. No planted fault has made
+  `release_between_commands` fail first (see `doc/verification.rst`). The allocator's checker
+  asserts the bound itself against the sequence number of the retried command. An entry that
+  reads back uncorrectable costs one more stale answer.
 - Parked pages are reached only through a shortcut. The `spare_alloc` unit test loads page 0's
   return count with 254 through a write into the allocator, because with the purge at every return
   none of its stimulus keeps entries of a page waiting through 254 returns. We know of no command
