@@ -170,25 +170,6 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-Unit                                    Cells after synthesis        Laid out
-======================================= ============================ ==========================
-``scrubber``                            763                          yes, signed off
-``update_walker``                       3,942                        yes, signed off
-``regs``                                7,038                        stopped in clock tree
-                                                                     synthesis on hold
-``key_front_end``                       7,918, with 8 macros         stopped in clock tree
-                                                                     synthesis on hold
-``result_fifo``                         33,758                       no
-``spare_alloc``                         23,661                       no
-``spare_level``                         44,814                       no
-``vrf_stats``                           49,044, with 16 macros       no
-``nh_resolver``                         75,192                       no
-``cmd_proc``                            81,373                       no
-``fixed_level0``, ``fixed_level1``      83,302 and 83,742            no
-``fixed_level2`` to ``fixed_level5``    not synthesized              no
-``spare_mem``                           166,745                      no
-======================================= ============================ ==========================
-=======
 All four units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
 ``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
 repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
