@@ -105,6 +105,9 @@ Unit                Setting
                     and ``syn/key_front_end_pull.tcl``, the clock pin placed by
                     ``syn/key_front_end_pins.tcl``, tree buffers at most 50 um apart, and
                     clusters of at most 30 sinks within 50 um
+``spare_alloc``     hold buffers up to 60 % of the instances, the clock pin at the middle of
+                    the bottom edge and the scrub slot pins next to ``alloc_hold_taken`` on
+                    the top edge, both placed by ``syn/spare_alloc_pins.tcl``
 =================== ========================================================================
 
 In the default floorplan the eight root table macros of ``key_front_end`` (20 by 167 um each) spread
@@ -122,6 +125,21 @@ detailed placement, which searches only 27 um around a cell, and the blockages a
 because the placement check counts the tap cells under them as cells outside the rows. On this
 floorplan the register tree is two to three buffers deep, the clock reaches ``request_s1_q[40]`` 246
 ps after the pin at WC, and the worst hold before repair was -206.5 ps.
+
+In ``spare_alloc`` the scrub slot (``hold_alloc_access``) is decoded to ``alloc_hold_taken`` in the
+same cycle, so the two port budgets leave that path 375.2 ps. With the pins placed by the flow, the
+slot came in on the left edge, the bottom edge and the top edge, and the path missed setup by 45.0
+ps at WC after the tree. The hold repair does not insert a buffer that makes a failing worst setup
+slack worse, and with that miss in place it stopped with 459 endpoints still failing hold at WC
+(worst -344.0 ps, on the ``u_blocks.release_q`` flops). On a copy of that database, the same repair
+with ``-allow_setup_violations`` closed every hold path with 5,299 more buffers and took setup to
+-167.0 ps.
+The clock pin sat at a corner, 139 um of wire from the root buffer, and the tree reached
+``u_blocks.release_q[53]`` 417 ps after the pin at WC. With the slot pins beside the flag and the
+clock pin at the middle of the bottom edge, the root stage went from 145 to 87 ps, the same flop is
+reached after 348 ps, and the setup repair after the tree brought the path to ``alloc_hold_taken``
+to 2.0 ps. The hold repair that follows it closed hold at both corners with 7,328 buffers, more
+than the 20 % of the 30,153 instances that the flow's own repair would have allowed.
 
 Sign-off
 ========
@@ -151,7 +169,25 @@ failing on any unit that has not been run. Runs go to ``build/pnr``, one flow va
 and the flow's log of each run is ``build/pnr/<unit>.log``. ``PNR_CORES`` sets the flow's
 ``NUM_CORES`` (2 by default).
 
-The flow needs about 18 GB for 60,000 cells, so run one large unit at a time.
+The flow's own figure is about 18 GB for 60,000 cells, so run one large unit at a time. The
+stage that sets the peak is detailed routing. Every stage before it stayed under 3 GB in the runs
+below, while the router of ``spare_alloc`` passed 12 GB. The figures are the peak resident memory
+that the flow logs at the end of each stage (``logs/asap7/arl/<unit>/*.log``).
+
+================ ======= ================================================= ============= =======
+Unit             Commit  Command                                           Stage         Peak
+================ ======= ================================================= ============= =======
+``spare_alloc``  453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  global route  1.2 GB
+``spare_alloc``  58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  detail route  12.3 GB
+``vrf_stats``    453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``    global route  2.8 GB
+                         ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
+``fixed_level3`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
+``fixed_level4`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
+================ ======= ================================================= ============= =======
+
+The first ``spare_alloc`` run was stopped before detailed routing. The detail route figure of the
+second is the router's own peak over its first two passes, which left 7,464 and then 1,089
+violations.
 
 Results
 =======
@@ -175,31 +211,62 @@ All four units are signed off. ``regs`` and ``key_front_end`` ran at a load aver
 repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
 the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
 and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
-stages of the final run only (synthesis was kept from an earlier run of the same tree). Every other
-unit is still to be routed.
+stages of the final run only (synthesis was kept from an earlier run of the same tree).
+
+``spare_alloc`` and ``vrf_stats`` were run next, on four cores each (``PNR_CORES=4``) beside other
+work at a load average of 13 to 20, and neither has reached its report line. The table gives the
+last state of each run, with the flow's worst slack over both corners.
+
+================= ======= ================================= ========= ======== ======
+Unit              Commit  Stopped in                        Instances Setup    Hold
+================= ======= ================================= ========= ======== ======
+``spare_alloc``   453aa77 detailed routing, at its start    37,010    -56.8    -0.2
+``spare_alloc``   58aefb7 detailed routing, in its 3rd pass 37,487    -2.0     26.5
+``vrf_stats``     453aa77 detailed routing, in pin access   65,851    -721.2   7.1
+================= ======= ================================= ========= ======== ======
+
+Slack is in ps, after the repair that follows global routing. The first ``spare_alloc`` run was
+stopped so that the second, with the pins described under Hold after the clock tree, could take
+its place. In the second run the only failing path is the scrub slot's decode to
+``alloc_hold_taken`` at WC. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on
+the command line, which ``syn/config.mk`` does not set.
+
+``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
+from the scrub slot (``hold_stats_access``) in the same cycle, through the current-copy flag of the
+VRF that the slot addresses, a 4,096-to-1 select of ``copy_current_q``. Already after placement,
+with an ideal clock, that path missed setup by 301.6 ps at WC against its 375.2 ps between the port
+budgets. After the clock tree it missed by 889.8 ps, and after global routing by 721.2 ps, with
+1,351 endpoints failing setup in all. The unit's 16 ``fakeram7_2048x39`` macros give it a core of
+389 um square. The register tree came out seven to eight buffers deep with an average sink wire of
+249 um, and 9,626 endpoints missed hold after it, by up to 822.6 ps. The repair after global
+routing closed hold. The router was paused in pin access to leave memory for the router of
+``spare_alloc``.
 
 The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
 report (``synth_stat.txt``) counts them at the layout size, macros included.
 
-======================================= ============================ ==========================
-Unit                                    Cells after synthesis        Laid out
-======================================= ============================ ==========================
-``scrubber``                            763                          yes, signed off
-``update_walker``                       3,942                        yes, signed off
-``regs``                                7,038                        yes, signed off
-``key_front_end``                       7,918, with 8 macros         yes, signed off
-``result_fifo``                         33,758                       no
-``spare_alloc``                         23,661                       no
-``spare_level``                         44,814                       no
-``vrf_stats``                           49,044, with 16 macros       no
-``nh_resolver``                         75,192                       no
-``cmd_proc``                            79,902 (on 21986e9)          no
-``fixed_level0``, ``fixed_level1``      83,302 and 83,742            no
-``fixed_level2``                        84,377, with 25 macros       no
-``fixed_level3``, ``fixed_level4``      not synthesized              no
-``fixed_level5``                        99,922, with 28 macros       no
-``spare_mem``                           166,745                      no
-======================================= ============================ ==========================
+=================================== ==================================== ============================
+Unit                                Cells after synthesis                Laid out
+=================================== ==================================== ============================
+``scrubber``                        763                                  yes, signed off
+``update_walker``                   3,942                                yes, signed off
+``regs``                            7,038                                yes, signed off
+``key_front_end``                   7,918, with 8 macros                 yes, signed off
+``result_fifo``                     33,758                               no
+``spare_alloc``                     24,681, with 20 macros (on 453aa77)  in detailed routing, misses
+                                                                         setup by 2.0 ps
+``spare_level``                     44,814                               no
+``vrf_stats``                       49,361, with 16 macros (on 453aa77)  in detailed routing, misses
+                                                                         setup, needs RTL
+``nh_resolver``                     75,192                               no
+``cmd_proc``                        79,902 (on 21986e9)                  no
+``fixed_level0``, ``fixed_level1``  83,302 and 83,742                    no
+``fixed_level2``                    84,377, with 25 macros               no
+``fixed_level3``                    83,767, with 25 macros (on 58aefb7)  no
+``fixed_level4``                    85,764, with 25 macros (on 58aefb7)  no
+``fixed_level5``                    99,922, with 28 macros               no
+``spare_mem``                       166,745                              no
+=================================== ==================================== ============================
 
 Units above 60,000 cells
 ========================
@@ -226,6 +293,9 @@ Unit              Cells    Macros Flops  XOR    Where the cells are
                                                 SECDED decoders of the node, length and pointer
                                                 words, the four table-write buffers and the slot
                                                 pipeline
+``fixed_level3``  83,767   25     11,960 10,500 the same module as ``fixed_level2``, with
+                                                ``Level`` 3
+``fixed_level4``  85,764   25     13,169 10,158 the same module, with ``Level`` 4 and ``Latency`` 6
 ``fixed_level5``  99,922   28     16,073 11,154 the same, with the deep read and the leaf
                                                 extension of the last level
 ``spare_mem``     166,745  48     19,717 25,135 the write queue with its pending FIFOs, the three
@@ -233,9 +303,12 @@ Unit              Cells    Macros Flops  XOR    Where the cells are
                                                 490-bit node words
 ================= ======== ====== ====== ====== ===================================================
 
-The five units above were synthesized on the RTL of 21986e9. ``fixed_level0`` (83,302 cells) and
-``fixed_level1`` (83,742) were synthesized before and not again, and ``fixed_level3`` and
-``fixed_level4`` have not been synthesized at the layout size.
+``nh_resolver``, ``cmd_proc``, ``fixed_level2``, ``fixed_level5`` and ``spare_mem`` were
+synthesized on the RTL of 21986e9. ``fixed_level3`` and ``fixed_level4`` were synthesized on
+58aefb7, with the flow's ``synth`` step alone as ``make gate-reset`` runs it
+(``LAYOUT_UNIT=fixed_level3 NUM_CORES=2 synth``), in 10.6 and 5.7 minutes at 0.55 GB each.
+``fixed_level0`` (83,302 cells) and ``fixed_level1`` (83,742) were synthesized before that and not
+again.
 
 ``spare_mem`` is the only unit with logic per spare page. A hierarchical synthesis of it
 (``SYNTH_HIERARCHICAL=1``, 172,705 cells because no logic is shared across module boundaries) puts
