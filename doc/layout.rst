@@ -171,23 +171,21 @@ and the flow's log of each run is ``build/pnr/<unit>.log``. ``PNR_CORES`` sets t
 
 The flow's own figure is about 18 GB for 60,000 cells, so run one large unit at a time. The
 stage that sets the peak is detailed routing. Every stage before it stayed under 3 GB in the runs
-below, while the router of ``spare_alloc`` passed 12 GB. The figures are the peak resident memory
+below, while the router of ``spare_alloc`` took 12.6 GB. The figures are the peak resident memory
 that the flow logs at the end of each stage (``logs/asap7/arl/<unit>/*.log``).
 
 ================ ======= ================================================= ============= =======
 Unit             Commit  Command                                           Stage         Peak
 ================ ======= ================================================= ============= =======
 ``spare_alloc``  453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  global route  1.2 GB
-``spare_alloc``  58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  detail route  12.3 GB
+``spare_alloc``  58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  detail route  12.6 GB
 ``vrf_stats``    453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``    global route  2.8 GB
                          ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
 ``fixed_level3`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
 ``fixed_level4`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
 ================ ======= ================================================= ============= =======
 
-The first ``spare_alloc`` run was stopped before detailed routing. The detail route figure of the
-second is the router's own peak over its first two passes, which left 7,464 and then 1,089
-violations.
+The first ``spare_alloc`` run was stopped before detailed routing.
 
 Results
 =======
@@ -204,31 +202,32 @@ Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC  
 ``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
 ``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
 ``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
+``spare_alloc``   37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
 ================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-All four units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
+All five units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
 ``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
 repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
 the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
 and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
 stages of the final run only (synthesis was kept from an earlier run of the same tree).
+``spare_alloc`` ran on 58aefb7 with ``PNR_CORES=4`` at a load average of 13 to 20, with the pins
+described under Hold after the clock tree. Its router left 7,464 violations after the first pass
+and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
+time is that of the whole ``make pnr`` run, synthesis included.
 
-``spare_alloc`` and ``vrf_stats`` were run next, on four cores each (``PNR_CORES=4``) beside other
-work at a load average of 13 to 20, and neither has reached its report line. The table gives the
-last state of each run, with the flow's worst slack over both corners.
+Two more runs did not reach a report line. The table gives their last state, with the flow's worst
+slack over both corners after the repair that follows global routing, in ps.
 
 ================= ======= ================================= ========= ======== ======
 Unit              Commit  Stopped in                        Instances Setup    Hold
 ================= ======= ================================= ========= ======== ======
 ``spare_alloc``   453aa77 detailed routing, at its start    37,010    -56.8    -0.2
-``spare_alloc``   58aefb7 detailed routing, in its 3rd pass 37,487    -2.0     26.5
-``vrf_stats``     453aa77 detailed routing, in pin access   65,851    -721.2   7.1
+``vrf_stats``     453aa77 detailed routing, unfinished      65,851    -721.2   7.1
 ================= ======= ================================= ========= ======== ======
 
-Slack is in ps, after the repair that follows global routing. The first ``spare_alloc`` run was
-stopped so that the second, with the pins described under Hold after the clock tree, could take
-its place. In the second run the only failing path is the scrub slot's decode to
-``alloc_hold_taken`` at WC. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on
+The first ``spare_alloc`` run, with the pins placed by the flow, was stopped so that the run above
+could take its place. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on
 the command line, which ``syn/config.mk`` does not set.
 
 ``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
@@ -239,8 +238,8 @@ budgets. After the clock tree it missed by 889.8 ps, and after global routing by
 1,351 endpoints failing setup in all. The unit's 16 ``fakeram7_2048x39`` macros give it a core of
 389 um square. The register tree came out seven to eight buffers deep with an average sink wire of
 249 um, and 9,626 endpoints missed hold after it, by up to 822.6 ps. The repair after global
-routing closed hold. The router was paused in pin access to leave memory for the router of
-``spare_alloc``.
+routing closed hold. Its router was paused in pin access to leave memory for the router of
+``spare_alloc``, and it was not finished.
 
 The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
 report (``synth_stat.txt``) counts them at the layout size, macros included.
@@ -253,11 +252,10 @@ Unit                                Cells after synthesis                Laid ou
 ``regs``                            7,038                                yes, signed off
 ``key_front_end``                   7,918, with 8 macros                 yes, signed off
 ``result_fifo``                     33,758                               no
-``spare_alloc``                     24,681, with 20 macros (on 453aa77)  in detailed routing, misses
-                                                                         setup by 2.0 ps
+``spare_alloc``                     24,681, with 20 macros (on 453aa77)  yes, signed off
 ``spare_level``                     44,814                               no
-``vrf_stats``                       49,361, with 16 macros (on 453aa77)  in detailed routing, misses
-                                                                         setup, needs RTL
+``vrf_stats``                       49,361, with 16 macros (on 453aa77)  not finished, misses setup,
+                                                                         needs RTL
 ``nh_resolver``                     75,192                               no
 ``cmd_proc``                        79,902 (on 21986e9)                  no
 ``fixed_level0``, ``fixed_level1``  83,302 and 83,742                    no
