@@ -80,8 +80,8 @@ export PLACE_DENSITY = 0.5
 LAYOUT_CTS_BUFFER_PERCENT_key_front_end = 100
 # regs: 975 input flops miss hold by up to 142.9 ps, which took 2,184 buffers, 22 % of the instances
 LAYOUT_CTS_BUFFER_PERCENT_regs = 60
-# spare_alloc: 2,027 endpoints behind the inputs miss hold by up to 397 ps after the tree, and
-# closing all of them took about 8,900 buffers, 23 % of the instances
+# spare_alloc: 1,891 endpoints behind the inputs miss hold by up to 326 ps after the tree, and
+# closing them took 7,328 buffers, 24 % of the 30,153 instances
 LAYOUT_CTS_BUFFER_PERCENT_spare_alloc = 60
 
 # key_front_end: the eight root table macros spread its flops over a 268 um core, which gave a
@@ -105,7 +105,7 @@ endif
 # its decode to alloc_hold_taken, a path through the unit within the cycle, missed setup by 45 ps.
 # With that miss standing, the hold repair after the tree stopped with 459 endpoints failing at
 # WC, and allowed to worsen setup the same repair closed them all. The clock pin sat at a corner,
-# 139 um of wire from the root buffer, and the tree was 416 ps deep at WC.
+# 139 um of wire from the root buffer, and the tree was 417 ps deep at WC.
 ifeq ($(LAYOUT_UNIT),spare_alloc)
 export IO_CONSTRAINTS = $(ARL_ROOT)/syn/spare_alloc_pins.tcl
 endif
