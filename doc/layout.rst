@@ -239,7 +239,8 @@ budgets. After the clock tree it missed by 889.8 ps, and after global routing by
 389 um square. The register tree came out seven to eight buffers deep with an average sink wire of
 249 um, and 9,626 endpoints missed hold after it, by up to 822.6 ps. The repair after global
 routing closed hold. Its router was paused in pin access to leave memory for the router of
-``spare_alloc``, and it was not finished.
+``spare_alloc``, resumed when that one ended, and stopped unfinished in detailed routing, because
+it could not end in the time left.
 
 The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
 report (``synth_stat.txt``) counts them at the layout size, macros included.
