@@ -153,9 +153,9 @@ binary and arguments.
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 19 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | fc2a266 (RTL of this tree), 2026-12-21 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
-| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 4 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`), 13 not placed | `make pnr` | 4cfbb16 or older, and 6b7f9c3, 2026-12-21 | no |
+| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), `vrf_stats` stopped in routing at -721.2 ps WC setup, 11 not placed | `make pnr` | 4cfbb16 or older, 6b7f9c3 and 58aefb7 (`spare_alloc`), 2026-12-22 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in the netlists of the four units that drive them | `make gate-reset` | 4cfbb16 or older, 2026-12-21 | yes, unit by unit |
-| netlist test | the synthesized netlist passes one top-level test | not run | none | none | no |
+| netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 on the netlist of 453aa77, seed 1 on that of this tree's RTL | `make gate-top` | 453aa77 and 88f7480 (RTL of this tree), 2026-12-22 | yes |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.4 % of line points (814 of 819), 99.1 % of branch points (1,393 of 1,405), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 823f0ea, 2026-12-21 | yes |
 | formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction | `make formal` (fresh-clone `.ci/run`) | 823f0ea, 2026-12-21 | yes |
 | mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 823f0ea, 2026-12-21 | yes |
@@ -187,16 +187,22 @@ limit of a tool.
   killed for memory at 22.5 GB on the 24 GB machine. The level's read paths meet 1876 ps buffered
   without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
   that the wires take is not known (see `doc/timing.rst`, Placement).
-- `make pnr` has signed off 4 of its 17 units, `scrubber`, `update_walker`, `regs` and
-  `key_front_end` (see `doc/layout.rst`). Nine more are synthesized at the layout size and have
-  not been placed, with `fixed_level2` (84,377 cells) and `fixed_level5` (99,922) among them, and
-  `fixed_level3` and `fixed_level4` have not been synthesized at it. By the flow's figure of 18 GB
-  for 60,000 cells, the units above 75,000 cells need about 22 GB or more each, close to or above
-  the 24 GB of the 8-core machine that was shared with other runs. A smaller `ARL_LAYOUT_SIZE`
-  cannot bring any unit above 60,000 cells under 40,000, because their cells are in logic that no
-  layout-size constant scales, and spare pages hold only 41,304 of `spare_mem`'s 172,705
-  hierarchical cells (see `doc/layout.rst`, Units above 60,000 cells). Spare levels 2 and 3 are
-  not layout units, because they differ from spare level 1 only in the level number.
+- `make pnr` has signed off 5 of its 17 units, `scrubber`, `update_walker`, `regs`,
+  `key_front_end` and `spare_alloc` (see `doc/layout.rst`); `spare_alloc` passes with 3.2 ps of
+  WC setup slack on `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold
+  buffer budget of 60 %. `vrf_stats` was not finished: after global routing it missed WC setup by
+  721.2 ps on `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a
+  4,096-entry flag select, and it needs an RTL change (a registered taken flag, or the slot
+  registered in the scrub hold) before a layout can pass; its run was stopped in detailed routing.
+  `result_fifo` and `spare_level` have not been run. The units above 60,000 cells
+  (`nh_resolver`, `cmd_proc`, the six fixed levels, 83,302 to 99,922 cells, and `spare_mem`,
+  166,745) have not been placed; stages up to global routing stayed under 3 GB in the runs made,
+  and detailed routing took 12.6 GB for `spare_alloc`'s 37,467 cells, so detailed routing sets
+  how many fit on the 24 GB machine. A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above
+  60,000 cells under 40,000, because their cells are in logic that no layout-size constant scales,
+  and spare pages hold only 41,304 of `spare_mem`'s 172,705 hierarchical cells (see
+  `doc/layout.rst`, Units above 60,000 cells). Spare levels 2 and 3 are not layout units, because
+  they differ from spare level 1 only in the level number.
 - `key_front_end` signs off only with its own floorplan in `syn/config.mk`: two macro rows around
   one standard-cell band, a fixed 105.4 by 403.5 um die, and a hold buffer budget of 100 % of its
   instances (the flow's repair stops at 20 %). `regs` needed a budget of 60 % (2,184 hold buffers).
