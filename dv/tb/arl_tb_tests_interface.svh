@@ -14,6 +14,11 @@ localparam logic [1:0] WatchOld = 2'd2;
 
 iface_flight_t iface_flight[$];
 
+// Set by the tests of this file only. The model's prediction has side effects in some models (the
+// ECC tests' model counts the lookups that read a planted word), so other tests must not predict
+// here.
+bit iface_monitor_on = 0;
+
 // Results by VRF slot and status, counted as slot * 8 + status
 int unsigned iface_slot_status[int];
 
@@ -97,7 +102,8 @@ always @(posedge clk or negedge rst_n) begin
       slot = int'({req_family, req_vrf});
       entry.slot = {req_family, req_vrf};
       entry.watch = WatchNone;
-      entry.settled = model_now != null && flight_seq.size() == 0 && !window_open;
+      entry.settled = iface_monitor_on && model_now != null && flight_seq.size() == 0 &&
+          !window_open;
       entry.answer = entry.settled ? model_now.predict(req_vrf, req_family, req_addr, req_hash) : '0;
       if (iface_watch_mode != WatchNone && slot == iface_watch_slot &&
           prefix_contains(iface_watch_route.addr, int'(iface_watch_route.len), req_addr))
@@ -1388,6 +1394,7 @@ initial begin
   #1;
   if (test_name == "update_dirty_address") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_update_dirty_address();
     finish_test();
@@ -1398,6 +1405,7 @@ initial begin
   #1;
   if (test_name == "default_rootless_vrf") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_default_rootless_vrf();
     finish_test();
@@ -1408,6 +1416,7 @@ initial begin
   #1;
   if (test_name == "completion_room_reports") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_completion_room_reports();
     finish_test();
@@ -1418,6 +1427,7 @@ initial begin
   #1;
   if (test_name == "ctrl_writes_busy") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_ctrl_writes_busy();
     finish_test();
@@ -1428,6 +1438,7 @@ initial begin
   #1;
   if (test_name == "stats_token_slots") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_stats_token_slots();
     finish_test();
@@ -1438,6 +1449,7 @@ initial begin
   #1;
   if (test_name == "table_last_rows") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_table_last_rows();
     finish_test();
@@ -1448,6 +1460,7 @@ initial begin
   #1;
   if (test_name == "reset_register_values") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_reset_register_values();
     finish_test();
@@ -1458,6 +1471,7 @@ initial begin
   #1;
   if (test_name == "delete_unstored_route") begin
     test_known = 1;
+    iface_monitor_on = 1;
     load_direct = 1;
     test_delete_unstored_route();
     finish_test();
