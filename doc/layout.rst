@@ -435,6 +435,15 @@ reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop
                 sampled cycle (``iverilog`` 7 minutes 24 s and 7.4 GB, ``vvp`` 36 s and 2.8 GB).
 =============== ===================================================================================
 
+Both checks ran again on 88f7480, whose RTL adds the AXI manager's write fault to that of
+453aa77, on a machine with only the layout run beside them. ``make gate-top`` with
+``ARL_SYNTH_REUSE`` and ``ARL_GATE_REUSE`` naming the build above synthesized the changed modules
+again, took 215 of the 216 gate models from it and built only the units whose gates changed, in 9
+minutes in all (1.1 GB at most); ``gate_top`` passed with seed 1 (1,800 lookups, 143 answers changed
+by the add and 139 by the delete). ``make gate-reset-top`` passed with all 13 control outputs
+known, ``iverilog`` 9 minutes 46 s and 7.4 GB, ``vvp`` 38 s and 2.8 GB. The RTL of 88f7480 is that
+of the tree that holds this text.
+
 The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seed 1 on db5f978,
 whose RTL is that of 453aa77, with 1,800 lookups checked in 23,327 cycles (build 2 minutes 19 s and
 561 MB, run 2 s). It passed with seeds 1 to 4 on an earlier commit.
