@@ -436,7 +436,7 @@ reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop
 =============== ===================================================================================
 
 Both checks ran again on 88f7480, whose RTL adds the AXI manager's write fault to that of
-453aa77, on a machine with only the layout run beside them. ``make gate-top`` with
+453aa77, on the same shared machine. ``make gate-top`` with
 ``ARL_SYNTH_REUSE`` and ``ARL_GATE_REUSE`` naming the build above synthesized the changed modules
 again, took 215 of the 216 gate models from it and built only the units whose gates changed, in 9
 minutes in all (1.1 GB at most); ``gate_top`` passed with seed 1 (1,800 lookups, 143 answers changed
