@@ -14,9 +14,9 @@ localparam logic [1:0] WatchOld = 2'd2;
 
 iface_flight_t iface_flight[$];
 
-// Set by the tests of this file only. The model's prediction has side effects in some models (the
-// ECC tests' model counts the lookups that read a planted word), so other tests must not predict
-// here.
+// Set by the tests of this file only, so that the monitor below does no work in other tests. The
+// model's prediction has side effects in some models (the ECC tests' model counts the lookups that
+// read a planted word), so other tests must not predict here.
 bit iface_monitor_on = 0;
 
 // Results by VRF slot and status, counted as slot * 8 + status
@@ -67,7 +67,7 @@ endfunction
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     iface_flight.delete();
-  end else begin
+  end else if (iface_monitor_on) begin
     if (res_valid && res_ready && iface_flight.size() > 0) begin
       iface_flight_t done;
       int index;
@@ -102,8 +102,7 @@ always @(posedge clk or negedge rst_n) begin
       slot = int'({req_family, req_vrf});
       entry.slot = {req_family, req_vrf};
       entry.watch = WatchNone;
-      entry.settled = iface_monitor_on && model_now != null && flight_seq.size() == 0 &&
-          !window_open;
+      entry.settled = model_now != null && flight_seq.size() == 0 && !window_open;
       entry.answer = entry.settled ? model_now.predict(req_vrf, req_family, req_addr, req_hash) : '0;
       if (iface_watch_mode != WatchNone && slot == iface_watch_slot &&
           prefix_contains(iface_watch_route.addr, int'(iface_watch_route.len), req_addr))
