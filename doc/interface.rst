@@ -261,7 +261,7 @@ remaining routes are encoded into the trie by the software builder: each route's
 action are stored at every child range that the storing rule of *Longest Prefix Match and
 Incremental Updates for Range Tries* (section 3.2) assigns to it. When the tables are built
 correctly, the walk below returns exactly the longest match. The walk is what the hardware
-does, and it decides the result for any table contents.
+does, and it decides the result for any table contents that keep the rules of the table formats.
 
 Walk
 ----
@@ -709,6 +709,10 @@ A snapshot holds every lookup of its VRF that reached the resolver before the cy
 snapshot took its read. With clear, the counters restart from zero in that same cycle, so each
 lookup is counted either in the snapshot or in the counters after it, never in both and never in
 neither.
+
+At the ports, a snapshot whose read is taken at once holds exactly the lookups of its VRF that were
+accepted 50 or more cycles before the edge at which its STATS_CTRL write transfers. A wait for the
+read moves that point later by the length of the wait.
 
 The counter table is read and written once per lookup, so a snapshot needs a cycle in which no
 lookup needs the read. A coalescing buffer of one entry provides it: when a snapshot takes the
@@ -1175,8 +1179,9 @@ The builder must keep k * g <= 28 and cp + 8g + cs <= 128. Bound i uses lanes i*
    shared suffix after its part and zeros below. Otherwise it has zeros from the suffix field
    down.
 #. ge_i = cp_gt | cp_eq & (part_gt_i | part_eq_i & (``suffix_shared[i]`` ? cs_ge : 1)).
-#. Bounds are stored ascending, so ge is a thermometer code. The branch j is the number of
-   bounds i < k with ge_i, from 0 to k.
+#. Bounds must be stored ascending, so ge is a thermometer code. A node whose bounds are out of
+   order has no defined branch. The branch j is the number of bounds i < k with ge_i, from 0 to
+   k.
 
 The update walker also needs exact equality with a bound, and the same fields give it:
 eq_i = cp_eq & part_eq_i & (``suffix_shared[i]`` ? cs_eq : S == 0) & (R == 0).

@@ -14,7 +14,8 @@ Layout size
 Defining ``ARL_LAYOUT_SIZE`` switches the size constants of ``arl_pkg`` to the layout size, and
 every unit takes its depths from there. ``syn/config.mk`` defines it for every layout unit. Widths
 that follow a depth (the ECMP group, next-hop and spare node indices) shrink with it, while the
-table formats and the number of VRFs stay as shipped.
+table formats, the register fields and the number of VRFs stay as shipped. SPARE_POOL_SIZE resets
+to 4 (0x00040004) and stores a write above 4 as 4.
 
 =================================== ==================================== ==================
 Constant                            Shipped                              Layout size

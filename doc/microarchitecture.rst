@@ -327,7 +327,8 @@ remembered_len   The longest length on the bound's path after this level, with t
                  writes applied (max of the incoming value and the new length of the branch child)
 found            The bound equals a bound at or above this level (fixed bound, separator, spare
                  bound, or a bound this token placed), or it is the top of space. Level 0 gets
-                 found set for a low bound of 0 and for a top high bound.
+                 found set for a low bound of 0 and for a top high bound (see *Update semantics*,
+                 Spare insertion).
 placed           The bound was inserted into a spare node at or above this level
 ================ ================================================================================
 
@@ -339,11 +340,10 @@ at one that only the high bound reaches it starts at child 0. The storing rule o
 semantics then gives each child of the set its new length and slot, and the first-zero encoder
 picks the one new action slot of the node.
 
-Spare insertion follows the update semantics with one rule for pairs: when both bounds are new at
-one node without a child block and the node has room for only one of them, neither is inserted,
-the node gets a child block, and both go down. A bound therefore never needs a node image that
-exists only in the pipeline. A node created by ``PathCreate`` is written whole, holds the one or
-two bounds that created it, and starts with every length 0.
+Spare insertion follows the update semantics with the rule for pairs in *Update semantics* (Spare
+insertion), so a bound never needs a node image that exists only in the pipeline. A node created
+by ``PathCreate`` is written whole, holds the one or two bounds that created it, and starts with
+every length 0.
 
 Pending writes stay in the level controller (``arl_level_mem``, and ``arl_spare_write_queue`` per
 spare level) as at most two entries per memory: entry A for the low bound's node and entry B for

@@ -129,6 +129,13 @@ and a full node without a child block first gets one from the allocator. A
 node with a child block never changes its bounds, because its children could
 not move with them.
 
+When both bounds of one update are new at one node without a child block and
+the node has room for only one of them, neither is inserted there. The node
+gets a child block and both bounds go down.
+
+A low bound of 0 is the start of space. Like the top of space, it is found on
+every path, so it is never inserted and has no counter.
+
 An add completes with rebuild needed when a bound reaches a full node at
 spare level 3, when a counter would pass 1,023, or when the allocator has no
 block and none is in grace.
