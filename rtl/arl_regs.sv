@@ -60,6 +60,7 @@ module arl_regs
 );
 
   localparam int unsigned EventCountWidth = $clog2(EccSources + 1);
+  localparam int unsigned PoolSizeFieldWidth = 7;
 
   function automatic logic [31:0] apply_strobe(
       input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
@@ -381,17 +382,19 @@ module arl_regs
   // size, and a write in the cycle before the pool is fixed still counts.
   localparam logic [SparePageWidth:0] PoolPagesAll = (SparePageWidth + 1)'(SparePages);
 
-  logic                    pool_fixed_q;
-  logic                    pool_fixed;
-  logic                    pool_size_write;
-  logic [SparePageWidth:0] pool_size_q;
-  logic [SparePageWidth:0] pool_size_in_effect_q;
-  logic [SparePageWidth:0] pool_size_written;
+  logic                          pool_fixed_q;
+  logic                          pool_fixed;
+  logic                          pool_size_write;
+  logic [PoolSizeFieldWidth-1:0] pool_size_field;
+  logic [      SparePageWidth:0] pool_size_q;
+  logic [      SparePageWidth:0] pool_size_in_effect_q;
+  logic [      SparePageWidth:0] pool_size_written;
 
   assign pool_fixed = pool_fixed_q || (all_init_done && enable_q);
   assign pool_size_write = write_hits(RegSparePoolSize) && s_axil_wstrb[0];
-  assign pool_size_written = (s_axil_wdata[SparePageWidth:0] > PoolPagesAll) ? PoolPagesAll
-      : s_axil_wdata[SparePageWidth:0];
+  assign pool_size_field = s_axil_wdata[PoolSizeFieldWidth-1:0];
+  assign pool_size_written = (pool_size_field > PoolSizeFieldWidth'(SparePages)) ? PoolPagesAll
+      : (SparePageWidth + 1)'(pool_size_field);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,7 +419,30 @@ module arl_regs
     occupancy_q.total_high_water
   };
 
-  // Statistics and occupancy read values
+  // Statistics and occupancy read values. The documented fields keep their positions and widths
+  // at every build size, and the narrower counts of the reduced sizes are zero-extended into them.
+  localparam int unsigned OccupancyFieldWidth = 14;
+  localparam int unsigned HighWaterLsb = 16;
+  localparam int unsigned PoolSizeInEffectLsb = 16;
+
+  function automatic logic [31:0] occupancy_word(input logic [OccupancyWidth-1:0] blocks,
+                                                 input logic [OccupancyWidth-1:0] high_water);
+    logic [31:0] word;
+    word = '0;
+    word[0+:OccupancyFieldWidth] = OccupancyFieldWidth'(blocks);
+    word[HighWaterLsb+:OccupancyFieldWidth] = OccupancyFieldWidth'(high_water);
+    return word;
+  endfunction
+
+  function automatic logic [31:0] pool_size_word(input logic [SparePageWidth:0] size,
+                                                 input logic [SparePageWidth:0] size_in_effect);
+    logic [31:0] word;
+    word = '0;
+    word[0+:PoolSizeFieldWidth] = PoolSizeFieldWidth'(size);
+    word[PoolSizeInEffectLsb+:PoolSizeFieldWidth] = PoolSizeFieldWidth'(size_in_effect);
+    return word;
+  endfunction
+
   logic [31:0] stats_read_value;
 
   always_comb begin
@@ -432,19 +458,16 @@ module arl_regs
       RegSpareLevel1, RegSpareLevel2, RegSpareLevel3: begin
         for (int level = 0; level < SpareLevels; level++) begin
           if (s_axil_araddr[3:2] == 2'(level)) begin
-            stats_read_value = {
-              2'd0, level_high_water_q[level], 2'd0, occupancy_q.level_blocks[level]
-            };
+            stats_read_value =
+                occupancy_word(occupancy_q.level_blocks[level], level_high_water_q[level]);
           end
         end
       end
       RegSpareTotal: begin
-        stats_read_value = {2'd0, total_high_water_q, 2'd0, occupancy_q.total_blocks};
+        stats_read_value = occupancy_word(occupancy_q.total_blocks, total_high_water_q);
       end
       RegSpareFreePages: stats_read_value = 32'(occupancy_q.free_pages);
-      RegSparePoolSize: begin
-        stats_read_value = {9'd0, pool_size_in_effect_q, 9'd0, pool_size_q};
-      end
+      RegSparePoolSize: stats_read_value = pool_size_word(pool_size_q, pool_size_in_effect_q);
       default: stats_read_value = '0;
     endcase
   end
