@@ -114,6 +114,48 @@ module arl_tb_regs;
       32'hFFFF_FFFF
   };
 
+  // Spare pool size model, as documented: size in [6:0], size_in_effect in [22:16], and a write
+  // above the page count is stored as the page count
+  localparam int unsigned SpareBlocks = SpareNodes / SpareBlockNodes;
+  localparam int unsigned PoolPagesMost = SparePages * 3 / 4;
+  localparam int unsigned PoolPagesFixed = SparePages - 2;
+
+  function automatic int unsigned pool_clamp(input logic [6:0] written);
+    return (written > SparePages) ? SparePages : int'(written);
+  endfunction
+
+  function automatic logic [31:0] pool_word(input int unsigned size, input int unsigned in_effect);
+    return {9'd0, 7'(in_effect), 9'd0, 7'(size)};
+  endfunction
+
+  // Register words written out per build size
+  typedef struct {
+    int unsigned written;
+    logic [31:0] expected;
+  } pool_case_t;
+
+`ifdef ARL_LAYOUT_SIZE
+  localparam logic [31:0] PoolSizeResetWord = 32'h0004_0004;
+  localparam logic [31:0] OccupancyFullWord = 32'h0200_0200;
+  pool_case_t pool_cases[] = '{
+      '{64, 32'h0004_0004},
+      '{8, 32'h0004_0004},
+      '{9, 32'h0004_0004},
+      '{127, 32'h0004_0004},
+      '{3, 32'h0003_0003}
+  };
+`else
+  localparam logic [31:0] PoolSizeResetWord = 32'h0040_0040;
+  localparam logic [31:0] OccupancyFullWord = 32'h2000_2000;
+  pool_case_t pool_cases[] = '{
+      '{64, 32'h0040_0040},
+      '{8, 32'h0008_0008},
+      '{9, 32'h0009_0009},
+      '{127, 32'h0040_0040},
+      '{3, 32'h0003_0003}
+  };
+`endif
+
   task automatic fail(input string why);
     /*verilator no_inline_task*/
     failures++;
@@ -454,23 +496,26 @@ module arl_tb_regs;
     axil_write(RegCtrl, 32'h0);
     if (regs_cp_config.enable) fail("enable output cleared");
 
-    // Spare pool size during init: reset 64, clamped to 64, low byte strobe needed, and the value
-    // in effect follows the written size, with the block enabled or not
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE reset");
-    if (pool_size != 7'd64) fail("pool size output after reset");
+    // Spare pool size during init: reset to the page count, clamped to it, low byte strobe needed,
+    // and the value in effect follows the written size, with the block enabled or not
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, SparePages),
+                "SPARE_POOL_SIZE reset");
+    if (pool_size != SparePages) fail("pool size output after reset");
     axil_write(RegCtrl, 32'h1);
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0009);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0009_0009,
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(pool_clamp(9), pool_clamp(9)),
                 "SPARE_POOL_SIZE enabled during init");
-    if (pool_size != 7'd9) fail("pool size output enabled during init");
+    if (pool_size != pool_clamp(9)) fail("pool size output enabled during init");
     axil_write(RegCtrl, 32'h0);
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0041);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE above 64");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, SparePages),
+                "SPARE_POOL_SIZE above 64");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0003, 4'hE);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE without strobe");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, SparePages),
+                "SPARE_POOL_SIZE without strobe");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'hFFFF_FF82);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0002_0002, "SPARE_POOL_SIZE 2 during init");
-    if (pool_size != 7'd2) fail("pool size output during init");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(2, 2), "SPARE_POOL_SIZE 2 during init");
+    if (pool_size != 2) fail("pool size output during init");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000);
     expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0000_0000, "SPARE_POOL_SIZE 0 during init");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0005);
@@ -498,28 +543,33 @@ module arl_tb_regs;
     expect_read(RegStatus, 32'h0000_0005, "STATUS skipping");
 
     // After init and before the first enable the value in effect still follows the size
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0005_0005, "SPARE_POOL_SIZE at init end");
-    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0030_0030, "SPARE_POOL_SIZE before enable");
-    if (pool_size != 7'd48) fail("pool size output before enable");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(pool_clamp(5), pool_clamp(5)),
+                "SPARE_POOL_SIZE at init end");
+    axil_write(arl_stats_pkg::RegSparePoolSize, PoolPagesMost);
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(PoolPagesMost, PoolPagesMost),
+                "SPARE_POOL_SIZE before enable");
+    if (pool_size != PoolPagesMost) fail("pool size output before enable");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040,
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, SparePages),
                 "SPARE_POOL_SIZE 80 before enable");
-    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_003E);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_003E, "SPARE_POOL_SIZE 62 before enable");
+    axil_write(arl_stats_pkg::RegSparePoolSize, PoolPagesFixed);
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(PoolPagesFixed, PoolPagesFixed),
+                "SPARE_POOL_SIZE fixed value before enable");
 
     // The first enable after init fixes the pool: later writes change the size only, also with
     // the block disabled again, until reset
     axil_write(RegCtrl, 32'h1);
-    axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0030);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0030, "SPARE_POOL_SIZE after enable");
+    axil_write(arl_stats_pkg::RegSparePoolSize, PoolPagesMost);
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(PoolPagesMost, PoolPagesFixed),
+                "SPARE_POOL_SIZE after enable");
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0050);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0040, "SPARE_POOL_SIZE 80 after enable");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, PoolPagesFixed),
+                "SPARE_POOL_SIZE 80 after enable");
     axil_write(RegCtrl, 32'h0);
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0007);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h003E_0007,
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(pool_clamp(7), PoolPagesFixed),
                 "SPARE_POOL_SIZE after the block is disabled again");
-    if (pool_size != 7'd62) fail("pool size output moved after the first enable");
+    if (pool_size != PoolPagesFixed) fail("pool size output moved after the first enable");
 
     // Interrupt causes, enable and write-1-to-clear
     axil_write(RegIrqEnable, 0);
@@ -714,8 +764,8 @@ module arl_tb_regs;
     for (int n = 0; n < 80; n++) begin
       int unsigned levels[3];
       int unsigned pages;
-      for (int level = 0; level < 3; level++) levels[level] = $urandom_range(0, 2730);
-      pages = $urandom_range(0, 64);
+      for (int level = 0; level < 3; level++) levels[level] = $urandom_range(0, SpareBlocks / 3);
+      pages = $urandom_range(0, SparePages);
       set_occupancy(levels, pages);
       case ($urandom % 5)
         0, 1, 2: begin
@@ -803,16 +853,47 @@ module arl_tb_regs;
     rst_n = 1'b0;
     all_init_done = 1'b0;
     repeat (3) @(negedge clk);
-    if (pool_size != 7'd64) fail("pool size output in reset");
+    if (pool_size != SparePages) fail("pool size output in reset");
     rst_n = 1'b1;
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0040_0040, "SPARE_POOL_SIZE after a reset");
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(SparePages, SparePages),
+                "SPARE_POOL_SIZE after a reset");
     all_init_done = 1'b1;
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0011);
     axil_write(RegCtrl, 32'h1);
     axil_write(arl_stats_pkg::RegSparePoolSize, 32'h0000_0002);
-    expect_read(arl_stats_pkg::RegSparePoolSize, 32'h0011_0002,
+    expect_read(arl_stats_pkg::RegSparePoolSize, pool_word(2, pool_clamp(17)),
                 "SPARE_POOL_SIZE fixed again after the reset");
-    if (pool_size != 7'd17) fail("pool size output after the second fix");
+    if (pool_size != pool_clamp(17)) fail("pool size output after the second fix");
+
+    // Field positions at the build size, after a reset and init with the block not enabled.
+    // The expected words are written out for each size, not taken from the pool model above.
+    @(negedge clk);
+    rst_n = 1'b0;
+    all_init_done = 1'b0;
+    alloc_regs_stats = '0;
+    level_mark = '{0, 0, 0};
+    total_mark = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    all_init_done = 1'b1;
+    expect_read(arl_stats_pkg::RegSparePoolSize, PoolSizeResetWord, "SPARE_POOL_SIZE reset word");
+    foreach (pool_cases[n]) begin
+      axil_write(arl_stats_pkg::RegSparePoolSize, pool_cases[n].written);
+      expect_read(arl_stats_pkg::RegSparePoolSize, pool_cases[n].expected, $sformatf(
+                  "SPARE_POOL_SIZE word after a write of %0d", pool_cases[n].written));
+    end
+    set_occupancy('{13, 0, 0}, 0);
+    expect_read(arl_stats_pkg::RegSpareLevel1, 32'h000D_000D, "SPARE_LEVEL1 word, 13 blocks");
+    expect_read(arl_stats_pkg::RegSpareLevel2, 32'h0000_0000, "SPARE_LEVEL2 word, no blocks");
+    expect_read(arl_stats_pkg::RegSpareTotal, 32'h000D_000D, "SPARE_TOTAL word, 13 blocks");
+    set_occupancy('{0, 5, 7}, 0);
+    expect_read(arl_stats_pkg::RegSpareLevel1, 32'h000D_0000, "SPARE_LEVEL1 word, mark only");
+    expect_read(arl_stats_pkg::RegSpareLevel2, 32'h0005_0005, "SPARE_LEVEL2 word, 5 blocks");
+    expect_read(arl_stats_pkg::RegSpareLevel3, 32'h0007_0007, "SPARE_LEVEL3 word, 7 blocks");
+    expect_read(arl_stats_pkg::RegSpareTotal, 32'h000D_000C, "SPARE_TOTAL word, 12 blocks");
+    set_occupancy('{0, 0, SpareBlocks}, 0);
+    expect_read(arl_stats_pkg::RegSpareLevel3, OccupancyFullWord, "SPARE_LEVEL3 word, every block");
+    expect_read(arl_stats_pkg::RegSpareTotal, OccupancyFullWord, "SPARE_TOTAL word, every block");
 
     if (failures == 0) begin
       $display("TEST PASSED regs");
