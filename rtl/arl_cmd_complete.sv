@@ -154,11 +154,11 @@ module arl_cmd_complete
 
   always_comb begin
     report_entry = '0;
-    report_entry[12:0] = alloc_cp_report.block;
+    report_entry[12:0] = 13'(alloc_cp_report.block);
     report_entry[17:16] = alloc_cp_report.tag.level;
     report_entry[51:32] = alloc_cp_report.tag.parent;
     report_entry[57:56] = alloc_cp_report.tag.position;
-    report_entry[95:64] = alloc_cp_report.tag.seq;
+    report_entry[95:64] = 32'(alloc_cp_report.tag.seq);
     report_entry[103:96] = 8'(alloc_cp_report.kind);
   end
 

@@ -149,7 +149,7 @@ module arl_cmd_decode
   always_comb begin
     cp_walker_command.op = (cmd_opcode == OpDelete) ? WalkDelete
         : (cmd_flags[0] ? WalkReplace : WalkAdd);
-    cp_walker_command.seq = cons_q;
+    cp_walker_command.seq = cons_q[CommandSeqWidth-1:0];
     cp_walker_command.vrf = ring_entry_data[27:16];
     cp_walker_command.family = cmd_family;
     cp_walker_command.address = ring_entry_data[191:64];
@@ -218,9 +218,11 @@ module arl_cmd_decode
             && table_address_ok(id[0], addr[0]));
   end
 
-  // Entry fields that only later commands or other units use
+  // Entry fields that only later commands or other units use, and the ring index bits above the
+  // formal build's sequence number
   logic unused_ok;
   assign unused_ok = ^{
+    cons_q,
     cmd_flags,
     ring_entry_data[CommandWidth-1:464],
     ring_entry_data[383:352],

@@ -38,20 +38,29 @@ module arl_cmd_release
   localparam int unsigned ReportLag = 2;
   localparam int unsigned LagWidth = $clog2(ReportLag + 1);
   localparam int unsigned CountWidth = $clog2(MaxReleaseEntries + 1);
+  localparam int unsigned SpareBlockCount = SpareNodes / SpareBlockNodes;
 
   // Entry decode and check
-  alloc_release_t entry;
+  logic           [12:0] entry_block;
+  logic           [31:0] entry_seq;
+  alloc_release_t        entry;
+
+  assign entry_block = release_entry_data[12:0];
+  assign entry_seq   = release_entry_data[95:64];
 
   always_comb begin
     entry.valid        = 1'b1;
-    entry.block        = release_entry_data[12:0];
+    entry.block        = entry_block[SpareBlockWidth-1:0];
     entry.tag.level    = release_entry_data[17:16];
     entry.tag.parent   = release_entry_data[51:32];
     entry.tag.position = release_entry_data[57:56];
-    entry.tag.seq      = release_entry_data[95:64];
+    entry.tag.seq      = entry_seq[CommandSeqWidth-1:0];
   end
 
+  // A block number beyond the spare pages can only occur in a reduced build. We fail it as
+  // malformed rather than drop its high bits, which would release another block.
   assign release_malformed = (entry.tag.level == '0)
+      || (32'(entry_block) >= SpareBlockCount)
       || ((entry.tag.level == 2'd1) && (32'(entry.tag.parent) >= FixedNodeDepth[FixedLevels-1]))
       || ((entry.tag.level != 2'd1) && (32'(entry.tag.parent) >= SpareNodes));
 
@@ -120,8 +129,9 @@ module arl_cmd_release
   assign release_limit = exec_release_start ? RingIndexWidth'(cmd_release_count)
       : (exec_release_stop ? '0 : limit_q);
 
-  // Reserved entry bits, the address bits below the alignment that the command check covers, and
-  // the answer's outcome, which only the report carries
+  // Reserved entry bits, the address bits below the alignment that the command check covers, the
+  // grant sequence bits above the formal build's tag, and the answer's outcome, which only the
+  // report carries
   logic unused_ok;
   assign unused_ok = ^{
     cmd_release_addr[HostBeatShift-1:0],
@@ -130,6 +140,7 @@ module arl_cmd_release
     release_entry_data[55:52],
     release_entry_data[31:18],
     release_entry_data[15:13],
+    entry_seq,
     entry.valid,
     alloc_cp_release_result.accepted
   };

@@ -145,7 +145,8 @@ module arl_nh_resolver
   // Action merge and decode
   logic [ActionWidth-1:0] final_action_s2;
   logic final_error_s2;
-  // The reserved action bits are not decoded
+  // The reserved action bits are not decoded. A reduced build indexes its smaller tables with the
+  // low bits of the value, so the bits above are ignored like the group's [15:12].
   /* verilator lint_off UNUSEDSIGNAL */
   action_t decoded_s2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,7 +164,7 @@ module arl_nh_resolver
     work_s2.len = slot_s2.match_len;
     work_s2.action = final_action_s2;
     work_s2.group = decoded_s2.value[EcmpGroupWidth-1:0];
-    work_s2.next_hop_index = decoded_s2.value;
+    work_s2.next_hop_index = decoded_s2.value[NextHopIndexWidth-1:0];
     work_s2.ecmp = 1'b0;
     work_s2.next_hop_read = 1'b0;
     if (final_error_s2) begin
