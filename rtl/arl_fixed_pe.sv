@@ -394,7 +394,8 @@ module arl_fixed_pe #(
     end
   end
 
-  assign child_block_s3 = select_fields_s3.leaf_ext.spare_block[branch_s3[BranchWidth-1:3]];
+  assign child_block_s3 =
+      select_fields_s3.leaf_ext.spare_block[branch_s3[BranchWidth-1:3]][SpareBlockWidth-1:0];
 
   logic read_error_s3;
   logic win_s3;

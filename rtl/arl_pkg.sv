@@ -88,6 +88,9 @@ package arl_pkg;
   localparam int unsigned SpareCounterWidth = 10;
   localparam int unsigned SpareSlotWidth = 3;
 
+  // Block number field of table words, list entries and reports, the same at every size
+  localparam int unsigned SpareBlockFieldWidth = 13;
+
   // Resolver tables
 `ifdef ARL_LAYOUT_SIZE
   localparam int unsigned EcmpGroups = 16;
@@ -212,7 +215,7 @@ package arl_pkg;
 
   // Leaf extension, stored only at the last fixed level
   typedef struct packed {
-    logic [LeafSparePointers-1:0][SpareBlockWidth-1:0] spare_block;
+    logic [LeafSparePointers-1:0][SpareBlockFieldWidth-1:0] spare_block;
     logic [LeafSparePointers-1:0][SpareBlockNodes-1:0] spare_occupancy;
   } leaf_ext_t;
 
@@ -224,7 +227,7 @@ package arl_pkg;
     logic [255:0] bounds;
     logic [2:0] count;
     logic [SpareMaxBounds4-1:0][SpareCounterWidth-1:0] counter;
-    logic [SpareBlockWidth-1:0] child_block;
+    logic [SpareBlockFieldWidth-1:0] child_block;
     logic [SpareChildren-1:0] child_occupancy;
     logic [SpareChildren-1:0][LenWidth-1:0] length;
     logic [SpareChildren-1:0][SpareSlotWidth-1:0] slot;

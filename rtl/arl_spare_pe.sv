@@ -101,7 +101,7 @@ module arl_spare_pe
     if (level_pe_read_s3) begin
       bound_ge_s4 <= bound_ge_s3;
       bound_eq_s4 <= bound_eq_s3;
-      child_block_s4 <= mem_pe_node_s3.data.child_block;
+      child_block_s4 <= mem_pe_node_s3.data.child_block[SpareBlockWidth-1:0];
       child_occupancy_s4 <= mem_pe_node_s3.data.child_occupancy;
       child_length_s4 <= mem_pe_node_s3.data.length;
       child_slot_s4 <= mem_pe_node_s3.data.slot;

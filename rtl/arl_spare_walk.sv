@@ -408,9 +408,9 @@ module arl_spare_walk
 
   always_comb begin
     image_a_e4 = edit_a_image_e4;
-    if (granted_a_q) image_a_e4.child_block = block_a_q;
+    if (granted_a_q) image_a_e4.child_block = SpareBlockFieldWidth'(block_a_q);
     image_b_e4 = edit_b_image_e4;
-    if (granted_b_e4) image_b_e4.child_block = alloc_walk_response.block;
+    if (granted_b_e4) image_b_e4.child_block = SpareBlockFieldWidth'(alloc_walk_response.block);
     result_e4[LowBound] = edit_a_result_e4[LowBound];
     result_e4[HighBound] = shared_q ? edit_a_result_e4[HighBound] : edit_b_result_e4[HighBound];
   end
@@ -423,8 +423,8 @@ module arl_spare_walk
     for (int unsigned bound = 0; bound < 2; bound++) begin
       logic [SpareBlockWidth-1:0] child_block;
       logic ends;
-      child_block = (bound == LowBound || shared_q) ? image_a_e4.child_block
-          : image_b_e4.child_block;
+      child_block = (bound == LowBound || shared_q) ? image_a_e4.child_block[SpareBlockWidth-1:0]
+          : image_b_e4.child_block[SpareBlockWidth-1:0];
       ends = !active_q[bound] || ends_e4;
       next_bound_e4[bound].present = active_q[bound];
       next_bound_e4[bound].path = ends ? PathEnd : result_e4[bound].read ? PathRead
@@ -544,8 +544,8 @@ module arl_spare_walk
   end
 
   always_ff @(posedge clk) begin
-    if (free_a_now) free_block_a_q <= entry_a_q.image.child_block;
-    if (free_b_now) free_block_b_q <= entry_b_q.image.child_block;
+    if (free_a_now) free_block_a_q <= entry_a_q.image.child_block[SpareBlockWidth-1:0];
+    if (free_b_now) free_block_b_q <= entry_b_q.image.child_block[SpareBlockWidth-1:0];
   end
 
   // Entry B's free waits one cycle behind entry A's

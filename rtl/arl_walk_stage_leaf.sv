@@ -207,7 +207,9 @@ module arl_walk_stage_leaf #(
   // Spare node numbers: known at once under an existing pointer, from the grant otherwise
   always_ff @(posedge clk) begin
     if (take) begin
-      leaf_spare_node[take_bound] <= {take_ext.spare_block[take_position], take_offset};
+      leaf_spare_node[take_bound] <= {
+        take_ext.spare_block[take_position][SpareBlockWidth-1:0], take_offset
+      };
     end
     if (granted) begin
       leaf_spare_node[due_bound] <= {alloc_walk_response.block, branch[due_bound][2:0]};
@@ -268,7 +270,7 @@ module arl_walk_stage_leaf #(
 
     if (granted) begin
       ext_next[entry_of_bound[due_bound]].spare_block[branch[due_bound][4:3]]
-          = alloc_walk_response.block;
+          = SpareBlockFieldWidth'(alloc_walk_response.block);
       ext_update[entry_of_bound[due_bound]] = 1'b1;
     end
 
@@ -339,7 +341,7 @@ module arl_walk_stage_leaf #(
       walk_alloc_free <= '0;
     end else begin
       walk_alloc_free.valid <= amend_frees && !dropped;
-      walk_alloc_free.block <= ext_q[amend_entry].spare_block[amend_position];
+      walk_alloc_free.block <= ext_q[amend_entry].spare_block[amend_position][SpareBlockWidth-1:0];
       walk_alloc_free.tag.level <= FirstSpareLevel;
       walk_alloc_free.tag.parent <= node_addr[amend_entry];
       walk_alloc_free.tag.position <= amend_position;
