@@ -542,7 +542,7 @@ module arl_tb_spare_level;
       word.slot[index] = 3'($urandom());
     end
     word.counter = 70'({$urandom(), $urandom(), $urandom()});
-    word.child_block = SpareBlockWidth'(child_page * 128 + $urandom_range(0, 127));
+    word.child_block = SpareBlockFieldWidth'(child_page * 128 + $urandom_range(0, 127));
     word.child_occupancy = 8'($urandom());
     sorted_bounds(low, high, count, bounds);
     word.count = 3'(bounds.size());
@@ -616,7 +616,7 @@ module arl_tb_spare_level;
     tree.root = root_block * 8 + $urandom_range(0, 7);
     root_word = random_node(family, 0, top, root_count, PageLevel2, root_edges);
     level2_block = free_block(PageLevel2);
-    root_word.child_block = SpareBlockWidth'(level2_block);
+    root_word.child_block = SpareBlockFieldWidth'(level2_block);
     write_node(tree.root, root_word);
     add_keys(tree.keys, family, root_edges);
     for (int unsigned index = 0; index < 8; index++) begin
@@ -637,7 +637,7 @@ module arl_tb_spare_level;
       child_word = random_node(family, low, high, $urandom_range(0, family ? 2 : 7), PageLevel3,
                                child_edges);
       level3_block = free_block(PageLevel3);
-      child_word.child_block = SpareBlockWidth'(level3_block);
+      child_word.child_block = SpareBlockFieldWidth'(level3_block);
       write_node(level2_block * 8 + child, child_word);
       add_keys(tree.keys, family, child_edges);
       for (int unsigned index = 0; index < 8; index++) begin

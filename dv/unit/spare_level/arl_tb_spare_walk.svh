@@ -147,7 +147,7 @@
       word.length[child] = LenWidth'(image.length[child]);
       word.slot[child] = SpareSlotWidth'(image.slot[child]);
     end
-    word.child_block = SpareBlockWidth'(image.block);
+    word.child_block = SpareBlockFieldWidth'(image.block);
     word.child_occupancy = image.occ;
     return word;
   endfunction
@@ -982,7 +982,7 @@
       word = '0;
       word.bounds = {random128(), random128()};
       word.count = 3'($urandom_range(1, family ? 2 : 7));
-      word.child_block = SpareBlockWidth'((WalkPage3 * 128) + 100);
+      word.child_block = SpareBlockFieldWidth'((WalkPage3 * 128) + 100);
       word.child_occupancy = 8'hff;
       for (int unsigned child = 0; child < 8; child++) word.length[child] = 8'd99;
       setup_node(node, word);
