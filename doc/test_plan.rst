@@ -1015,3 +1015,57 @@ grow, and the test passes seeds 1 to 3.
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a
 page. The interface now says that it reads 0 for the first three cycles after reset only.
+
+Layout-size build
+-----------------
+
+Every layout unit and both whole-block gate checks are built with ``ARL_LAYOUT_SIZE``, so
+``make test`` also builds the top-level testbench at that size (``LAYOUT=1 dv/tb/run_top.sh``, in
+``build/tb_top_layout``) and runs the tests below in it, side by side with the shipped build.
+Their names start with ``layout_``, and the tally lists them as ``top_layout_<test>``. The tests
+pack every table word and read every register field at the bits that ``doc/interface.rst`` gives,
+not through the package's structs, and each lookup is one directed key whose answer was worked
+out by hand from the walk. The expected values assume 4 spare pages of 1,024 nodes and 2,048
+level 5 nodes, so a test stops with an error in a build of other sizes, and the shipped build
+refuses every ``layout_`` test. In a ``COVERAGE=1`` run this build has no counters and writes no
+data, so ``make coverage`` counts the points of the shipped build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Fails when
+   * - ``layout_spare_registers``
+     - After init, with CTRL.enable at 0, SPARE_POOL_SIZE is read and then written with 64, 8, 9,
+       127 and 3, each read back. The enable fixes the pool at 3 pages, and writes of 64 and 2
+       follow. Two leaves of 28 one-byte bounds in VRFs 50 and 51 take /7 adds at top bytes 60
+       and 188, each of which needs two level 1 blocks. Three /8 adds then fill one level 1 node,
+       and a /9 below them takes a level 2 block. The two /7 routes of VRF 51 are deleted, and
+       SPARE_LEVEL1 and SPARE_TOTAL are written.
+     - SPARE_POOL_SIZE reads other than 0x00040004 after init and after each write above 3,
+       0x00030003 after the write of 3 and the enable, or 0x00030004 and 0x00030002 after the
+       later writes, an update completes other than done with those grants and frees, or
+       SPARE_LEVEL1 to 3 and SPARE_TOTAL differ from the test's count (8, 1, 0 and 9 blocks
+       after the adds, 4, 1, 0 and 5 with marks 8, 1, 0 and 9 after the deletes, and a mark
+       equal to the blocks after a write), or SPARE_FREE_PAGES from 1 page
+   * - ``layout_software_spare``
+     - SPARE_POOL_SIZE 3, so page 3 belongs to software. One bulk load writes page 3's owner
+       entry (level 1), next-hop records 0 to 7, level 5 leaf 10 with one-byte bounds 1 to 8,
+       ``spare_block[1]`` 385 and bit 0 of ``spare_occupancy[1]``, spare node 3080 with one
+       bound at 10.0.0.0 (length 10 + j and slot j for child j) and its eight actions (next hop
+       j). A commit roots IPv4 VRF 40 at leaf 10. Then leaf 12, which has no bound and
+       ``spare_block[0]`` 384, gets node 3072 with the same contents and a second commit.
+     - 10.0.0.0, 10.0.0.1 or 255.255.255.255 does not forward with length 11 and next hop 1,
+       8.0.0.0 or 9.255.255.255 (and under leaf 12 also 0.0.0.0 and 7.0.0.0) with length 10 and
+       next hop 0, or 0.0.0.0, 1.0.0.0 or 7.255.255.255 under leaf 10 does not miss
+   * - ``layout_spare_groups``
+     - SPARE_POOL_SIZE 2, with page 2 owned by level 2 and page 3 by level 1. Leaf 11 has
+       bounds 1 to 24, so top byte 23 takes child 23 (group 2, bit 7, block 387, node 3103) and
+       top byte 24 and above child 24 (group 3, bit 0, block 386, node 3088). Node 3103 splits
+       at 23.128.0.0. Node 3088 splits at 30.0.0.0 and 40.0.0.0, and its child 1 goes on to
+       level 2 in block 261, node 2089, which splits at 35.0.0.0. VRF 41's default route drops.
+     - one of 14 keys from 0.0.0.0 to 255.255.255.255, on both sides of every bound, gives
+       another result than the hand-worked walk, for example 30.0.0.0 length 6 and next hop 7
+       from level 1, and 35.0.0.0 length 8 and next hop 5 from level 2

@@ -54,10 +54,13 @@ case $mode in
 esac
 
 # Every run must pass and leave its data file; tests in dv/known_failures.txt may fail but
-# still need their data
+# still need their data. The layout-size runs (top_layout_*) are built without counters, so they
+# need only their verdict.
 failed=0
 dats=()
 [ -f "$build/results/top_runner.done" ] || { echo "FAIL top-level runner, see $build/top.out"; failed=1; }
+[ -f "$build/results/top_layout_runner.done" ] ||
+  { echo "FAIL layout-size runner, see $build/top_layout.out"; failed=1; }
 for unit in $(ls dv/unit); do
   [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
 done
@@ -67,6 +70,8 @@ for status in "$build"/results/*.status; do
   if [ "$(cat "$status")" != pass ] && ! grep -q "^$name " dv/known_failures.txt 2>/dev/null; then
     echo "FAIL $name (log: $build/results/$name.out)"
     failed=1
+  elif [[ $name == top_layout_* ]]; then
+    continue
   elif [ ! -s "$dat" ]; then
     echo "FAIL $name: no coverage data in $dat"
     failed=1

@@ -12,11 +12,17 @@ coverage=${COVERAGE:-}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
 
-# Top-level build and tests in the background, because they are the longest chain of the run
+# Top-level build and tests in the background, because they are the longest chain of the run.
+# The layout-size build of the same testbench runs beside it at the priority of the unit builds,
+# with half the compile jobs, because its few tests are short.
 top_pid=
+layout_pid=
 if [ -x dv/tb/run_top.sh ]; then
   BUILD=$build SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
   top_pid=$!
+  LAYOUT=1 BUILD=$build SEED=$seed JOBS=$jobs BUILD_JOBS=$(((jobs + 1) / 2)) \
+    nice -n 5 dv/tb/run_top.sh "$build/results" >"$build/top_layout.out" 2>&1 &
+  layout_pid=$!
 fi
 
 # Unit testbenches, several at once and at a lower priority than the top-level chain. The
@@ -51,10 +57,13 @@ first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
 if [ -n "$top_pid" ]; then
   wait "$top_pid"
   cat "$build/top.out"
+  wait "$layout_pid"
+  cat "$build/top_layout.out"
 fi
 
 # Tally; tests listed in dv/known_failures.txt are reported but do not fail the run. A unit
-# without a result and a top-level runner that did not finish count as failures.
+# without a result and a top-level runner (shipped or layout size) that did not finish count as
+# failures.
 passed=0
 failed=0
 for unit in $units; do
@@ -63,6 +72,11 @@ done
 if [ ! -f "$build/results/top_runner.done" ]; then
   echo "top-level runner missing or stopped early, see $build/top.out" >"$build/results/top_runner.out"
   echo fail >"$build/results/top_runner.status"
+fi
+if [ ! -f "$build/results/top_layout_runner.done" ]; then
+  echo "layout-size runner missing or stopped early, see $build/top_layout.out" \
+    >"$build/results/top_layout_runner.out"
+  echo fail >"$build/results/top_layout_runner.status"
 fi
 for status in "$build"/results/*.status; do
   name=$(basename "$status" .status)

@@ -525,6 +525,35 @@ package arl_tb_pkg;
     endfunction
   endclass
 
+  // Answers worked out by hand for a fixed list of keys, for tests that load their own tables.
+  // A key without an answer is an error of the test.
+  class arl_tb_directed_model extends arl_tb_model;
+    expect_t answer[string];
+
+    function new();
+      super.new(null, null);
+    endfunction
+
+    function string key_name(logic [VrfWidth-1:0] vrf, logic family, logic [KeyWidth-1:0] key);
+      return $sformatf("vrf %0d family %0d key %h", vrf, family, key);
+    endfunction
+
+    function void expect_answer(logic [VrfWidth-1:0] vrf, logic family, logic [KeyWidth-1:0] key,
+                                expect_t result);
+      answer[key_name(vrf, family, key)] = result;
+    endfunction
+
+    virtual function expect_t predict(logic [VrfWidth-1:0] vrf, logic family,
+                                      logic [KeyWidth-1:0] key, logic [HashWidth-1:0] hash);
+      string name = key_name(vrf, family, key);
+      if (!answer.exists(name)) begin
+        report_error($sformatf("no answer given for the lookup of %s", name));
+        return '0;
+      end
+      return answer[name];
+    endfunction
+  endclass
+
   arl_tb_host_memory host = new();
 
   // Models a lookup is checked against: the current one, and during a
@@ -555,6 +584,14 @@ package arl_tb_pkg;
   int traffic_sent = 0;
   int traffic_valid_percent = 100;
   arl_tb_route_set traffic_sets[$];
+
+  // Keys that the traffic source sends, in order, before it draws keys of its own
+  typedef struct packed {
+    logic [VrfWidth-1:0] vrf;
+    logic family;
+    logic [KeyWidth-1:0] key;
+  } directed_key_t;
+  directed_key_t directed_keys[$];
 
   // Result consumer control
   bit consumer_never_stall = 1;
@@ -592,6 +629,13 @@ package arl_tb_pkg;
     vrf = VrfWidth'($urandom);
     family = 1'($urandom);
     key = family_key(family, {1'b0, noise});
+    if (directed_keys.size() > 0) begin
+      directed_key_t entry = directed_keys.pop_front();
+      vrf = entry.vrf;
+      family = entry.family;
+      key = entry.key;
+      return;
+    end
     if (traffic_sets.size() == 0 || choice >= 95) return;
     set = traffic_sets[$urandom_range(traffic_sets.size()-1)];
     if (set.vrf_list.size() == 0) return;

@@ -12,6 +12,22 @@ results=${1:-}
 # Extra build flags and one coverage data file per test, both set by dv/coverage.sh
 extra_flags=${EXTRA_FLAGS:-}
 
+# LAYOUT=1 builds the same testbench with ARL_LAYOUT_SIZE into a folder of its own and runs the
+# layout-size tests, whose names start with layout_. That build has no coverage counters and
+# writes no coverage data even in a COVERAGE run, so make coverage reads the points of the
+# shipped build only.
+size_flags=
+name=tb_top
+runner=top_runner
+if [ -n "${LAYOUT:-}" ]; then
+  size_flags=+define+ARL_LAYOUT_SIZE
+  extra_flags=
+  unset COVERAGE
+  name=tb_top_layout
+  runner=top_layout_runner
+  TESTS=${TESTS:-"layout_spare_registers layout_software_spare layout_spare_groups"}
+fi
+
 # Longest tests first by CPU time on the plain build, so the last ones to finish are short
 tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_uniform axi_error_commit_list axi_error
   bad_command lookup_skewed update_churn clear_meets_event update_random_skewed update_random_uniform
@@ -29,7 +45,7 @@ tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_unif
   update_dirty_address completion_room_reports stats_token_slots reset_register_values
   delete_unstored_route
   stats_one_vrf scrub_correct"}
-obj=$build/tb_top/obj
+obj=$build/$name/obj
 mkdir -p "$obj"
 [ -n "$results" ] && mkdir -p "$results"
 
@@ -45,10 +61,10 @@ built=1
 rm -f "$obj/sim"
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -Wno-IMPURE --x-assign unique \
   --x-initial unique -j "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-  $extra_flags -f dv/tb/files.f --top-module arl_tb_top -Mdir "$obj" -o sim \
-  >"$build/tb_top.build.log" 2>&1 || [ ! -x "$obj/sim" ]; then
+  $size_flags $extra_flags -f dv/tb/files.f --top-module arl_tb_top -Mdir "$obj" -o sim \
+  >"$build/$name.build.log" 2>&1 || [ ! -x "$obj/sim" ]; then
   built=0
-  tail -20 "$build/tb_top.build.log"
+  tail -20 "$build/$name.build.log"
 fi
 
 # Tests run side by side from the one binary; a test passes only with its verdict line and a
@@ -97,5 +113,5 @@ for test in $tests; do
   fi
 done
 echo "$passed passed, $failed failed"
-[ -n "$results" ] && echo done >"$results/top_runner.done"
+[ -n "$results" ] && echo done >"$results/$runner.done"
 [ "$failed" -eq 0 ]
