@@ -20,7 +20,7 @@ layout_pid=
 if [ -x dv/tb/run_top.sh ]; then
   BUILD=$build SEED=$seed JOBS=$jobs dv/tb/run_top.sh "$build/results" >"$build/top.out" 2>&1 &
   top_pid=$!
-  LAYOUT=1 BUILD=$build SEED=$seed JOBS=$jobs BUILD_JOBS=$(((jobs + 1) / 2)) \
+  LAYOUT=1 TESTS= BUILD=$build SEED=$seed JOBS=$jobs BUILD_JOBS=$(((jobs + 1) / 2)) \
     nice -n 5 dv/tb/run_top.sh "$build/results" >"$build/top_layout.out" 2>&1 &
   layout_pid=$!
 fi
