@@ -23,8 +23,10 @@ back in the pool, and rows 49 and 50 from a review of two timing changes, the
 delayed park touch of the fixed levels and the registered init flag of the
 command processor, and rows 51 and 52 from a review of the spare memory's
 late-blocked scrub ports and of the head registers of its per-level
-table-write queues, and rows 53 to 57 from a review of the AXI manager's
-write fault, worked case by case through its RTL. Each row gives the
+table-write queues, rows 53 to 57 from a review of the AXI manager's
+write fault, worked case by case through its RTL, and rows 58 to 60 from a
+review of the documented block and register fields at the reduced build
+sizes, done the same way after that change was built. Each row gives the
 failing case, its severity, the fix, and the test or run that covers it. A
 fix marked open is not made yet, and a test marked planned does not exist
 yet.
@@ -363,3 +365,18 @@ yet.
      - low
      - Open. The rule is one term in the RTL, but the stray beats of the host models would have to wait until the manager holds no read, and the interface's second uncaught case would go.
      - Not covered. The planted copy above was built and run with seed 1 only.
+   * - 58
+     - We worked the change through the RTL at the layout, formal and shipped sizes and found no fault in it. The spare node and level 5 words now have their shipped widths at every size (438 and 472 bits, 494 and 536 with SECDED), and the RAM wrappers, the granules, the table-write buffers, the scrub ports and ``arl_spare_page_port_checker`` all take them from ``SpareNodeWordWidth`` and ``LeafExtWidth``. A table-write entry packed at the interface's bits therefore lands whole, and the macro columns stay at 8 and 9. The lookup (``arl_fixed_pe``, ``arl_spare_pe``), the leaf walk stage and the spare walk take the low ``SpareBlockWidth`` bits, and a walker that rewrites a leaf keeps an untouched pointer as it read it. A level 2 block granted under a walker-made node and freed when its mask clears is reported with the grant's own tag. At the layout size, release entries naming block 511, block 512 with the exact tag of owned block 0, and block 8191 complete done with one refusal of 511, bad command and bad command, and block 0 stays live. SPARE_POOL_SIZE takes only bits [6:0] and only with strobe bit 0, so 0xFFFF_FF80 stores 0, and 5, 127 and 0xFFFF_FF05 store 4 (5, 64 and 5 in the shipped build). At the formal size blocks 8 and up are malformed. In the shipped build the new block check can never be true, the pool compare and every register word are unchanged, and the resolver and decode selects take all bits. Verilator -Wall and slang lint cleanly at all three sizes.
+     - none
+     - No change.
+     - Copies of the top-level testbench built at the layout size, not kept in the repository: ``review_release_range`` (with raw release entries), ``review_walker_free`` (a /9 under a full level 1 node, deleted and added again, with lookups) and ``review_high_bits`` (leaf pointer 385 + 4,608 in group 1 with a walker add and delete in group 0, and child block 261 + 7,680), seed 1, all pass, as do the three ``layout_`` tests. The proofs ``cmd_exec``, ``spare_walk_level1``, ``spare_level_level1`` and ``fixed_level_level5`` pass at the formal size, where the spare node word is 10 bits and the level 5 word 40 bits wider than before.
+   * - 59
+     - The regs unit test has an ``ARL_LAYOUT_SIZE`` branch with the SPARE_POOL_SIZE and occupancy words of the layout size. However, ``make unit`` and ``dv/run_tests.sh`` build every unit at the shipped size only, so that branch is never compiled. At the layout size the register words are checked in CI only by ``layout_spare_registers``.
+     - low
+     - Open. Either the runner also builds the regs unit at the layout size, or the branch goes.
+     - Not covered in CI. ``make unit U=regs UNIT_EXTRA_FLAGS=+define+ARL_LAYOUT_SIZE``, seed 1, passes.
+   * - 60
+     - The top-level testbench holds a block number in ``SpareBlockWidth`` bits (``block_entry_t``). At the layout size ``decode_block_entry`` therefore drops report bits [12:9], and the reserved-bit check of a report covers only [15:13], so a report whose block field is not zero-extended passes every test. A release list written from ``block_entry_t`` cannot name block 512 or more either. Our first copy of the release case wrote 512 as block 0 with that block's tag, which released block 0 (SPARE_LEVEL1 went from 2 to 1 blocks), and 8191 as 511. No kept test sends a release entry at or beyond 512, and none frees a walker-made node's child block at the layout size. The spare_level unit test runs at the shipped size only, where ``SpareBlockFieldWidth`` equals ``SpareBlockWidth``, so the change to it checks nothing new.
+     - low
+     - Open. ``block_entry_t`` takes the 13-bit field, the report check covers bits [12:9] against the block count, and a layout test adds the releases of 512 and 8191 and the free of a level 2 block.
+     - Not covered. The copies in row 58 cover these cases with seed 1.
