@@ -17,13 +17,13 @@ that follow a depth (the ECMP group, next-hop and spare node indices) shrink wit
 table formats, the register fields and the number of VRFs stay as shipped. SPARE_POOL_SIZE resets
 to 4 (0x00040004) and stores a write above 4 as 4.
 
-A narrower index still sits in its documented field, with the bits above it zero when the block
-writes the field and ignored when it reads one. The 13-bit block numbers of the spare node, the leaf
-extension and the report therefore hold blocks 0 to 511 at the layout size, and software must keep
-its own block numbers in that range. A release entry whose block number is 512 or more is
-malformed, so its commit completes with bad command. An action value or ECMP member word addresses
-the 256 next-hop records with its low 8 bits, and an ECMP action names its group with its low 4
-bits.
+A narrower index still sits in its documented field. The block writes the block numbers it grants
+with the bits above the index zero, and it ignores those bits when it reads one. The 13-bit block
+numbers of the spare node, the leaf extension and the report therefore hold blocks 0 to 511 at the
+layout size, and software must keep its own block numbers in that range. A release entry whose block
+number is 512 or more is malformed, so its commit completes with bad command. An action value or
+ECMP member word addresses the 256 next-hop records with its low 8 bits, and an ECMP action names
+its group with its low 4 bits.
 
 =================================== ==================================== ==================
 Constant                            Shipped                              Layout size
