@@ -54,14 +54,14 @@ case $mode in
 esac
 
 # Every run must pass and leave its data file; tests in dv/known_failures.txt may fail but
-# still need their data. The layout-size runs (top_layout_*) are built without counters, so they
-# need only their verdict.
+# still need their data. The layout-size runs (top_layout_* and unit_regs_layout) are built
+# without counters, so they need only their verdict.
 failed=0
 dats=()
 [ -f "$build/results/top_runner.done" ] || { echo "FAIL top-level runner, see $build/top.out"; failed=1; }
 [ -f "$build/results/top_layout_runner.done" ] ||
   { echo "FAIL layout-size runner, see $build/top_layout.out"; failed=1; }
-for unit in $(ls dv/unit); do
+for unit in $(ls dv/unit) regs_layout; do
   [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
 done
 for status in "$build"/results/*.status; do
@@ -70,7 +70,7 @@ for status in "$build"/results/*.status; do
   if [ "$(cat "$status")" != pass ] && ! grep -q "^$name " dv/known_failures.txt 2>/dev/null; then
     echo "FAIL $name (log: $build/results/$name.out)"
     failed=1
-  elif [[ $name == top_layout_* ]]; then
+  elif [[ $name == top_layout_* || $name == unit_regs_layout ]]; then
     continue
   elif [ ! -s "$dat" ]; then
     echo "FAIL $name: no coverage data in $dat"

@@ -43,6 +43,20 @@ run_unit() {
   fi
 }
 export -f run_unit
+
+# The regs unit test also runs at the layout size, where its register words have cases of their
+# own. It builds in a folder of its own without coverage counters, so that make coverage reads the
+# shipped build's points only.
+(
+  if timeout --kill-after=30 "$unit_limit" nice -n 5 make -s unit U=regs BUILD="$build/layout_size" \
+    SEED="$seed" UNIT_JOBS=1 COVERAGE= UNIT_EXTRA_FLAGS=+define+ARL_LAYOUT_SIZE \
+    >"$build/results/unit_regs_layout.out" 2>&1; then
+    echo pass
+  else
+    echo fail
+  fi >"$build/results/unit_regs_layout.status"
+) &
+regs_layout_pid=$!
 units=$(ls dv/unit)
 first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
 {
@@ -54,6 +68,7 @@ first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
   done
 } | xargs -P "$jobs" -I{} bash -c 'run_unit {} '"$build $seed $unit_limit"' "'"$coverage"'"'
 
+wait "$regs_layout_pid"
 if [ -n "$top_pid" ]; then
   wait "$top_pid"
   cat "$build/top.out"
@@ -66,7 +81,7 @@ fi
 # failures.
 passed=0
 failed=0
-for unit in $units; do
+for unit in $units regs_layout; do
   [ -f "$build/results/unit_$unit.status" ] || echo fail >"$build/results/unit_$unit.status"
 done
 if [ ! -f "$build/results/top_runner.done" ]; then
