@@ -373,8 +373,8 @@ yet.
    * - 59
      - The regs unit test has an ``ARL_LAYOUT_SIZE`` branch with the SPARE_POOL_SIZE and occupancy words of the layout size. However, ``make unit`` and ``dv/run_tests.sh`` build every unit at the shipped size only, so that branch is never compiled. At the layout size the register words are checked in CI only by ``layout_spare_registers``.
      - low
-     - Open. Either the runner also builds the regs unit at the layout size, or the branch goes.
-     - Not covered in CI. ``make unit U=regs UNIT_EXTRA_FLAGS=+define+ARL_LAYOUT_SIZE``, seed 1, passes.
+     - ``dv/run_tests.sh`` now also builds and runs the regs unit test at the layout size, without coverage counters.
+     - ``make test``, as ``unit_regs_layout``.
    * - 60
      - The top-level testbench holds a block number in ``SpareBlockWidth`` bits (``block_entry_t``). At the layout size ``decode_block_entry`` therefore drops report bits [12:9], and the reserved-bit check of a report covers only [15:13], so a report whose block field is not zero-extended passes every test. A release list written from ``block_entry_t`` cannot name block 512 or more either. Our first copy of the release case wrote 512 as block 0 with that block's tag, which released block 0 (SPARE_LEVEL1 went from 2 to 1 blocks), and 8191 as 511. No kept test sends a release entry at or beyond 512, and none frees a walker-made node's child block at the layout size. The spare_level unit test runs at the shipped size only, where ``SpareBlockFieldWidth`` equals ``SpareBlockWidth``, so the change to it checks nothing new.
      - low
