@@ -751,9 +751,12 @@ package arl_tb_pkg;
   localparam logic [7:0] ReportFree = 8'd2;
   localparam logic [7:0] ReportRefused = 8'd3;
 
+  // Block numbers keep their documented 13 bits at every build size
+  localparam int BlockFieldWidth = 13;
+
   typedef struct packed {
     logic [7:0] kind;
-    logic [SpareBlockWidth-1:0] block;
+    logic [BlockFieldWidth-1:0] block;
     logic [1:0] level;
     logic [NodeAddrWidth-1:0] parent;
     logic [1:0] position;
@@ -806,6 +809,7 @@ package arl_tb_pkg;
     bit reports_lost = 0;
     block_entry_t releases[$];
     block_entry_t reports[$];
+    logic [127:0] report_lines[$];
   endclass
 
   // Every spare block that completions reported granted and not yet freed or

@@ -456,7 +456,7 @@ function automatic void bogus_releases(int count, int first_block, ref block_ent
   list.delete();
   for (int n = 0; n < count; n++) begin
     block_entry_t entry = '0;
-    entry.block = SpareBlockWidth'(first_block + n);
+    entry.block = BlockFieldWidth'(first_block + n);
     entry.level = 2'd1;
     entry.grant_seq = 32'hFFFF_0000 + 32'(n);
     list.push_back(entry);
