@@ -1069,3 +1069,26 @@ data, so ``make coverage`` counts the points of the shipped build only.
      - one of 14 keys from 0.0.0.0 to 255.255.255.255, on both sides of every bound, gives
        another result than the hand-worked walk, for example 30.0.0.0 length 6 and next hop 7
        from level 1, and 35.0.0.0 length 8 and next hop 5 from level 2
+   * - ``layout_release_range``
+     - SPARE_POOL_SIZE 3. Leaf 10 and software node 3080 are loaded as in
+       ``layout_software_spare`` and rooted in VRF 40, and a /7 add at top byte 60 in VRF 50 is
+       granted blocks 0 and 1 from pool page 0. Three commits then each hold a release entry
+       that is malformed at this size: block 512 with the whole owner tag of block 0, block 8191
+       behind a well-formed entry for block 385 in a commit whose target gives VRF 40 a dropping
+       default route, and block 897 (512 + 385) under leaf 10. A fourth commit releases software
+       blocks 385 and 511.
+     - a malformed commit completes other than bad command, carries a report, leaves STATUS
+       without skipping, or changes SPARE_LEVEL1 (2 blocks, mark 2), SPARE_TOTAL (2, mark 2),
+       SPARE_FREE_PAGES (2) or a lookup under leaf 10 or in the /7 (0.0.0.0 must still miss),
+       or the last commit does not complete done with exactly two refusals, for blocks 385 and
+       511
+   * - ``layout_report_blocks``
+     - SPARE_POOL_SIZE 4 and 33 leaves of 28 one-byte bounds in VRFs 50 to 82. VRF 50 takes a
+       /7 at top byte 60 (level 1 takes page 0) and the /8 and /9 adds of
+       ``layout_spare_registers`` (level 2 takes page 1). /7 adds at top bytes 60 and 188 in
+       VRFs 50 to 81 then use up page 0, so the /7 at top byte 60 in VRF 82 is granted blocks
+       256 and 257 from page 2, and its delete frees them.
+     - a grant or free report does not carry the expected block numbers in R[12:0] (0 and 1,
+       then 128, then two more per add in order up to 127, then 256 and 257), R[15:13] of a
+       report is not zero, or after the delete SPARE_LEVEL1 is not 128 blocks with mark 130,
+       SPARE_LEVEL2 1 with mark 1, SPARE_TOTAL 129 with mark 131 or SPARE_FREE_PAGES 1

@@ -5,6 +5,7 @@
 // The expected values below are worked out for these sizes
 localparam int LayoutPages = 4;
 localparam int LayoutPageNodes = 1024;
+localparam int LayoutPageBlocks = 128;
 localparam int LayoutLeaves = 2048;
 localparam logic [15:0] SpareLevel1Reg = 16'h240;
 localparam logic [15:0] SpareTotalReg = 16'h24C;
@@ -178,10 +179,10 @@ task automatic layout_bring_up(int pool_pages);
 endtask
 
 // An add or delete of an IPv4 route that must complete done with these block reports
-task automatic layout_update(logic [7:0] op, int vrf, logic [31:0] address, int len, int level,
-                             int grants, int frees, string what);
+task automatic layout_update_seq(logic [7:0] op, int vrf, logic [31:0] address, int len,
+                                 int level, int grants, int frees, string what,
+                                 output int unsigned seq);
   /*verilator no_inline_task*/
-  int unsigned seq;
   string name = $sformatf("%s %0d.%0d.%0d.%0d/%0d in VRF %0d", op == OpAdd ? "add" : "delete",
                           address[31:24], address[23:16], address[15:8], address[7:0], len, vrf);
   if (op == OpAdd) begin
@@ -197,6 +198,13 @@ task automatic layout_update(logic [7:0] op, int vrf, logic [31:0] address, int 
         what, name, count_reports(u_cpu.records[seq], ReportGrant, level), count_reports(
         u_cpu.records[seq], ReportFree, level), level, u_cpu.records[seq].reports.size(),
         grants, frees));
+endtask
+
+task automatic layout_update(logic [7:0] op, int vrf, logic [31:0] address, int len, int level,
+                             int grants, int frees, string what);
+  /*verilator no_inline_task*/
+  int unsigned seq;
+  layout_update_seq(op, vrf, address, len, level, grants, frees, what, seq);
 endtask
 
 // SPARE_POOL_SIZE before and after the enable, then spare occupancy and its high-water marks
@@ -378,6 +386,207 @@ task automatic test_layout_spare_groups();
   layout_lookups("pointers in groups 2 and 3, child block");
 endtask
 
+// Reports of one kind must name exactly these blocks, each in R[12:0] with R[15:13] zero
+function automatic void layout_expect_reports(int unsigned seq, logic [7:0] kind, int blocks[$],
+                                              string what);
+  arl_tb_command_record record = u_cpu.records[seq];
+  bit wanted[int];
+  bit seen[int];
+  foreach (blocks[n]) wanted[blocks[n]] = 1;
+  foreach (record.report_lines[n]) begin
+    logic [127:0] line = record.report_lines[n];
+    int block = int'(line[12:0]);
+    if (line[103:96] != kind) continue;
+    check(line[15:13] == 3'd0, $sformatf("%s: report of kind %0d has R[15:13] %0d in %h", what,
+                                         kind, line[15:13], line));
+    check(wanted.exists(block) && !seen.exists(block), $sformatf(
+          "%s: report of kind %0d names block %0d (R[12:0]), expected one of %p", what, kind,
+          block, blocks));
+    seen[block] = 1;
+  end
+  foreach (blocks[n]) begin
+    check(seen.exists(blocks[n]), $sformatf("%s: no report of kind %0d names block %0d", what,
+                                            kind, blocks[n]));
+  end
+endfunction
+
+function automatic block_entry_t layout_release(int block, int parent, int position,
+                                               int unsigned grant_seq);
+  block_entry_t entry = '0;
+  entry.block = BlockFieldWidth'(block);
+  entry.level = 2'd1;
+  entry.parent = NodeAddrWidth'(parent);
+  entry.position = 2'(position);
+  entry.grant_seq = grant_seq;
+  return entry;
+endfunction
+
+// A commit with a malformed release entry: bad command, no report, then skipping until a resume
+task automatic layout_malformed_commit(list_entry_t targets[$], block_entry_t releases[$],
+                                       string what);
+  /*verilator no_inline_task*/
+  int delta_slot[$];
+  logic [7:0] delta_op[$];
+  route_t delta_route[$];
+  int unsigned seq;
+  int unsigned fence_seq;
+  commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, seq);
+  u_cpu.expect_completion(seq, CplBadCommand, what);
+  check(u_cpu.records[seq].report_count == 0 && !u_cpu.records[seq].reports_lost, $sformatf(
+        "%s: %0d reports, reports_lost %0d", what, u_cpu.records[seq].report_count,
+        u_cpu.records[seq].reports_lost));
+  expect_register(RegStatus, 32'h4, 32'h4, {what, ": STATUS.skipping"});
+  u_cpu.submit(command_fence(), 0, fence_seq);
+  u_cpu.expect_completion(fence_seq, CplSkipped, {what, ": fence behind it"});
+  resume_when_idle();
+endtask
+
+// Registers and lookups that no malformed commit may change
+task automatic layout_release_unchanged(string what);
+  /*verilator no_inline_task*/
+  expect_occupancy(1, 2, 2, what);
+  expect_occupancy(0, 2, 2, what);
+  expect_register(SpareFreePagesReg, '1, 32'd2, {what, ": SPARE_FREE_PAGES"});
+  layout_expect(40, 32'h0A00_0000, layout_forward(11, 1));
+  layout_expect(40, 32'h09FF_FFFF, layout_forward(10, 0));
+  layout_expect(40, 32'hFFFF_FFFF, layout_forward(11, 1));
+  layout_expect(40, 32'h0800_0000, layout_forward(10, 0));
+  layout_expect(40, 32'h0000_0000, layout_default(ResMiss, '0));
+  layout_expect(50, 32'h3C00_0000, layout_forward(7, 1));
+  layout_expect(50, 32'h3D00_0000, layout_forward(7, 1));
+  layout_expect(50, 32'h3DFF_FFFF, layout_forward(7, 1));
+  layout_lookups(what);
+endtask
+
+// Release entries with block numbers of 512 and more, which the layout size cannot hold, against
+// well-formed releases of software blocks 385 and 511
+task automatic test_layout_release_range();
+  /*verilator no_inline_task*/
+  list_entry_t list[$];
+  list_entry_t targets[$];
+  block_entry_t releases[$];
+  block_entry_t pool_tag;
+  logic [7:0] lanes[$] = '{8'h01, 8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08};
+  logic [7:0] add_lanes[$];
+  int unsigned add_seq;
+  int unsigned seq;
+  int delta_slot[$];
+  logic [7:0] delta_op[$];
+  route_t delta_route[$];
+
+  layout_bring_up(3);
+
+  // Software block 385 under leaf 10 in VRF 40, and leaf 20 of VRF 50 for an add
+  list.push_back(layout_owner(3, 1));
+  for (int hop = 0; hop < 8; hop++) list.push_back(layout_hop(hop));
+  list.push_back(layout_leaf(10, lanes, 0, '{0, 385, 0, 0}, '{8'h00, 8'h01, 8'h00, 8'h00}));
+  software_node(3080, list);
+  for (int n = 0; n < MaxBounds; n++) add_lanes.push_back(8'(8 * n + 5));
+  list.push_back(layout_leaf(20, add_lanes, 64, '{}, '{}));
+  list.push_back(layout_root(50, 20, 1'b0, '0));
+  u_cpu.bulk_load(list, 32, "software page 3 and leaf 20");
+  layout_commit(layout_root(40, 10, 1'b0, '0), "root of VRF 40 at leaf 10");
+
+  // Level 1 takes pool page 0, so the add is granted blocks 0 and 1
+  layout_update_seq(OpAdd, 50, 32'h3C00_0000, 7, 1, 2, 0, "pool blocks under leaf 20", add_seq);
+  layout_expect_reports(add_seq, ReportGrant, '{0, 1}, "add in VRF 50");
+  pool_tag = '0;
+  foreach (u_cpu.records[add_seq].reports[n]) begin
+    if (u_cpu.records[add_seq].reports[n].block == 0) pool_tag = u_cpu.records[add_seq].reports[n];
+  end
+  pool_tag.kind = 8'd0;
+  layout_release_unchanged("before the releases");
+
+  // Block 512 with the whole owner tag of block 0, which it would name in 9 bits
+  releases.delete();
+  releases.push_back(pool_tag);
+  releases[0].block = BlockFieldWidth'(512);
+  layout_malformed_commit(targets, releases, "release of block 512 with the tag of block 0");
+  layout_release_unchanged("after the release of block 512");
+
+  // A target and a good entry ahead of block 8191, so the root's new default must not appear
+  targets.push_back(layout_root(40, 10, 1'b1, 20'h80000));
+  releases.delete();
+  releases.push_back(layout_release(385, 10, 1, 0));
+  releases.push_back(layout_release(8191, 10, 1, 0));
+  layout_malformed_commit(targets, releases, "root of VRF 40 with releases of 385 and 8191");
+  layout_release_unchanged("after the release of block 8191");
+
+  // 897 is 512 + 385, the software block under leaf 10
+  targets.delete();
+  releases.delete();
+  releases.push_back(layout_release(897, 10, 1, 0));
+  layout_malformed_commit(targets, releases, "release of block 897");
+  layout_release_unchanged("after the release of block 897");
+
+  // Software blocks 385 and 511 are well formed, and the allocator refuses both
+  releases.delete();
+  releases.push_back(layout_release(385, 10, 1, 0));
+  releases.push_back(layout_release(511, 10, 1, 0));
+  commit_with_releases(targets, releases, delta_slot, delta_op, delta_route, seq);
+  u_cpu.expect_completion(seq, CplDone, "release of software blocks 385 and 511");
+  check(u_cpu.records[seq].report_count == 2 && !u_cpu.records[seq].reports_lost, $sformatf(
+        "release of software blocks 385 and 511: %0d reports, reports_lost %0d",
+        u_cpu.records[seq].report_count, u_cpu.records[seq].reports_lost));
+  layout_expect_reports(seq, ReportRefused, '{385, 511}, "release of software blocks 385 and 511");
+  expect_register(RegStatus, 32'h4, 32'h0, "STATUS.skipping after the refused releases");
+  layout_release_unchanged("after the refused releases");
+endtask
+
+// Grant and free reports of blocks that the documented page order fixes: level 1 takes the lowest
+// pool page and hands out its blocks from 0 upward
+task automatic test_layout_report_blocks();
+  /*verilator no_inline_task*/
+  list_entry_t list[$];
+  logic [7:0] lanes[$];
+  int unsigned seq;
+  int next_block = 2;
+
+  layout_bring_up(4);
+  for (int n = 0; n < MaxBounds; n++) lanes.push_back(8'(8 * n + 5));
+  for (int index = 0; index <= 32; index++) begin
+    list.push_back(layout_leaf(20 + index, lanes, 64 * (index + 1), '{}, '{}));
+    list.push_back(layout_root(50 + index, 20 + index, 1'b0, '0));
+  end
+  u_cpu.bulk_load(list, 16, "33 leaves for the adds");
+
+  // Level 1 takes page 0 and level 2 page 1
+  layout_update_seq(OpAdd, 50, 32'h3C00_0000, 7, 1, 2, 0, "first level 1 blocks", seq);
+  layout_expect_reports(seq, ReportGrant, '{0, 1}, "first add");
+  layout_update(OpAdd, 50, 32'h3600_0000, 8, 1, 0, 0, "node of child 7");
+  layout_update(OpAdd, 50, 32'h3800_0000, 8, 1, 0, 0, "node of child 7");
+  layout_update(OpAdd, 50, 32'h3A00_0000, 8, 1, 0, 0, "node of child 7 full");
+  layout_update_seq(OpAdd, 50, 32'h3980_0000, 9, 2, 1, 0, "first level 2 block", seq);
+  layout_expect_reports(seq, ReportGrant, '{128}, "add below the full node");
+
+  // Two blocks per add fill the rest of page 0
+  for (int vrf = 50; vrf <= 81; vrf++) begin
+    if (vrf != 50) begin
+      layout_update_seq(OpAdd, vrf, 32'h3C00_0000, 7, 1, 2, 0, "page 0", seq);
+      layout_expect_reports(seq, ReportGrant, '{next_block, next_block + 1}, $sformatf(
+                            "add at top byte 60 in VRF %0d", vrf));
+      next_block += 2;
+    end
+    layout_update_seq(OpAdd, vrf, 32'hBC00_0000, 7, 1, 2, 0, "page 0", seq);
+    layout_expect_reports(seq, ReportGrant, '{next_block, next_block + 1}, $sformatf(
+                          "add at top byte 188 in VRF %0d", vrf));
+    next_block += 2;
+  end
+  check(next_block == LayoutPageBlocks, $sformatf("the adds used %0d blocks of page 0",
+                                                  next_block));
+
+  // Page 0 is used up, so level 1 goes on in page 2
+  layout_update_seq(OpAdd, 82, 32'h3C00_0000, 7, 1, 2, 0, "page 2", seq);
+  layout_expect_reports(seq, ReportGrant, '{256, 257}, "add in VRF 82");
+  layout_update_seq(OpDelete, 82, 32'h3C00_0000, 7, 1, 0, 2, "page 2", seq);
+  layout_expect_reports(seq, ReportFree, '{256, 257}, "delete in VRF 82");
+  repeat (200) @(posedge clk);
+  expect_occupancy(1, 128, 130, "after the delete in VRF 82");
+  expect_occupancy(2, 1, 1, "after the delete in VRF 82");
+  expect_occupancy(0, 129, 131, "after the delete in VRF 82");
+  expect_register(SpareFreePagesReg, '1, 32'd1, "SPARE_FREE_PAGES after the delete in VRF 82");
+endtask
+
 initial begin
   #1;
   if (test_name == "layout_spare_registers") begin
@@ -401,6 +610,24 @@ initial begin
   if (test_name == "layout_spare_groups") begin
     test_known = 1;
     test_layout_spare_groups();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "layout_release_range") begin
+    test_known = 1;
+    test_layout_release_range();
+    finish_test();
+  end
+end
+
+initial begin
+  #1;
+  if (test_name == "layout_report_blocks") begin
+    test_known = 1;
+    test_layout_report_blocks();
     finish_test();
   end
 end

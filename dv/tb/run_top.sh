@@ -25,7 +25,8 @@ if [ -n "${LAYOUT:-}" ]; then
   unset COVERAGE
   name=tb_top_layout
   runner=top_layout_runner
-  TESTS=${TESTS:-"layout_spare_registers layout_software_spare layout_spare_groups"}
+  TESTS=${TESTS:-"layout_report_blocks layout_release_range layout_spare_registers
+    layout_software_spare layout_spare_groups"}
 fi
 
 # Longest tests first by CPU time on the plain build, so the last ones to finish are short
