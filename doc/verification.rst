@@ -113,6 +113,16 @@ of the time in the design and its checkers, spread over Verilator's evaluation f
 in Verilator's check of whether each of about 1,150 assertions is enabled, which it offers no
 option to drop.
 
+The same testbench is also built at the layout size (``ARL_LAYOUT_SIZE``, ``LAYOUT=1
+dv/tb/run_top.sh``), into an object folder of its own, and runs only the ``layout_`` tests there.
+They check the register fields, the software spare node and leaf extension formats, the release
+entries beyond the pool and the block numbers of the reports at the build size that every layout
+run and both whole-block gate checks use. They pack every word by the interface's bit positions,
+and the shipped build refuses to run them. ``dv/run_tests.sh`` starts that build beside the shipped
+one with half the compile jobs, and it builds the regs unit test at the layout size as well. Neither
+layout-size build has coverage counters, so ``make coverage`` reads the shipped build's points
+only.
+
 Most top-level tests start from the ``skewed_mixed`` or ``uniform_mixed`` image. Through the command
 ring, the resolver tables and the 8,244 words of ``skewed_mixed`` are in place only at cycle
 141,826, because at most four table writes are in flight. Tests whose subject is neither the bulk
