@@ -99,6 +99,10 @@ export IO_CONSTRAINTS = $(ARL_ROOT)/syn/key_front_end_pins.tcl
 export CTS_BUF_DISTANCE = 50
 export CTS_CLUSTER_SIZE = 30
 export CTS_CLUSTER_DIAMETER = 50
+# The root macros' write data pins sit at the ends of long clock leaf wires, and detailed routing
+# took 5.3 ps more hold from one of them at BC than the repair after global routing had left, so
+# the hold repairs aim 20 ps above zero
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # spare_alloc: with the pins placed freely, the scrub slot came in on two edges and a corner and

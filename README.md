@@ -100,7 +100,7 @@ Plain `make test` is the faster form for daily work.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
 | `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line; tests in `dv/known_failures.txt` are reported but do not fail the run |
+| `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line, plus the `layout_` top-level tests and the regs unit test in builds at the layout size; tests in `dv/known_failures.txt` are reported but do not fail the run |
 | `make test COVERAGE=1` | the same runs and tally on builds with Verilator's line and user coverage counters, in `build/coverage`, each run writing its own data file |
 | `make coverage` | the report of the `make test COVERAGE=1` runs, which it makes first unless a complete set of them was run with the same seed on the same files of `rtl/`, `dv/` and `sw/` and the same Makefile; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails or left no data (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see `doc/verification.rst`, Formal) |
@@ -374,10 +374,6 @@ limit of a tool.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate, because the level depths follow the sizing run. The leaves' spare pointers are the
   first candidate to shrink.
-- At the layout size, Verilator's lint of `arl_top` (`-DARL_LAYOUT_SIZE`) warns about widths in
-  `arl_cmd_release.sv`, `arl_cmd_complete.sv`, `arl_regs.sv` and `arl_nh_resolver.sv`, where a
-  field sized for the shipped tables meets a narrower one, as the formal size does. slang passes,
-  and the shipped build is unchanged.
 - The result FIFO keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which
   `syn/config.mk` raises.
 
