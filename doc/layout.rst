@@ -199,45 +199,64 @@ The first ``spare_alloc`` run was stopped before detailed routing.
 Results
 =======
 
-The lines of ``make pnr`` for the units routed so far, each run on two cores of an 8-core machine
-shared with other work (load average near 22). Cells are the standard cells of the final
-database, with the buffers and hold cells that the flow added and the tap cells, but without fill.
-Area is that of these cells and the macros. Slack is in ps and area in um².
+The lines of ``make pnr`` for the units signed off, each with the commit it ran on. Cells are the
+standard cells of the final database, with the buffers and hold cells that the flow added and the
+tap cells, but without fill. Area is that of these cells and the macros. Slack is in ps and area in
+um².
 
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
-Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC   Unrouted Run time
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
-``scrubber``      1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
-``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
-``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
-``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
-``spare_alloc``   37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+Unit              Commit  Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC   Unrouted Run time
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+``scrubber``      4cfbb16 1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
+``update_walker`` 638232a 6,173  0      671.5    692.5    951.4    11.6    9.6     0     0        1,198 s
+``regs``          f253c36 12,072 0      1,321.3  16.5     210.0    44.8    18.5    0     0        1,702 s
+``key_front_end`` eda2e14 KFE_LINE
+``spare_alloc``   58aefb7 37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-All five units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
-``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
-repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
-the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
-and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
-stages of the final run only (synthesis was kept from an earlier run of the same tree).
-``spare_alloc`` ran on 58aefb7 with ``PNR_CORES=4`` at a load average of 13 to 20, with the pins
-described under Hold after the clock tree. Its router left 7,464 violations after the first pass
-and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
-time is that of the whole ``make pnr`` run, synthesis included.
+The commit of ``scrubber`` is the one that first recorded its line, or an older one. The RTL of
+every unit in the table is that of the tree that holds this text. For ``update_walker``, ``regs``
+and ``key_front_end`` we checked this on the elaborated design at the layout size, as the flow's
+first synthesis step writes it (``1_1_yosys_canonicalize.rtlil``), which is the same as this
+tree's byte for byte, apart from the source line attributes of ``arl_pkg`` in
+``key_front_end``. ``update_walker``, ``regs`` and ``key_front_end`` ran with ``PNR_CORES`` of 2,
+3 and 4 on an 8-core machine shared with other layout, synthesis and simulation runs (load average
+11 to 20), ``scrubber`` and ``spare_alloc`` on two and four cores at a load average near 22 and of
+13 to 20. The run time is the sum of the flow's stage times. ``regs`` took its hold buffers after
+the clock tree from ``syn/cts_repair.tcl`` with the budget of 60 %. KFE_TEXT ``spare_alloc`` ran
+with the pins described under Hold after the clock tree. Its router left 7,464 violations after
+the first pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack,
+and its run time is that of the whole ``make pnr`` run, synthesis included.
 
-Two more runs did not reach a report line. The table gives their last state, with the flow's worst
-slack over both corners after the repair that follows global routing, in ps.
+Three more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
+is the report line of the finished run, and for the others the flow's worst slack over both
+corners after the repair named, in ps.
 
-================= ======= ================================= ========= ======== ======
-Unit              Commit  Stopped in                        Instances Setup    Hold
-================= ======= ================================= ========= ======== ======
-``spare_alloc``   453aa77 detailed routing, at its start    37,010    -56.8    -0.2
-``vrf_stats``     453aa77 detailed routing, unfinished      65,851    -721.2   7.1
-================= ======= ================================= ========= ======== ======
+================= ======= =================================== ========= ======== ======
+Unit              Commit  Last state                          Instances Setup    Hold
+================= ======= =================================== ========= ======== ======
+``key_front_end`` 638232a routed, 0 DRC, 0 unrouted (WC / BC) 17,413    32.5 /   47.9 /
+                                                                        215.2    -5.3
+``spare_level``   06240cc stopped in global routing, after    45,085    -314.7   below 0
+                          the repair after the clock tree     cells
+``vrf_stats``     453aa77 detailed routing, unfinished        65,851    -721.2   7.1
+================= ======= =================================== ========= ======== ======
 
-The first ``spare_alloc`` run, with the pins placed by the flow, was stopped so that the run above
-could take its place. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on
-the command line, which ``syn/config.mk`` does not set.
+The first ``key_front_end`` run has the RTL of this tree, apart from the source line attributes of
+``arl_pkg``. Its router was killed once for want of memory while other runs held the machine, and
+the stage was run again from global routing. One hold path failed at the fast corner, from the
+``walker_walk_token[29]`` input to the write data pin ``wd_in[0]`` of a root table macro, whose
+clock pin sits at the end of a long leaf wire of the tree (129.7 ps of clock latency against 65.3
+ps at the leaf buffer). The repair after global routing had passed it, and the routed wires took it
+5.3 ps below zero. The run above it repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``).
+
+``spare_level`` was stopped in global routing to leave memory for the whole-block timing of
+``make synth``. After the repair that follows the clock tree its worst setup slack was -314.7 ps
+(``slot_s1[229]``, total -152.2 ns), and that repair reported hold violations it could not mend
+(RSZ-0066). It needs an RTL change before a layout can pass, and its detailed routing was not
+reached. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on the command line,
+which ``syn/config.mk`` does not set.
 
 ``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
 from the scrub slot (``hold_stats_access``) in the same cycle, through the current-copy flag of the
