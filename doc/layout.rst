@@ -228,7 +228,7 @@ with the pins described under Hold after the clock tree. Its router left 7,464 v
 the first pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack,
 and its run time is that of the whole ``make pnr`` run, synthesis included.
 
-Three more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
+Four more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
 is the report line of the finished run, and for the others the flow's worst slack over both
 corners after the repair named, in ps.
 
@@ -237,8 +237,10 @@ Unit              Commit  Last state                          Instances Setup   
 ================= ======= =================================== ========= ======== ======
 ``key_front_end`` 638232a routed, 0 DRC, 0 unrouted (WC / BC) 17,413    32.5 /   47.9 /
                                                                         215.2    -5.3
-``spare_level``   06240cc stopped in global routing, after    45,085    -314.7   below 0
-                          the repair after the clock tree     cells
+``spare_level``   06240cc stopped in global routing, after    57,802    3.5      -314.7
+                          the repair after the clock tree
+``spare_level``   2685fa6 stopped in global routing, after    49,505    33.8     -352.9
+                          the repair after the clock tree
 ``vrf_stats``     453aa77 detailed routing, unfinished        65,851    -721.2   7.1
 ================= ======= =================================== ========= ======== ======
 
@@ -251,12 +253,21 @@ ps at the leaf buffer). The repair after global routing had passed it, and the r
 5.3 ps below zero. The run above it repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``).
 
-``spare_level`` was stopped in global routing to leave memory for the whole-block timing of
-``make synth``. After the repair that follows the clock tree its worst setup slack was -314.7 ps
-(``slot_s1[229]``, total -152.2 ns), and that repair reported hold violations it could not mend
-(RSZ-0066). It needs an RTL change before a layout can pass, and its detailed routing was not
-reached. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on the command line,
-which ``syn/config.mk`` does not set.
+``spare_level`` misses hold after two runs on the RTL of this tree. In the first, after the clock
+tree 5,914 endpoints missed hold, by up to 314.7 ps, and the flow's repair left them unmended
+(RSZ-0066) while setup held with 3.5 ps. The second took its repair after the tree from
+``syn/cts_repair.tcl`` with a budget of 60 % of the instances
+(``LAYOUT_CTS_BUFFER_PERCENT_spare_level=60``, which ``syn/config.mk`` no longer sets), and hold
+still failed, by up to 352.9 ps (worst over both corners, total -620.0 ns). The failing paths run
+from the slot inputs straight into the slot register (``prev_slot`` to ``slot_s1``), whose flops the
+tree reaches 99 ps after the clock pin even at BC. This is the case of Hold after the clock tree,
+and like ``key_front_end`` and ``spare_alloc`` the unit would need a floorplan or pin placement of
+its own that shortens the tree. Both runs were stopped in global routing, the first to leave memory
+for the whole-block timing of ``make synth``, and the second in its pin access, before the hold
+repair that follows global routing, to leave the machine for other checks.
+
+``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on the command line, which
+``syn/config.mk`` does not set.
 
 ``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
 from the scrub slot (``hold_stats_access``) in the same cycle, through the current-copy flag of the

@@ -17,15 +17,17 @@ Where the clock stands
 ======================
 
 The whole block meets 1876 ps at the slow corner once its macro nets are buffered, with no wires.
-On fc2a266, whose RTL is that of the current tree, ``make synth`` gives 0 of 110 endpoint groups
+On 06240cc, whose RTL is that of the current tree, ``make synth`` gives 0 of 110 endpoint groups
 failing buffered, worst 70.5 ps from spare level 1's slot register into a spare page's action macro
-address. The command processor, which missed by 710.7 ps on 71c796e, has 125.1 ps, the spare
-memory, which missed by 470.8 ps, 70.5 ps, level 5 280.7 ps and the allocator 226.3 ps. As
-synthesized, 19 groups fail, each on an unbuffered net into macros or on the page RAMs' clear start
-net. The run's module synthesis (20.7 minutes, 125 of 216 module netlists reused from earlier builds
-with the same RTLIL) and its timing steps (45.7 minutes, 14.7 GB at most; buffering inserted 563,206
-buffers in 1,021,212 nets) were two calls of ``syn/synth_top.sh``, because a placement run held the
-machine's memory in between. No path has wires, and the fast corner was not run at full size.
+address. The command processor has 125.1 ps, the spare memory 70.5 ps, level 5 280.7 ps and the
+allocator 226.3 ps. As synthesized, 25 groups fail, each on an unbuffered net into macros or on the
+page RAMs' clear start net. The run was two calls of ``syn/synth_top.sh``. The first, with
+``ARL_SYNTH_NETLIST_ONLY=1`` and ``ARL_SYNTH_REUSE`` naming a build of 638232a, synthesized
+``arl_regs`` and ``arl_cmd_release`` again and took the other 214 module netlists from that build,
+whose RTLIL was the same (2.9 minutes). The second, with ``ARL_SYNTH_SKIP=1``, ran the timing steps
+(38 minutes, 14.3 GB at most, in the buffering). The build of 638232a synthesized all 216 modules
+in 24 minutes with four module runs side by side. Buffering inserted 563,215 buffers in 1,021,450
+nets. No path has wires, and the fast corner was not run at full size.
 
 Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps) on the
 spare action page read.
@@ -39,7 +41,7 @@ ps on logic depth. Buffered (OpenROAD buffering, then OpenSTA, run by hand on th
 Whole block
 ===========
 
-Worst setup slack per unit on fc2a266 (RTL of the current tree), from the report of ``make synth``
+Worst setup slack per unit on 06240cc (RTL of the current tree), from the report of ``make synth``
 (``syn/synth_report.py``). "All" is every endpoint group of the unit, "to other units" the paths that
 start in it and end in another unit.
 
@@ -60,17 +62,17 @@ start in it and end in another unit.
      - 437.7 ps
      - 581.9 ps
      - 182.2 ps
-     - 656.3 ps
+     - 664.5 ps
    * - ``g_fixed[2].u_fixed_level``
      - 428.1 ps
      - -996.4 ps
      - 228.2 ps
-     - 696.5 ps
+     - 696.4 ps
    * - ``g_fixed[3].u_fixed_level``
      - -1199.6 ps
      - -6346.5 ps
      - 109.6 ps
-     - 698.9 ps
+     - 697.1 ps
    * - ``g_fixed[4].u_fixed_level``
      - -8022.4 ps
      - -123797.2 ps
@@ -108,14 +110,14 @@ start in it and end in another unit.
      - 595.4 ps
    * - ``u_nh_resolver``
      - -3270.2 ps
-     - 812.2 ps
+     - 822.4 ps
      - 311.7 ps
-     - 809.1 ps
+     - 810.1 ps
    * - ``u_regs``
-     - 509.2 ps
-     - 493.8 ps
-     - 444.6 ps
-     - 397.1 ps
+     - 476.3 ps
+     - 479.9 ps
+     - 418.5 ps
+     - 382.8 ps
    * - ``u_reset_sync``
      - 1737.3 ps
      - no path
@@ -132,10 +134,10 @@ start in it and end in another unit.
      - 530.5 ps
      - 628.8 ps
    * - ``u_scrubber``
-     - 361.3 ps
-     - 1345.5 ps
-     - 283.6 ps
-     - 1318.1 ps
+     - 365.1 ps
+     - 1355.3 ps
+     - 288.7 ps
+     - 1309.5 ps
    * - ``u_spare_alloc``
      - -3263.1 ps
      - 737.8 ps
@@ -346,7 +348,7 @@ These paths were not timed:
   resets were not run.
 - Wire loads of any kind, because nothing is placed. ``make place-level`` did not reach a
   placement of level 5 in two runs (see Placement below).
-- The whole block buffered within one uninterrupted ``make synth`` call. On fc2a266 its module runs
+- The whole block buffered within one uninterrupted ``make synth`` call. On 06240cc its module runs
   and its timing steps were two calls of the same script.
 
 Placement

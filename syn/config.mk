@@ -83,9 +83,6 @@ LAYOUT_CTS_BUFFER_PERCENT_regs = 60
 # spare_alloc: 1,891 endpoints behind the inputs miss hold by up to 326 ps after the tree, and
 # closing them took 7,328 buffers, 24 % of the 30,153 instances
 LAYOUT_CTS_BUFFER_PERCENT_spare_alloc = 60
-# spare_level: 5,914 endpoints missed hold by up to 314.7 ps after the tree, and the flow's own
-# repair stopped at its budget with them unmended
-LAYOUT_CTS_BUFFER_PERCENT_spare_level = 60
 
 # key_front_end: the eight root table macros spread its flops over a 268 um core, which gave a
 # clock tree of some 650 ps, so the macros sit in two rows around one band of standard cells

@@ -150,7 +150,7 @@ binary and arguments.
 | latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 516fae1, 2026-12-22 | yes |
 | command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 516fae1, 2026-12-22 | yes |
 | held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 516fae1, 2026-12-22 | yes |
-| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 19 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | fc2a266 (RTL of this tree), 2026-12-21 | yes without wires, not measured with them |
+| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 25 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | 06240cc (RTL of this tree), 2026-12-23 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
 | layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), `vrf_stats` stopped in routing at -721.2 ps WC setup, 11 not placed | `make pnr` | 4cfbb16 or older, 6b7f9c3 and 58aefb7 (`spare_alloc`), 2026-12-22 | no |
@@ -170,13 +170,13 @@ limit of a tool.
 
 ### Targets missed or not measured
 
-- The whole block meets 533 MHz at the slow corner only without wires. On fc2a266, whose RTL is
-  that of this tree, `make synth` (its module runs with `ARL_SYNTH_NETLIST_ONLY=1`, 125 of 216
-  module netlists reused from earlier builds with the same RTLIL, then its timing steps with
-  `ARL_SYNTH_SKIP=1`, because a placement run held the memory in between) gives 0 of 110 endpoint
-  groups failing with the macro nets buffered, worst 70.5 ps from spare level 1's slot into a spare
-  page's action macro address. As synthesized, 19 groups fail, every one on an unbuffered net into
-  macros or on a reset-start net, which the buffering mends (see `doc/timing.rst`).
+- The whole block meets 533 MHz at the slow corner only without wires. On 06240cc, whose RTL is
+  that of this tree, `make synth` (its module runs with `ARL_SYNTH_NETLIST_ONLY=1`, 214 of 216
+  module netlists reused from a build of 638232a with the same RTLIL, then its timing steps with
+  `ARL_SYNTH_SKIP=1`) gives 0 of 110 endpoint groups failing with the macro nets buffered, worst
+  70.5 ps from spare level 1's slot into a spare page's action macro address. As synthesized, 25
+  groups fail, every one on an unbuffered net into macros or on a reset-start net, which the
+  buffering mends (see `doc/timing.rst`).
 - Hold, the fast corner and the recovery and removal checks of the asynchronous resets are not
   timed at full size, because `make synth` times setup only, at the slow corner with an ideal
   clock.
