@@ -432,7 +432,7 @@ for four cycles with every other input at zero, and the 13 control outputs are s
 falling edges after the release. The script prints the wall time and largest process of the
 ``iverilog`` and ``vvp`` steps.
 
-Both checks pass. The netlist was made from the RTL of 453aa77, and the checks ran with the scripts
+Both checks pass. The first netlist was made from the RTL of 453aa77, and the checks ran with the scripts
 of f9409a5 (eda07ea for the copies with planted faults), on an 8-core machine shared with layout
 and simulation runs of other work at a load average of about 18, so the wall times are those of a
 busy machine.
@@ -474,14 +474,17 @@ reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop
                 sampled cycle (``iverilog`` 7 minutes 24 s and 7.4 GB, ``vvp`` 36 s and 2.8 GB).
 =============== ===================================================================================
 
-Both checks ran again on 88f7480, whose RTL adds the AXI manager's write fault to that of
-453aa77, on the same shared machine. ``make gate-top`` with
-``ARL_SYNTH_REUSE`` and ``ARL_GATE_REUSE`` naming the build above synthesized the changed modules
-again, took 215 of the 216 gate models from it and built only the units whose gates changed, in 9
-minutes in all (1.1 GB at most); ``gate_top`` passed with seed 1 (1,800 lookups, 143 answers changed
-by the add and 139 by the delete). ``make gate-reset-top`` passed with all 13 control outputs
-known, ``iverilog`` 9 minutes 46 s and 7.4 GB, ``vvp`` 38 s and 2.8 GB. The RTL of 88f7480 is that
-of the tree that holds this text.
+Both checks ran again on 455d4c1, whose RTL is that of the tree that holds this text and keeps the
+documented table and register fields at the layout size, on an 8-core machine shared with layout,
+synthesis and simulation runs. Its netlist has 1,199,237 cells (1,198,959 standard cells and the
+same 278 macros) and took 19.2 minutes with three module runs, 0.3 GB at most. Its gate models
+were written again (0 reused). Thirteen of the 19 libraries were built before the build was stopped
+by mistake, and a second call with ``ARL_GATE_REUSE`` naming the first build took the 216 gate
+models and those 13 libraries from it and built the other six in 9 minutes 46 s, 3.0 GB at most,
+and the top in 21 s. ``gate_top`` passed with seeds 1 to 4. With seed 1, 1,800 lookups were checked
+in 23,592 cycles, and 143 answers were changed by the add and 139 by the delete (seeds 2 to 4: 123
+and 141, 138 and 127, 119 and 141), in 16 to 45 s. ``make gate-reset-top`` passed with all 13
+control outputs known, ``iverilog`` 4 minutes 7 s and 7.5 GB, ``vvp`` 44 s and 2.8 GB.
 
 The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seed 1 on db5f978,
 whose RTL is that of 453aa77, with 1,800 lookups checked in 23,327 cycles (build 2 minutes 19 s and

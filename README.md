@@ -154,8 +154,8 @@ binary and arguments.
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
 | layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), `vrf_stats` stopped in routing at -721.2 ps WC setup, 11 not placed | `make pnr` | 4cfbb16 or older, 6b7f9c3 and 58aefb7 (`spare_alloc`), 2026-12-22 | no |
-| netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 453aa77 and 88f7480 (RTL of this tree), 2026-12-22; 4cfbb16 or older for the units | yes |
-| netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 on the netlist of 453aa77, seed 1 on that of this tree's RTL | `make gate-top` | 453aa77 and 88f7480 (RTL of this tree), 2026-12-22 | yes |
+| netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 455d4c1 (RTL of this tree), 2026-12-23; 4cfbb16 or older for the units | yes |
+| netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (818 of 821), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
 | formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
 | mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
