@@ -108,12 +108,12 @@ its own ``-max_buffer_percent``, which the tool caps at 100.
 Unit                Setting
 =================== ========================================================================
 ``regs``            hold buffers up to 60 % of the instances
-``key_front_end``   hold buffers up to 100 % of the instances, a fixed die of 105.4 by
-                    403.5 um with the macros placed by ``syn/key_front_end_macros.tcl``,
-                    placement kept to the band between them by ``syn/key_front_end_band.tcl``
-                    and ``syn/key_front_end_pull.tcl``, the clock pin placed by
-                    ``syn/key_front_end_pins.tcl``, tree buffers at most 50 um apart, and
-                    clusters of at most 30 sinks within 50 um
+``key_front_end``   hold buffers up to 100 % of the instances and hold repaired to a margin of
+                    20 ps, a fixed die of 105.4 by 403.5 um with the macros placed by
+                    ``syn/key_front_end_macros.tcl``, placement kept to the band between them
+                    by ``syn/key_front_end_band.tcl`` and ``syn/key_front_end_pull.tcl``, the
+                    clock pin placed by ``syn/key_front_end_pins.tcl``, tree buffers at most
+                    50 um apart, and clusters of at most 30 sinks within 50 um
 ``spare_alloc``     hold buffers up to 60 % of the instances, the clock pin at the middle of
                     the bottom edge and the scrub slot pins next to ``alloc_hold_taken`` on
                     the top edge, both placed by ``syn/spare_alloc_pins.tcl``
@@ -183,16 +183,21 @@ stage that sets the peak is detailed routing. Every stage before it stayed under
 below, while the router of ``spare_alloc`` took 12.6 GB. The figures are the peak resident memory
 that the flow logs at the end of each stage (``logs/asap7/arl/<unit>/*.log``).
 
-================ ======= ================================================= ============= =======
-Unit             Commit  Command                                           Stage         Peak
-================ ======= ================================================= ============= =======
-``spare_alloc``  453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  global route  1.2 GB
-``spare_alloc``  58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  detail route  12.6 GB
-``vrf_stats``    453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``    global route  2.8 GB
-                         ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
-``fixed_level3`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
-``fixed_level4`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
-================ ======= ================================================= ============= =======
+================= ======= ================================================== ============ =======
+Unit              Commit  Command                                            Stage        Peak
+================= ======= ================================================== ============ =======
+``spare_alloc``   453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``   global route 1.2 GB
+``spare_alloc``   58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``   detail route 12.6 GB
+``vrf_stats``     453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``     global route 2.8 GB
+                          ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
+``update_walker`` 638232a ``make pnr LAYOUT_UNIT=update_walker``             detail route 2.1 GB
+``regs``          f253c36 ``make pnr LAYOUT_UNIT=regs PNR_CORES=3``          detail route 3.9 GB
+``key_front_end`` 638232a ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.2 GB
+``key_front_end`` eda2e14 ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.3 GB
+``spare_level``   06240cc ``make pnr LAYOUT_UNIT=spare_level PNR_CORES=3``   global route 1.1 GB
+``fixed_level3``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
+``fixed_level4``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
+================= ======= ================================================== ============ =======
 
 The first ``spare_alloc`` run was stopped before detailed routing.
 
@@ -210,23 +215,27 @@ Unit              Commit  Cells  Macros Area     Setup WC Setup BC Hold WC Hold 
 ``scrubber``      4cfbb16 1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
 ``update_walker`` 638232a 6,173  0      671.5    692.5    951.4    11.6    9.6     0     0        1,198 s
 ``regs``          f253c36 12,072 0      1,321.3  16.5     210.0    44.8    18.5    0     0        1,702 s
-``key_front_end`` eda2e14 KFE_LINE
+``key_front_end`` eda2e14 18,205 8      28,936.2 42.0     219.2    68.5    19.4    0     0        3,234 s
 ``spare_alloc``   58aefb7 37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
 ================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
 The commit of ``scrubber`` is the one that first recorded its line, or an older one. The RTL of
 every unit in the table is that of the tree that holds this text. For ``update_walker``, ``regs``
 and ``key_front_end`` we checked this on the elaborated design at the layout size, as the flow's
-first synthesis step writes it (``1_1_yosys_canonicalize.rtlil``), which is the same as this
-tree's byte for byte, apart from the source line attributes of ``arl_pkg`` in
-``key_front_end``. ``update_walker``, ``regs`` and ``key_front_end`` ran with ``PNR_CORES`` of 2,
-3 and 4 on an 8-core machine shared with other layout, synthesis and simulation runs (load average
-11 to 20), ``scrubber`` and ``spare_alloc`` on two and four cores at a load average near 22 and of
-13 to 20. The run time is the sum of the flow's stage times. ``regs`` took its hold buffers after
-the clock tree from ``syn/cts_repair.tcl`` with the budget of 60 %. KFE_TEXT ``spare_alloc`` ran
-with the pins described under Hold after the clock tree. Its router left 7,464 violations after
-the first pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack,
-and its run time is that of the whole ``make pnr`` run, synthesis included.
+first synthesis step writes it (``1_1_yosys_canonicalize.rtlil``), which is the same as this tree's
+byte for byte, apart from the source line attributes of ``arl_pkg`` in ``key_front_end``.
+``update_walker``, ``regs`` and ``key_front_end`` ran with ``PNR_CORES`` of 2, 3 and 4 on an 8-core
+machine shared with other layout, synthesis and simulation runs (load average 11 to 20),
+``scrubber`` and ``spare_alloc`` on two and four cores at a load average near 22 and of 13 to 20.
+The run time is the sum of the flow's stage times. ``regs`` took its hold buffers after the clock
+tree from ``syn/cts_repair.tcl`` with the budget of 60 %. ``key_front_end`` ran with the floorplan
+described under Hold after the clock tree and repaired hold to a margin of 20 ps. The repair after
+the tree left -230.0 ps of hold, and the repair after global routing closed it with 69 more hold
+buffers. Its router was held stopped for about 30 minutes while the whole-block timing of ``make
+synth`` took the machine's memory, and its run time includes that wait. ``spare_alloc`` ran with the
+pins described under Hold after the clock tree. Its router left 7,464 violations after the first
+pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
+time is that of the whole ``make pnr`` run, synthesis included.
 
 Four more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
 is the report line of the finished run, and for the others the flow's worst slack over both
@@ -250,8 +259,8 @@ the stage was run again from global routing. One hold path failed at the fast co
 ``walker_walk_token[29]`` input to the write data pin ``wd_in[0]`` of a root table macro, whose
 clock pin sits at the end of a long leaf wire of the tree (129.7 ps of clock latency against 65.3
 ps at the leaf buffer). The repair after global routing had passed it, and the routed wires took it
-5.3 ps below zero. The run above it repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``).
+5.3 ps below zero. The signed-off run of eda2e14 repairs hold to a margin of 20 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
 
 ``spare_level`` misses hold after two runs on the RTL of this tree. In the first, after the clock
 tree 5,914 endpoints missed hold, by up to 314.7 ps, and the flow's repair left them unmended
@@ -288,12 +297,12 @@ report (``synth_stat.txt``) counts them at the layout size, macros included.
 Unit                                Cells after synthesis                Laid out
 =================================== ==================================== ============================
 ``scrubber``                        763                                  yes, signed off
-``update_walker``                   3,942                                yes, signed off
-``regs``                            7,038                                yes, signed off
-``key_front_end``                   7,918, with 8 macros                 yes, signed off
+``update_walker``                   3,945                                yes, signed off
+``regs``                            7,132                                yes, signed off
+``key_front_end``                   8,008, with 8 macros                 yes, signed off
 ``result_fifo``                     33,758                               no
 ``spare_alloc``                     24,681, with 20 macros (on 453aa77)  yes, signed off
-``spare_level``                     44,814                               no
+``spare_level``                     45,085                               no, misses hold
 ``vrf_stats``                       49,361, with 16 macros (on 453aa77)  not finished, misses setup,
                                                                          needs RTL
 ``nh_resolver``                     75,192                               no

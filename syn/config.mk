@@ -78,7 +78,7 @@ export PLACE_DENSITY = 0.5
 # the clock tree and runs the same repair from syn/cts_repair.tcl with the budget set here.
 # key_front_end: 1,383 input flops, whose hold needs the clock tree's insertion delay in buffers
 LAYOUT_CTS_BUFFER_PERCENT_key_front_end = 100
-# regs: 975 input flops miss hold by up to 142.9 ps, which took 2,184 buffers, 22 % of the instances
+# regs: 871 input flops miss hold by up to 142.4 ps, which took 2,144 buffers, 22 % of the instances
 LAYOUT_CTS_BUFFER_PERCENT_regs = 60
 # spare_alloc: 1,891 endpoints behind the inputs miss hold by up to 326 ps after the tree, and
 # closing them took 7,328 buffers, 24 % of the 30,153 instances

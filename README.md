@@ -153,7 +153,7 @@ binary and arguments.
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 25 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | 06240cc (RTL of this tree), 2026-12-23 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
-| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), `vrf_stats` stopped in routing at -721.2 ps WC setup, 11 not placed | `make pnr` | 4cfbb16 or older, 6b7f9c3 and 58aefb7 (`spare_alloc`), 2026-12-22 | no |
+| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), each on the RTL of this tree; `spare_level` misses hold by 314.7 ps after two runs, `vrf_stats` stopped in routing at -721.2 ps WC setup, 10 not placed | `make pnr` | 4cfbb16 or older (`scrubber`), 638232a (`update_walker`), f253c36 (`regs`), eda2e14 (`key_front_end`), 58aefb7 (`spare_alloc`), 2026-12-22 and 2026-12-23 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 455d4c1 (RTL of this tree), 2026-12-23; 4cfbb16 or older for the units | yes |
 | netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (818 of 821), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
@@ -188,24 +188,31 @@ limit of a tool.
   without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
   that the wires take is not known (see `doc/timing.rst`, Placement).
 - `make pnr` has signed off 5 of its 17 units, `scrubber`, `update_walker`, `regs`,
-  `key_front_end` and `spare_alloc` (see `doc/layout.rst`); `spare_alloc` passes with 3.2 ps of
-  WC setup slack on `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold
-  buffer budget of 60 %. `vrf_stats` was not finished: after global routing it missed WC setup by
-  721.2 ps on `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a
-  4,096-entry flag select, and it needs an RTL change (a registered taken flag, or the slot
-  registered in the scrub hold) before a layout can pass; its run was stopped in detailed routing.
-  `result_fifo` and `spare_level` have not been run. The units above 60,000 cells
-  (`nh_resolver`, `cmd_proc`, the six fixed levels, 83,302 to 99,922 cells, and `spare_mem`,
-  166,745) have not been placed; stages up to global routing stayed under 3 GB in the runs made,
-  and detailed routing took 12.6 GB for `spare_alloc`'s 37,467 cells, so detailed routing sets
-  how many fit on the 24 GB machine. A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above
-  60,000 cells under 40,000, because their cells are in logic that no layout-size constant scales,
-  and spare pages hold only 41,304 of `spare_mem`'s 172,705 hierarchical cells (see
-  `doc/layout.rst`, Units above 60,000 cells). Spare levels 2 and 3 are not layout units, because
-  they differ from spare level 1 only in the level number.
+  `key_front_end` and `spare_alloc`, each on the RTL of this tree (see `doc/layout.rst`, Results,
+  for the commit of each run); `spare_alloc` passes with 3.2 ps of WC setup slack on
+  `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold buffer budget of
+  60 %. `spare_level` misses hold after two runs: after the clock tree its slot inputs reach the
+  slot register up to 314.7 ps too early (352.9 ps in the second run, with a hold buffer budget of
+  60 %), and the repair cannot mend it, so the unit needs a floorplan or pin placement that
+  shortens its tree, as `key_front_end` and `spare_alloc` have; both runs were stopped in global
+  routing. `vrf_stats` was not finished: after global routing it missed WC setup by 721.2 ps on
+  `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a 4,096-entry
+  flag select, and it needs an RTL change (a registered taken flag, or the slot registered in the
+  scrub hold) before a layout can pass; its run was stopped in detailed routing. `result_fifo` has
+  not been run. The units above 60,000 cells (`nh_resolver`, `cmd_proc`, the six fixed levels,
+  83,302 to 99,922 cells, and `spare_mem`, 166,745) have not been placed, although the table
+  format change of this tree touches the fixed levels, `spare_mem`, `cmd_proc` and `nh_resolver`;
+  stages up to global routing stayed under 3 GB in the runs made, and detailed routing took 12.6
+  GB for `spare_alloc`'s 37,467 cells, so detailed routing sets how many fit on the 24 GB machine.
+  A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above 60,000 cells under 40,000, because their
+  cells are in logic that no layout-size constant scales, and spare pages hold only 41,304 of
+  `spare_mem`'s 172,705 hierarchical cells (see `doc/layout.rst`, Units above 60,000 cells). Spare
+  levels 2 and 3 are not layout units, because they differ from spare level 1 only in the level
+  number.
 - `key_front_end` signs off only with its own floorplan in `syn/config.mk`: two macro rows around
-  one standard-cell band, a fixed 105.4 by 403.5 um die, and a hold buffer budget of 100 % of its
-  instances (the flow's repair stops at 20 %). `regs` needed a budget of 60 % (2,184 hold buffers).
+  one standard-cell band, a fixed 105.4 by 403.5 um die, a hold buffer budget of 100 % of its
+  instances (the flow's repair stops at 20 %), and hold repaired to a margin of 20 ps, without
+  which a root macro's write data missed hold by 5.3 ps at BC after routing. `regs` needed a budget of 60 % (2,144 hold buffers).
   The port budgets still assume an ideal clock at the launching and capturing flops outside the
   unit, which the hold buffers pay for. Modelling the clock's insertion delay in the port budgets
   would be a change of the constraints and has not been made.
