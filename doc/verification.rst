@@ -77,8 +77,8 @@ measure are ``measure`` (lookups only), ``update_measure`` (lookups with adds an
      - ``TESTS=scrub_rate dv/tb/run_top.sh``, seed 1
    * - coverage
      - 90 % of the RTL's lines and branches, every test-plan cover point
-     - On 516fae1, 99.6 % of line points (818 of 821) and 99.4 % of branch points (1,401 of 1,409) of ``rtl/*.sv`` in a fresh-clone ``.ci/run``, 11 points never hit. On 5cc91a4, 99.6 % of line points (816 of 819) and 99.4 % of branch points (1,397 of 1,405) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit (see Coverage). On 082d926, 99.4 % (790 of 795) and 98.9 % (1,356 of 1,371)
-     - ``make coverage`` (after ``make test COVERAGE=1``), seed 1, in a fresh-clone ``.ci/run`` on 516fae1 and 082d926 and outside CI on 5cc91a4
+     - On 3dc2f46, 99.6 % of line points (820 of 823) and 99.4 % of branch points (1,401 of 1,409) of ``rtl/*.sv`` in a fresh-clone ``.ci/run``, 11 points never hit. On 516fae1, 99.6 % of line points (818 of 821) and 99.4 % of branch points (1,401 of 1,409) of ``rtl/*.sv`` in a fresh-clone ``.ci/run``, 11 points never hit. On 5cc91a4, 99.6 % of line points (816 of 819) and 99.4 % of branch points (1,397 of 1,405) of ``rtl/*.sv``, with 28 points excluded as unreachable, and all 19 cover points hit (see Coverage). On 082d926, 99.4 % (790 of 795) and 98.9 % (1,356 of 1,371)
+     - ``make coverage`` (after ``make test COVERAGE=1``), seed 1, in a fresh-clone ``.ci/run`` on 3dc2f46, 516fae1 and 082d926 and outside CI on 5cc91a4
    * - formal
      - ordering, nothing lost or duplicated, fixed latency, at small sizes
      - 21 of 21 tasks pass: 7 stage proofs, the result FIFO and credit proof, the allocator's conservation and stale retry proof (five parts and a cover task) and 7 proof tasks of the allocator's neighbours and the grace rule, by k-induction
@@ -89,7 +89,7 @@ measure are ``measure`` (lookups only), ``update_measure`` (lookups with adds an
      - ``make mutants``, fresh-clone ``.ci/run``
    * - CI time
      - lint, elab and test within ten minutes, the whole run within half an hour
-     - fresh clone with an empty HOME and an empty compiler cache, on 516fae1, 8 cores with no other large run (load average 3 to 8): lint 22 s, elab 40 s, test on the coverage builds 291 s (5.9 minutes for the three, 70 top-level tests and one known failure, 21 unit testbenches), coverage report 4 s, formal 159 s, mutants 351 s, 14.5 minutes with installs. On 082d926, otherwise idle 8-core machine: lint 21 s, elab 40 s, test on the coverage builds 237 s (5.0 minutes for the three), coverage report 4 s, formal 146 s, mutants 324 s, 12.9 minutes for the phases. Pinned to two cores (``taskset -c 0,1``) with the other six idle: lint 16 s, elab 33 s, test 798 s (14.1 minutes for the three), coverage 4 s, formal 313 s, mutants 966 s, 35.5 minutes for the phases
+     - fresh clone with an empty HOME and an empty compiler cache, on 3dc2f46, 8 cores with no other large run: lint 18 s, elab 39 s, test on the coverage builds 318 s (6.25 minutes for the three, 70 top-level tests and one known failure, 5 layout-size top-level tests, 21 unit testbenches and the regs unit test at the layout size), coverage report 4 s, formal 127 s, mutants 338 s, 14.1 minutes in all with every tool already installed. On 516fae1, 8 cores with no other large run (load average 3 to 8): lint 22 s, elab 40 s, test on the coverage builds 291 s (5.9 minutes for the three, 70 top-level tests and one known failure, 21 unit testbenches), coverage report 4 s, formal 159 s, mutants 351 s, 14.5 minutes with installs. On 082d926, otherwise idle 8-core machine: lint 21 s, elab 40 s, test on the coverage builds 237 s (5.0 minutes for the three), coverage report 4 s, formal 146 s, mutants 324 s, 12.9 minutes for the phases. Pinned to two cores (``taskset -c 0,1``) with the other six idle: lint 16 s, elab 33 s, test 798 s (14.1 minutes for the three), coverage 4 s, formal 313 s, mutants 966 s, 35.5 minutes for the phases
      - ``.ci/run``, 2026-12-22 and 2026-12-21, 8-core machine
    * - protocol models
      - no error, no deadlock

@@ -136,31 +136,31 @@ One row per target of the project, with the figure measured, the target that mea
 commit it ran on. The detail behind each row is in `doc/verification.rst` (tests, coverage,
 formal, mutants, CI), `doc/timing.rst` (clock) and `doc/layout.rst` (layout). A commit marked "or
 older" is the one that first recorded the figure, when the tree of the run was not written down.
-The rows of `make test` were measured again on 516fae1 by the coverage builds of a fresh-clone
-`.ci/run` with seed 1, which gave the same figures as on 823f0ea and as seed 1 on 21986e9 through
-`dv/tb/run_top.sh`; seeds 2 and 3 of `update_measure_returns` ran on 21986e9 with the script's
-binary and arguments.
+The rows of `make test` were measured again on 3dc2f46 by the coverage builds of a fresh-clone
+`.ci/run` with seed 1, which gave the same figures as on 516fae1, on 823f0ea and as seed 1 on
+21986e9 through `dv/tb/run_top.sh`; seeds 2 and 3 of `update_measure_returns` ran on 21986e9 with
+the script's binary and arguments.
 
 | target | required | measured | measured by | commit, date | met |
 |---|---|---|---|---|---|
-| throughput, no updates | 533 M lookups/s | 1.0000 results per cycle, so 533 M/s at 533 MHz | `make test` (`measure`) | 516fae1, 2026-12-22 | yes |
-| throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s | `make test` (`update_measure`) | 516fae1, 2026-12-22 | yes |
-| the same, with a stale-entry retry | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one retry in the window | `make test` (`update_measure_retries`) | 516fae1, 2026-12-22 | yes, with one retry only (see the known issues) |
-| the same, with 16 pages returning to the pool | at least 528 M/s | 0.99227 results per cycle (528.9 M/s) with seed 1 on 516fae1 and 823f0ea and seeds 1 and 2 on 21986e9, 3 retried passes each; 0.99250 with seed 3 on 21986e9, no retry | `make test` (`update_measure_returns`) | 516fae1, 823f0ea and 21986e9, 2026-12-21 and 2026-12-22 | yes |
-| latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 516fae1, 2026-12-22 | yes |
-| command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 516fae1, 2026-12-22 | yes |
-| held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 516fae1, 2026-12-22 | yes |
+| throughput, no updates | 533 M lookups/s | 1.0000 results per cycle, so 533 M/s at 533 MHz | `make test` (`measure`) | 3dc2f46, 2026-12-23 | yes |
+| throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s | `make test` (`update_measure`) | 3dc2f46, 2026-12-23 | yes |
+| the same, with a stale-entry retry | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one retry in the window | `make test` (`update_measure_retries`) | 3dc2f46, 2026-12-23 | yes, with one retry only (see the known issues) |
+| the same, with 16 pages returning to the pool | at least 528 M/s | 0.99227 results per cycle (528.9 M/s) with seed 1 on 3dc2f46, 516fae1 and 823f0ea and seeds 1 and 2 on 21986e9, 3 retried passes each; 0.99250 with seed 3 on 21986e9, no retry | `make test` (`update_measure_returns`) | 3dc2f46, 516fae1, 823f0ea and 21986e9, 2026-12-21 to 2026-12-23 | yes |
+| latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 3dc2f46, 2026-12-23 | yes |
+| command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 3dc2f46, 2026-12-23 | yes |
+| held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 3dc2f46, 2026-12-23 | yes |
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 25 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | 06240cc (RTL of this tree), 2026-12-23 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
 | layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), each on the RTL of this tree; `spare_level` misses hold by 314.7 ps after two runs, `vrf_stats` stopped in routing at -721.2 ps WC setup, 10 not placed | `make pnr` | 4cfbb16 or older (`scrubber`), 638232a (`update_walker`), f253c36 (`regs`), eda2e14 (`key_front_end`), 58aefb7 (`spare_alloc`), 2026-12-22 and 2026-12-23 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 455d4c1 (RTL of this tree), 2026-12-23; 4cfbb16 or older for the units | yes |
 | netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
-| coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (818 of 821), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| CI time, lint, elab and test | ten minutes | 5.9 minutes on 8 cores with no other large run (516fae1); 14.1 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 516fae1 and 082d926, 2026-12-22 and 2026-12-21 | on 8 cores, not on 2 |
-| CI time, whole run | half an hour | 14.5 minutes with installs on 8 cores with no other large run (516fae1); 35.5 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 516fae1 and 082d926, 2026-12-22 and 2026-12-21 | on 8 cores, not on 2 |
+| coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (820 of 823), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| CI time, lint, elab and test | ten minutes | 6.25 minutes on 8 cores with no other large run (3dc2f46); 14.1 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
+| CI time, whole run | half an hour | 14.1 minutes on 8 cores with no other large run (3dc2f46, every tool already installed); 35.5 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
 | protocol models | no error or deadlock, each model within five minutes | 3 of 3 models pass (at most 94 s), and all nine rule-off runs fail as they must | `make model` | 357ce06 or older, 2026-12-21 | yes |
 
 ## Known issues
@@ -228,8 +228,9 @@ limit of a tool.
   These gate flops treat an unknown asynchronous set or reset as inactive, so the reset check is
   weaker on an unknown reset net.
 - Lint, elab and test took 14.1 minutes on two cores on 082d926, above the ten-minute aim, and the
-  whole CI run 35.5 minutes, above half an hour (5.9 and 14.5 minutes with installs on eight cores
-  on 516fae1, which has 8 more top-level tests; the two-core run was not repeated). Most of the two-core
+  whole CI run 35.5 minutes, above half an hour (6.25 and 14.1 minutes on eight cores on 3dc2f46,
+  which has 13 more top-level tests and the layout-size builds of the top-level testbench and of
+  the regs unit test; the two-core run was not repeated). Most of the two-core
   test phase is the top-level build (about 5 minutes), the top-level tests on the coverage build
   and the unit builds with an empty compiler cache. An earlier two-core run on 71c796e, made while
   the other six cores ran other builds, took 37.2 minutes for the three and 68.9 minutes in all,
