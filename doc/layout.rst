@@ -14,7 +14,16 @@ Layout size
 Defining ``ARL_LAYOUT_SIZE`` switches the size constants of ``arl_pkg`` to the layout size, and
 every unit takes its depths from there. ``syn/config.mk`` defines it for every layout unit. Widths
 that follow a depth (the ECMP group, next-hop and spare node indices) shrink with it, while the
-table formats and the number of VRFs stay as shipped.
+table formats, the register fields and the number of VRFs stay as shipped. SPARE_POOL_SIZE resets
+to 4 (0x00040004) and stores a write above 4 as 4.
+
+A narrower index still sits in its documented field. The block writes the block numbers it grants
+with the bits above the index zero, and it ignores those bits when it reads one. The 13-bit block
+numbers of the spare node, the leaf extension and the report therefore hold blocks 0 to 511 at the
+layout size, and software must keep its own block numbers in that range. A release entry whose block
+number is 512 or more is malformed, so its commit completes with bad command. An action value or
+ECMP member word addresses the 256 next-hop records with its low 8 bits, and an ECMP action names
+its group with its low 4 bits.
 
 =================================== ==================================== ==================
 Constant                            Shipped                              Layout size
@@ -99,12 +108,12 @@ its own ``-max_buffer_percent``, which the tool caps at 100.
 Unit                Setting
 =================== ========================================================================
 ``regs``            hold buffers up to 60 % of the instances
-``key_front_end``   hold buffers up to 100 % of the instances, a fixed die of 105.4 by
-                    403.5 um with the macros placed by ``syn/key_front_end_macros.tcl``,
-                    placement kept to the band between them by ``syn/key_front_end_band.tcl``
-                    and ``syn/key_front_end_pull.tcl``, the clock pin placed by
-                    ``syn/key_front_end_pins.tcl``, tree buffers at most 50 um apart, and
-                    clusters of at most 30 sinks within 50 um
+``key_front_end``   hold buffers up to 100 % of the instances and hold repaired to a margin of
+                    20 ps, a fixed die of 105.4 by 403.5 um with the macros placed by
+                    ``syn/key_front_end_macros.tcl``, placement kept to the band between them
+                    by ``syn/key_front_end_band.tcl`` and ``syn/key_front_end_pull.tcl``, the
+                    clock pin placed by ``syn/key_front_end_pins.tcl``, tree buffers at most
+                    50 um apart, and clusters of at most 30 sinks within 50 um
 ``spare_alloc``     hold buffers up to 60 % of the instances, the clock pin at the middle of
                     the bottom edge and the scrub slot pins next to ``alloc_hold_taken`` on
                     the top edge, both placed by ``syn/spare_alloc_pins.tcl``
@@ -174,61 +183,100 @@ stage that sets the peak is detailed routing. Every stage before it stayed under
 below, while the router of ``spare_alloc`` took 12.6 GB. The figures are the peak resident memory
 that the flow logs at the end of each stage (``logs/asap7/arl/<unit>/*.log``).
 
-================ ======= ================================================= ============= =======
-Unit             Commit  Command                                           Stage         Peak
-================ ======= ================================================= ============= =======
-``spare_alloc``  453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  global route  1.2 GB
-``spare_alloc``  58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``  detail route  12.6 GB
-``vrf_stats``    453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``    global route  2.8 GB
-                         ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
-``fixed_level3`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
-``fixed_level4`` 58aefb7 the flow's ``synth`` step alone                   synthesis     0.5 GB
-================ ======= ================================================= ============= =======
+================= ======= ================================================== ============ =======
+Unit              Commit  Command                                            Stage        Peak
+================= ======= ================================================== ============ =======
+``spare_alloc``   453aa77 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``   global route 1.2 GB
+``spare_alloc``   58aefb7 ``make pnr LAYOUT_UNIT=spare_alloc PNR_CORES=4``   detail route 12.6 GB
+``vrf_stats``     453aa77 ``make pnr LAYOUT_UNIT=vrf_stats PNR_CORES=4``     global route 2.8 GB
+                          ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60``
+``update_walker`` 638232a ``make pnr LAYOUT_UNIT=update_walker``             detail route 2.1 GB
+``regs``          f253c36 ``make pnr LAYOUT_UNIT=regs PNR_CORES=3``          detail route 3.9 GB
+``key_front_end`` 638232a ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.2 GB
+``key_front_end`` eda2e14 ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.3 GB
+``spare_level``   06240cc ``make pnr LAYOUT_UNIT=spare_level PNR_CORES=3``   global route 1.1 GB
+``fixed_level3``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
+``fixed_level4``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
+================= ======= ================================================== ============ =======
 
 The first ``spare_alloc`` run was stopped before detailed routing.
 
 Results
 =======
 
-The lines of ``make pnr`` for the units routed so far, each run on two cores of an 8-core machine
-shared with other work (load average near 22). Cells are the standard cells of the final
-database, with the buffers and hold cells that the flow added and the tap cells, but without fill.
-Area is that of these cells and the macros. Slack is in ps and area in um².
+The lines of ``make pnr`` for the units signed off, each with the commit it ran on. Cells are the
+standard cells of the final database, with the buffers and hold cells that the flow added and the
+tap cells, but without fill. Area is that of these cells and the macros. Slack is in ps and area in
+um².
 
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
-Unit              Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC   Unrouted Run time
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
-``scrubber``      1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
-``update_walker`` 6,168  0      667.5    669.7    932.6    12.3    10.1    0     0        2,829 s
-``regs``          11,972 0      1,309.3  29.6     218.6    34.4    12.6    0     0        3,769 s
-``key_front_end`` 17,212 8      28,857.3 34.2     215.2    56.2    13.0    0     0        3,112 s
-``spare_alloc``   37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
-================= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+Unit              Commit  Cells  Macros Area     Setup WC Setup BC Hold WC Hold BC DRC   Unrouted Run time
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
+``scrubber``      4cfbb16 1,055  0      106.0    451.8    827.0    2.8     7.6     0     0        855 s
+``update_walker`` 638232a 6,173  0      671.5    692.5    951.4    11.6    9.6     0     0        1,198 s
+``regs``          f253c36 12,072 0      1,321.3  16.5     210.0    44.8    18.5    0     0        1,702 s
+``key_front_end`` eda2e14 18,205 8      28,936.2 42.0     219.2    68.5    19.4    0     0        3,234 s
+``spare_alloc``   58aefb7 37,467 20     9,913.6  3.2      196.9    62.1    22.5    0     0        5,973 s
+================= ======= ====== ====== ======== ======== ======== ======= ======= ===== ======== =========
 
-All five units are signed off. ``regs`` and ``key_front_end`` ran at a load average of 20 to 28.
-``regs`` took 2,184 hold buffers after the clock tree (22 % of the instances), where the flow's own
-repair had stopped at 1,978. In ``key_front_end``, with the floorplan described under Hold after
-the clock tree, the repair after the tree left -71.1 ps of hold on ``request_s1_q[40]`` (RSZ-0066),
-and the repair after global routing closed it with 185 more hold buffers. Its run time counts the
-stages of the final run only (synthesis was kept from an earlier run of the same tree).
-``spare_alloc`` ran on 58aefb7 with ``PNR_CORES=4`` at a load average of 13 to 20, with the pins
-described under Hold after the clock tree. Its router left 7,464 violations after the first pass
-and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
+The commit of ``scrubber`` is the one that first recorded its line, or an older one. The RTL of
+every unit in the table is that of the tree that holds this text. For ``update_walker``, ``regs``
+and ``key_front_end`` we checked this on the elaborated design at the layout size, as the flow's
+first synthesis step writes it (``1_1_yosys_canonicalize.rtlil``), which is the same as this tree's
+byte for byte, apart from the source line attributes of ``arl_pkg`` in ``key_front_end``.
+``update_walker``, ``regs`` and ``key_front_end`` ran with ``PNR_CORES`` of 2, 3 and 4 on an 8-core
+machine shared with other layout, synthesis and simulation runs (load average 11 to 20),
+``scrubber`` and ``spare_alloc`` on two and four cores at a load average near 22 and of 13 to 20.
+The run time is the sum of the flow's stage times. ``regs`` took its hold buffers after the clock
+tree from ``syn/cts_repair.tcl`` with the budget of 60 %. ``key_front_end`` ran with the floorplan
+described under Hold after the clock tree and repaired hold to a margin of 20 ps. The repair after
+the tree left -230.0 ps of hold, and the repair after global routing closed it with 69 more hold
+buffers. Its router was held stopped for about 30 minutes while the whole-block timing of ``make
+synth`` took the machine's memory, and its run time includes that wait. ``spare_alloc`` ran with the
+pins described under Hold after the clock tree. Its router left 7,464 violations after the first
+pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
 time is that of the whole ``make pnr`` run, synthesis included.
 
-Two more runs did not reach a report line. The table gives their last state, with the flow's worst
-slack over both corners after the repair that follows global routing, in ps.
+Four more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
+is the report line of the finished run, and for the others the flow's worst slack over both
+corners after the repair named, in ps.
 
-================= ======= ================================= ========= ======== ======
-Unit              Commit  Stopped in                        Instances Setup    Hold
-================= ======= ================================= ========= ======== ======
-``spare_alloc``   453aa77 detailed routing, at its start    37,010    -56.8    -0.2
-``vrf_stats``     453aa77 detailed routing, unfinished      65,851    -721.2   7.1
-================= ======= ================================= ========= ======== ======
+================= ======= =================================== ========= ======== ======
+Unit              Commit  Last state                          Instances Setup    Hold
+================= ======= =================================== ========= ======== ======
+``key_front_end`` 638232a routed, 0 DRC, 0 unrouted (WC / BC) 17,413    32.5 /   47.9 /
+                                                                        215.2    -5.3
+``spare_level``   06240cc stopped in global routing, after    57,802    3.5      -314.7
+                          the repair after the clock tree
+``spare_level``   2685fa6 stopped in global routing, after    49,505    33.8     -352.9
+                          the repair after the clock tree
+``vrf_stats``     453aa77 detailed routing, unfinished        65,851    -721.2   7.1
+================= ======= =================================== ========= ======== ======
 
-The first ``spare_alloc`` run, with the pins placed by the flow, was stopped so that the run above
-could take its place. ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on
-the command line, which ``syn/config.mk`` does not set.
+The first ``key_front_end`` run has the RTL of this tree, apart from the source line attributes of
+``arl_pkg``. Its router was killed once for want of memory while other runs held the machine, and
+the stage was run again from global routing. One hold path failed at the fast corner, from the
+``walker_walk_token[29]`` input to the write data pin ``wd_in[0]`` of a root table macro, whose
+clock pin sits at the end of a long leaf wire of the tree (129.7 ps of clock latency against 65.3
+ps at the leaf buffer). The repair after global routing had passed it, and the routed wires took it
+5.3 ps below zero. The signed-off run of eda2e14 repairs hold to a margin of 20 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+
+``spare_level`` misses hold after two runs on the RTL of this tree. In the first, after the clock
+tree 5,914 endpoints missed hold, by up to 314.7 ps, and the flow's repair left them unmended
+(RSZ-0066) while setup held with 3.5 ps. The second took its repair after the tree from
+``syn/cts_repair.tcl`` with a budget of 60 % of the instances
+(``LAYOUT_CTS_BUFFER_PERCENT_spare_level=60``, which ``syn/config.mk`` no longer sets), and hold
+still failed, by up to 352.9 ps (worst over both corners, total -620.0 ns). The failing paths run
+from the slot inputs straight into the slot register (``prev_slot`` to ``slot_s1``), whose flops the
+tree reaches 99 ps after the clock pin even at BC. This is the case of Hold after the clock tree,
+and like ``key_front_end`` and ``spare_alloc`` the unit would need a floorplan or pin placement of
+its own that shortens the tree. Both runs were stopped in global routing, the first to leave memory
+for the whole-block timing of ``make synth``, and the second in its pin access, before the hold
+repair that follows global routing, to leave the machine for other checks.
+
+``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on the command line, which
+``syn/config.mk`` does not set.
 
 ``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
 from the scrub slot (``hold_stats_access``) in the same cycle, through the current-copy flag of the
@@ -249,12 +297,12 @@ report (``synth_stat.txt``) counts them at the layout size, macros included.
 Unit                                Cells after synthesis                Laid out
 =================================== ==================================== ============================
 ``scrubber``                        763                                  yes, signed off
-``update_walker``                   3,942                                yes, signed off
-``regs``                            7,038                                yes, signed off
-``key_front_end``                   7,918, with 8 macros                 yes, signed off
+``update_walker``                   3,945                                yes, signed off
+``regs``                            7,132                                yes, signed off
+``key_front_end``                   8,008, with 8 macros                 yes, signed off
 ``result_fifo``                     33,758                               no
 ``spare_alloc``                     24,681, with 20 macros (on 453aa77)  yes, signed off
-``spare_level``                     44,814                               no
+``spare_level``                     45,085                               no, misses hold
 ``vrf_stats``                       49,361, with 16 macros (on 453aa77)  not finished, misses setup,
                                                                          needs RTL
 ``nh_resolver``                     75,192                               no
@@ -393,7 +441,7 @@ for four cycles with every other input at zero, and the 13 control outputs are s
 falling edges after the release. The script prints the wall time and largest process of the
 ``iverilog`` and ``vvp`` steps.
 
-Both checks pass. The netlist was made from the RTL of 453aa77, and the checks ran with the scripts
+Both checks pass. The first netlist was made from the RTL of 453aa77, and the checks ran with the scripts
 of f9409a5 (eda07ea for the copies with planted faults), on an 8-core machine shared with layout
 and simulation runs of other work at a load average of about 18, so the wall times are those of a
 busy machine.
@@ -435,14 +483,17 @@ reset check     In ``arl_regs`` the ``RESETN`` pin of the ``s_axil_bvalid`` flop
                 sampled cycle (``iverilog`` 7 minutes 24 s and 7.4 GB, ``vvp`` 36 s and 2.8 GB).
 =============== ===================================================================================
 
-Both checks ran again on 88f7480, whose RTL adds the AXI manager's write fault to that of
-453aa77, on the same shared machine. ``make gate-top`` with
-``ARL_SYNTH_REUSE`` and ``ARL_GATE_REUSE`` naming the build above synthesized the changed modules
-again, took 215 of the 216 gate models from it and built only the units whose gates changed, in 9
-minutes in all (1.1 GB at most); ``gate_top`` passed with seed 1 (1,800 lookups, 143 answers changed
-by the add and 139 by the delete). ``make gate-reset-top`` passed with all 13 control outputs
-known, ``iverilog`` 9 minutes 46 s and 7.4 GB, ``vvp`` 38 s and 2.8 GB. The RTL of 88f7480 is that
-of the tree that holds this text.
+Both checks ran again on 455d4c1, whose RTL is that of the tree that holds this text and keeps the
+documented table and register fields at the layout size, on an 8-core machine shared with layout,
+synthesis and simulation runs. Its netlist has 1,199,237 cells (1,198,959 standard cells and the
+same 278 macros) and took 19.2 minutes with three module runs, 0.3 GB at most. Its gate models
+were written again (0 reused). Thirteen of the 19 libraries were built before the build was stopped
+by mistake, and a second call with ``ARL_GATE_REUSE`` naming the first build took the 216 gate
+models and those 13 libraries from it and built the other six in 9 minutes 46 s, 3.0 GB at most,
+and the top in 21 s. ``gate_top`` passed with seeds 1 to 4. With seed 1, 1,800 lookups were checked
+in 23,592 cycles, and 143 answers were changed by the add and 139 by the delete (seeds 2 to 4: 123
+and 141, 138 and 127, 119 and 141), in 16 to 45 s. ``make gate-reset-top`` passed with all 13
+control outputs known, ``iverilog`` 4 minutes 7 s and 7.5 GB, ``vvp`` 44 s and 2.8 GB.
 
 The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seed 1 on db5f978,
 whose RTL is that of 453aa77, with 1,800 lookups checked in 23,327 cycles (build 2 minutes 19 s and

@@ -78,7 +78,7 @@ export PLACE_DENSITY = 0.5
 # the clock tree and runs the same repair from syn/cts_repair.tcl with the budget set here.
 # key_front_end: 1,383 input flops, whose hold needs the clock tree's insertion delay in buffers
 LAYOUT_CTS_BUFFER_PERCENT_key_front_end = 100
-# regs: 975 input flops miss hold by up to 142.9 ps, which took 2,184 buffers, 22 % of the instances
+# regs: 871 input flops miss hold by up to 142.4 ps, which took 2,144 buffers, 22 % of the instances
 LAYOUT_CTS_BUFFER_PERCENT_regs = 60
 # spare_alloc: 1,891 endpoints behind the inputs miss hold by up to 326 ps after the tree, and
 # closing them took 7,328 buffers, 24 % of the 30,153 instances
@@ -99,6 +99,10 @@ export IO_CONSTRAINTS = $(ARL_ROOT)/syn/key_front_end_pins.tcl
 export CTS_BUF_DISTANCE = 50
 export CTS_CLUSTER_SIZE = 30
 export CTS_CLUSTER_DIAMETER = 50
+# The root macros' write data pins sit at the ends of long clock leaf wires, and detailed routing
+# took 5.3 ps more hold from one of them at BC than the repair after global routing had left, so
+# the hold repairs aim 20 ps above zero
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # spare_alloc: with the pins placed freely, the scrub slot came in on two edges and a corner and

@@ -100,7 +100,7 @@ Plain `make test` is the faster form for daily work.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (waivers inline, each with its reason) |
 | `make elab` | Yosys reads the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line; tests in `dv/known_failures.txt` are reported but do not fail the run |
+| `make test` | every unit testbench under `dv/unit/` and every top-level test under `dv/tb/`, with a tally line, plus the `layout_` top-level tests and the regs unit test in builds at the layout size; tests in `dv/known_failures.txt` are reported but do not fail the run |
 | `make test COVERAGE=1` | the same runs and tally on builds with Verilator's line and user coverage counters, in `build/coverage`, each run writing its own data file |
 | `make coverage` | the report of the `make test COVERAGE=1` runs, which it makes first unless a complete set of them was run with the same seed on the same files of `rtl/`, `dv/` and `sw/` and the same Makefile; fails below 90 % of the line or branch points of `rtl/*.sv`, on a test-plan cover point never hit, or on a run that fails or left no data (see `doc/test_plan.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at the formal size, one line per proof (see `doc/verification.rst`, Formal) |
@@ -136,31 +136,31 @@ One row per target of the project, with the figure measured, the target that mea
 commit it ran on. The detail behind each row is in `doc/verification.rst` (tests, coverage,
 formal, mutants, CI), `doc/timing.rst` (clock) and `doc/layout.rst` (layout). A commit marked "or
 older" is the one that first recorded the figure, when the tree of the run was not written down.
-The rows of `make test` were measured again on 516fae1 by the coverage builds of a fresh-clone
-`.ci/run` with seed 1, which gave the same figures as on 823f0ea and as seed 1 on 21986e9 through
-`dv/tb/run_top.sh`; seeds 2 and 3 of `update_measure_returns` ran on 21986e9 with the script's
-binary and arguments.
+The rows of `make test` were measured again on 3dc2f46 by the coverage builds of a fresh-clone
+`.ci/run` with seed 1, which gave the same figures as on 516fae1, on 823f0ea and as seed 1 on
+21986e9 through `dv/tb/run_top.sh`; seeds 2 and 3 of `update_measure_returns` ran on 21986e9 with
+the script's binary and arguments.
 
 | target | required | measured | measured by | commit, date | met |
 |---|---|---|---|---|---|
-| throughput, no updates | 533 M lookups/s | 1.0000 results per cycle, so 533 M/s at 533 MHz | `make test` (`measure`) | 516fae1, 2026-12-22 | yes |
-| throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s | `make test` (`update_measure`) | 516fae1, 2026-12-22 | yes |
-| the same, with a stale-entry retry | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one retry in the window | `make test` (`update_measure_retries`) | 516fae1, 2026-12-22 | yes, with one retry only (see the known issues) |
-| the same, with 16 pages returning to the pool | at least 528 M/s | 0.99227 results per cycle (528.9 M/s) with seed 1 on 516fae1 and 823f0ea and seeds 1 and 2 on 21986e9, 3 retried passes each; 0.99250 with seed 3 on 21986e9, no retry | `make test` (`update_measure_returns`) | 516fae1, 823f0ea and 21986e9, 2026-12-21 and 2026-12-22 | yes |
-| latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 516fae1, 2026-12-22 | yes |
-| command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 516fae1, 2026-12-22 | yes |
-| held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 516fae1, 2026-12-22 | yes |
-| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 19 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | fc2a266 (RTL of this tree), 2026-12-21 | yes without wires, not measured with them |
+| throughput, no updates | 533 M lookups/s | 1.0000 results per cycle, so 533 M/s at 533 MHz | `make test` (`measure`) | 3dc2f46, 2026-12-23 | yes |
+| throughput, one update per 533 cycles | at least 528 M/s | 0.9925 results per cycle with a lookup offered every cycle, so 529 M/s | `make test` (`update_measure`) | 3dc2f46, 2026-12-23 | yes |
+| the same, with a stale-entry retry | at least 528 M/s | 0.9924 results per cycle, 8.08 lost slots per delete and add pair, one retry in the window | `make test` (`update_measure_retries`) | 3dc2f46, 2026-12-23 | yes, with one retry only (see the known issues) |
+| the same, with 16 pages returning to the pool | at least 528 M/s | 0.99227 results per cycle (528.9 M/s) with seed 1 on 3dc2f46, 516fae1 and 823f0ea and seeds 1 and 2 on 21986e9, 3 retried passes each; 0.99250 with seed 3 on 21986e9, no retry | `make test` (`update_measure_returns`) | 3dc2f46, 516fae1, 823f0ea and 21986e9, 2026-12-21 to 2026-12-23 | yes |
+| latency | the same for every key and family, at most 64 cycles | 61 cycles for every result, with and without updates | `make test` (`measure`, `update_measure`, `update_measure_retries`) | 3dc2f46, 2026-12-23 | yes |
+| command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 3dc2f46, 2026-12-23 | yes |
+| held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 3dc2f46, 2026-12-23 | yes |
+| clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 25 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | 06240cc (RTL of this tree), 2026-12-23 | yes without wires, not measured with them |
 | clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
-| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), `vrf_stats` stopped in routing at -721.2 ps WC setup, 11 not placed | `make pnr` | 4cfbb16 or older, 6b7f9c3 and 58aefb7 (`spare_alloc`), 2026-12-22 | no |
-| netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 453aa77 and 88f7480 (RTL of this tree), 2026-12-22; 4cfbb16 or older for the units | yes |
-| netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 on the netlist of 453aa77, seed 1 on that of this tree's RTL | `make gate-top` | 453aa77 and 88f7480 (RTL of this tree), 2026-12-22 | yes |
-| coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (818 of 821), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 516fae1, 2026-12-22 | yes |
-| CI time, lint, elab and test | ten minutes | 5.9 minutes on 8 cores with no other large run (516fae1); 14.1 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 516fae1 and 082d926, 2026-12-22 and 2026-12-21 | on 8 cores, not on 2 |
-| CI time, whole run | half an hour | 14.5 minutes with installs on 8 cores with no other large run (516fae1); 35.5 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 516fae1 and 082d926, 2026-12-22 and 2026-12-21 | on 8 cores, not on 2 |
+| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), each on the RTL of this tree; `spare_level` misses hold by 314.7 ps after two runs, `vrf_stats` stopped in routing at -721.2 ps WC setup, 10 not placed | `make pnr` | 4cfbb16 or older (`scrubber`), 638232a (`update_walker`), f253c36 (`regs`), eda2e14 (`key_front_end`), 58aefb7 (`spare_alloc`), 2026-12-22 and 2026-12-23 | no |
+| netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 455d4c1 (RTL of this tree), 2026-12-23; 4cfbb16 or older for the units | yes |
+| netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
+| coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (820 of 823), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| CI time, lint, elab and test | ten minutes | 6.25 minutes on 8 cores with no other large run (3dc2f46); 14.1 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
+| CI time, whole run | half an hour | 14.1 minutes on 8 cores with no other large run (3dc2f46, every tool already installed); 35.5 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
 | protocol models | no error or deadlock, each model within five minutes | 3 of 3 models pass (at most 94 s), and all nine rule-off runs fail as they must | `make model` | 357ce06 or older, 2026-12-21 | yes |
 
 ## Known issues
@@ -170,13 +170,13 @@ limit of a tool.
 
 ### Targets missed or not measured
 
-- The whole block meets 533 MHz at the slow corner only without wires. On fc2a266, whose RTL is
-  that of this tree, `make synth` (its module runs with `ARL_SYNTH_NETLIST_ONLY=1`, 125 of 216
-  module netlists reused from earlier builds with the same RTLIL, then its timing steps with
-  `ARL_SYNTH_SKIP=1`, because a placement run held the memory in between) gives 0 of 110 endpoint
-  groups failing with the macro nets buffered, worst 70.5 ps from spare level 1's slot into a spare
-  page's action macro address. As synthesized, 19 groups fail, every one on an unbuffered net into
-  macros or on a reset-start net, which the buffering mends (see `doc/timing.rst`).
+- The whole block meets 533 MHz at the slow corner only without wires. On 06240cc, whose RTL is
+  that of this tree, `make synth` (its module runs with `ARL_SYNTH_NETLIST_ONLY=1`, 214 of 216
+  module netlists reused from a build of 638232a with the same RTLIL, then its timing steps with
+  `ARL_SYNTH_SKIP=1`) gives 0 of 110 endpoint groups failing with the macro nets buffered, worst
+  70.5 ps from spare level 1's slot into a spare page's action macro address. As synthesized, 25
+  groups fail, every one on an unbuffered net into macros or on a reset-start net, which the
+  buffering mends (see `doc/timing.rst`).
 - Hold, the fast corner and the recovery and removal checks of the asynchronous resets are not
   timed at full size, because `make synth` times setup only, at the slow corner with an ideal
   clock.
@@ -188,24 +188,31 @@ limit of a tool.
   without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
   that the wires take is not known (see `doc/timing.rst`, Placement).
 - `make pnr` has signed off 5 of its 17 units, `scrubber`, `update_walker`, `regs`,
-  `key_front_end` and `spare_alloc` (see `doc/layout.rst`); `spare_alloc` passes with 3.2 ps of
-  WC setup slack on `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold
-  buffer budget of 60 %. `vrf_stats` was not finished: after global routing it missed WC setup by
-  721.2 ps on `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a
-  4,096-entry flag select, and it needs an RTL change (a registered taken flag, or the slot
-  registered in the scrub hold) before a layout can pass; its run was stopped in detailed routing.
-  `result_fifo` and `spare_level` have not been run. The units above 60,000 cells
-  (`nh_resolver`, `cmd_proc`, the six fixed levels, 83,302 to 99,922 cells, and `spare_mem`,
-  166,745) have not been placed; stages up to global routing stayed under 3 GB in the runs made,
-  and detailed routing took 12.6 GB for `spare_alloc`'s 37,467 cells, so detailed routing sets
-  how many fit on the 24 GB machine. A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above
-  60,000 cells under 40,000, because their cells are in logic that no layout-size constant scales,
-  and spare pages hold only 41,304 of `spare_mem`'s 172,705 hierarchical cells (see
-  `doc/layout.rst`, Units above 60,000 cells). Spare levels 2 and 3 are not layout units, because
-  they differ from spare level 1 only in the level number.
+  `key_front_end` and `spare_alloc`, each on the RTL of this tree (see `doc/layout.rst`, Results,
+  for the commit of each run); `spare_alloc` passes with 3.2 ps of WC setup slack on
+  `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold buffer budget of
+  60 %. `spare_level` misses hold after two runs: after the clock tree its slot inputs reach the
+  slot register up to 314.7 ps too early (352.9 ps in the second run, with a hold buffer budget of
+  60 %), and the repair cannot mend it, so the unit needs a floorplan or pin placement that
+  shortens its tree, as `key_front_end` and `spare_alloc` have; both runs were stopped in global
+  routing. `vrf_stats` was not finished: after global routing it missed WC setup by 721.2 ps on
+  `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a 4,096-entry
+  flag select, and it needs an RTL change (a registered taken flag, or the slot registered in the
+  scrub hold) before a layout can pass; its run was stopped in detailed routing. `result_fifo` has
+  not been run. The units above 60,000 cells (`nh_resolver`, `cmd_proc`, the six fixed levels,
+  83,302 to 99,922 cells, and `spare_mem`, 166,745) have not been placed, although the table
+  format change of this tree touches the fixed levels, `spare_mem`, `cmd_proc` and `nh_resolver`;
+  stages up to global routing stayed under 3 GB in the runs made, and detailed routing took 12.6
+  GB for `spare_alloc`'s 37,467 cells, so detailed routing sets how many fit on the 24 GB machine.
+  A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above 60,000 cells under 40,000, because their
+  cells are in logic that no layout-size constant scales, and spare pages hold only 41,304 of
+  `spare_mem`'s 172,705 hierarchical cells (see `doc/layout.rst`, Units above 60,000 cells). Spare
+  levels 2 and 3 are not layout units, because they differ from spare level 1 only in the level
+  number.
 - `key_front_end` signs off only with its own floorplan in `syn/config.mk`: two macro rows around
-  one standard-cell band, a fixed 105.4 by 403.5 um die, and a hold buffer budget of 100 % of its
-  instances (the flow's repair stops at 20 %). `regs` needed a budget of 60 % (2,184 hold buffers).
+  one standard-cell band, a fixed 105.4 by 403.5 um die, a hold buffer budget of 100 % of its
+  instances (the flow's repair stops at 20 %), and hold repaired to a margin of 20 ps, without
+  which a root macro's write data missed hold by 5.3 ps at BC after routing. `regs` needed a budget of 60 % (2,144 hold buffers).
   The port budgets still assume an ideal clock at the launching and capturing flops outside the
   unit, which the hold buffers pay for. Modelling the clock's insertion delay in the port budgets
   would be a change of the constraints and has not been made.
@@ -221,8 +228,9 @@ limit of a tool.
   These gate flops treat an unknown asynchronous set or reset as inactive, so the reset check is
   weaker on an unknown reset net.
 - Lint, elab and test took 14.1 minutes on two cores on 082d926, above the ten-minute aim, and the
-  whole CI run 35.5 minutes, above half an hour (5.9 and 14.5 minutes with installs on eight cores
-  on 516fae1, which has 8 more top-level tests; the two-core run was not repeated). Most of the two-core
+  whole CI run 35.5 minutes, above half an hour (6.25 and 14.1 minutes on eight cores on 3dc2f46,
+  which has 13 more top-level tests and the layout-size builds of the top-level testbench and of
+  the regs unit test; the two-core run was not repeated). Most of the two-core
   test phase is the top-level build (about 5 minutes), the top-level tests on the coverage build
   and the unit builds with an empty compiler cache. An earlier two-core run on 71c796e, made while
   the other six cores ran other builds, took 37.2 minutes for the three and 68.9 minutes in all,
@@ -374,10 +382,6 @@ limit of a tool.
 - SRAM is 788 Mbit including SECDED (level 5 alone 660 Mbit), above the plan's 300 to 550 Mbit
   estimate, because the level depths follow the sizing run. The leaves' spare pointers are the
   first candidate to shrink.
-- At the layout size, Verilator's lint of `arl_top` (`-DARL_LAYOUT_SIZE`) warns about widths in
-  `arl_cmd_release.sv`, `arl_cmd_complete.sv`, `arl_regs.sv` and `arl_nh_resolver.sv`, where a
-  field sized for the shipped tables meets a narrower one, as the formal size does. slang passes,
-  and the shipped build is unchanged.
 - The result FIFO keeps 6,241 bits in flops, above the flow's 4,096-bit memory limit, which
   `syn/config.mk` raises.
 
