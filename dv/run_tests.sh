@@ -27,35 +27,35 @@ fi
 
 # Unit testbenches, several at once and at a lower priority than the top-level chain. The
 # largest builds start first. Each build compiles on one core, and the compiler cache keeps
-# their objects for the mutant runs.
+# their objects for the mutant runs. A sixth argument of "layout" builds the unit at the layout
+# size in a folder of its own, without coverage counters so that make coverage reads the shipped
+# build's points only, and reports it as unit_<unit>_layout.
 run_unit() {
-  local unit=$1 build=$2 seed=$3 limit=$4 coverage=${5:-}
+  local unit=$1 build=$2 seed=$3 limit=$4 coverage=${5:-} size=${6:-}
+  local name=unit_$unit unit_build=$build extra=()
   local rc
-  timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$build" SEED="$seed" \
-    UNIT_JOBS=1 COVERAGE="$coverage" >"$build/results/unit_$unit.out" 2>&1
+  if [ "$size" = layout ]; then
+    name=unit_${unit}_layout
+    unit_build=$build/layout_size
+    coverage=
+    extra=(UNIT_EXTRA_FLAGS=+define+ARL_LAYOUT_SIZE)
+  fi
+  timeout --kill-after=30 "$limit" nice -n 5 make -s unit U="$unit" BUILD="$unit_build" \
+    SEED="$seed" UNIT_JOBS=1 COVERAGE="$coverage" "${extra[@]}" >"$build/results/$name.out" 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
-    echo pass >"$build/results/unit_$unit.status"
+    echo pass >"$build/results/$name.status"
   else
     [ $rc -eq 124 ] || [ $rc -eq 137 ] &&
-      echo "unit $unit: timed out after $limit s" >>"$build/results/unit_$unit.out"
-    echo fail >"$build/results/unit_$unit.status"
+      echo "unit $unit: timed out after $limit s" >>"$build/results/$name.out"
+    echo fail >"$build/results/$name.status"
   fi
 }
 export -f run_unit
 
 # The regs unit test also runs at the layout size, where its register words have cases of their
-# own. It builds in a folder of its own without coverage counters, so that make coverage reads the
-# shipped build's points only.
-(
-  if timeout --kill-after=30 "$unit_limit" nice -n 5 make -s unit U=regs BUILD="$build/layout_size" \
-    SEED="$seed" UNIT_JOBS=1 COVERAGE= UNIT_EXTRA_FLAGS=+define+ARL_LAYOUT_SIZE \
-    >"$build/results/unit_regs_layout.out" 2>&1; then
-    echo pass
-  else
-    echo fail
-  fi >"$build/results/unit_regs_layout.status"
-) &
+# own
+run_unit regs "$build" "$seed" "$unit_limit" "" layout &
 regs_layout_pid=$!
 units=$(ls dv/unit)
 first="spare_level fixed_level spare_alloc cmd_proc nh_resolver vrf_stats"
