@@ -7,6 +7,8 @@ The whole block is far too large for one place and route run, so ``make pnr`` ta
 of its own, with the block's clock and a budget on every port, and it is signed off at 533 MHz at
 both corners. The flow is configured by ``syn/config.mk`` and ``syn/constraint.sdc``, the same
 files that ``make synth`` and ``make synth-unit`` use, and ``syn/pnr_report.py`` reads the results.
+Each measured figure below names the commit of its run. A commit marked "or older" is the one that
+first recorded the figure, where the tree of the run was not written down.
 
 Layout size
 ===========
@@ -40,7 +42,8 @@ Constant                            Shipped                              Layout 
 The RAM wrappers still build every array over 4,096 bits from fakeram7 and fakeregfile macros, so
 at the layout size most tables fill one tile of their macro, and level 5's action table fills two.
 The spare pages keep their shipped 1,024 nodes. With smaller pages the allocator's state RAM and
-recycle FIFOs fall under 4,096 bits and turn into flops, which made the allocator 63,332 cells.
+recycle FIFOs fall under 4,096 bits and turn into flops, which made the allocator 63,332 cells
+with pages of 256 nodes (4cfbb16 or older).
 
 Units
 =====
@@ -119,36 +122,38 @@ Unit                Setting
                     the top edge, both placed by ``syn/spare_alloc_pins.tcl``
 =================== ========================================================================
 
-In the default floorplan the eight root table macros of ``key_front_end`` (20 by 167 um each) spread
-its 1,626 flops over a 268 um square core, with the clock pin at one corner. The register tree came
-out 600 to 700 ps deep at WC, and 1,383 flops behind the inputs missed hold by up to 641 ps.
-Changing only the tree settings on that placement brought the worst WC hold to -539 ps at best,
-because most of the delay was in the wires between tree levels. The macros now sit in two rows of
-four, the lower row upright and the upper row mirrored, so that every macro's clock pin faces a 60
-um band between the rows, and that band holds all standard cells. The clock pin is on the left edge
-of the band. The core reaches 6 um past the right end of the rows, so that the power rails next to
-the rows meet a power stripe. Global placement sees blockages over everything outside the band. The
-cells it still leaves there (723 in the run below, among them the tie cells at the macros' padding
-bits, which start in the channels between the macros) are moved to the nearest band edge before
-detailed placement, which searches only 27 um around a cell, and the blockages are removed again,
-because the placement check counts the tap cells under them as cells outside the rows. On this
-floorplan the register tree is two to three buffers deep, the clock reaches ``request_s1_q[40]`` 246
-ps after the pin at WC, and the worst hold before repair was -206.5 ps.
+In the runs with the default floorplan (6b7f9c3 or older, and 4b43d69 or older for the 1,383 flops),
+the eight root table macros of ``key_front_end`` (20 by 167 um each) spread its 1,626 flops over a
+268 um square core, with the clock pin at one corner. The register tree came out 600 to 700 ps deep
+at WC, and 1,383 flops behind the inputs missed hold by up to 641 ps. Changing only the tree
+settings on that placement brought the worst WC hold to -539 ps at best, because most of the delay
+was in the wires between tree levels. The macros now sit in two rows of four, the lower row upright
+and the upper row mirrored, so that every macro's clock pin faces a 60 um band between the rows, and
+that band holds all standard cells. The clock pin is on the left edge of the band. The core reaches
+6 um past the right end of the rows, so that the power rails next to the rows meet a power stripe.
+Global placement sees blockages over everything outside the band. The cells it still leaves there
+(723 in the run of 6b7f9c3, among them the tie cells at the macros' padding bits, which start in the
+channels between the macros) are moved to the nearest band edge before detailed placement, which
+searches only 27 um around a cell, and the blockages are removed again, because the placement check
+counts the tap cells under them as cells outside the rows. In the run of 6b7f9c3 on this floorplan
+the register tree was two to three buffers deep, the clock reached ``request_s1_q[40]`` 246 ps after
+the pin at WC, and the worst hold before repair was -206.5 ps. The signed-off run of eda2e14
+repaired hold to a margin of 20 ps, and Results gives its own figures.
 
 In ``spare_alloc`` the scrub slot (``hold_alloc_access``) is decoded to ``alloc_hold_taken`` in the
-same cycle, so the two port budgets leave that path 375.2 ps. With the pins placed by the flow, the
-slot came in on the left edge, the bottom edge and the top edge, and the path missed setup by 45.0
-ps at WC after the tree. The hold repair does not insert a buffer that makes a failing worst setup
-slack worse, and with that miss in place it stopped with 459 endpoints still failing hold at WC
-(worst -344.0 ps, on the ``u_blocks.release_q`` flops). On a copy of that database, the same repair
-with ``-allow_setup_violations`` closed every hold path with 5,299 more buffers and took setup to
--167.0 ps.
-The clock pin sat at a corner, 139 um of wire from the root buffer, and the tree reached
-``u_blocks.release_q[53]`` 417 ps after the pin at WC. With the slot pins beside the flag and the
-clock pin at the middle of the bottom edge, the root stage went from 145 to 87 ps, the same flop is
-reached after 348 ps, and the setup repair after the tree brought the path to ``alloc_hold_taken``
-to 2.0 ps. The hold repair that follows it closed hold at both corners with 7,328 buffers, more
-than the 20 % of the 30,153 instances that the flow's own repair would have allowed.
+same cycle, so the two port budgets leave that path 375.2 ps. In the run of 453aa77, with the pins
+placed by the flow, the slot came in on the left edge, the bottom edge and the top edge, and the
+path missed setup by 45.0 ps at WC after the tree. The hold repair does not insert a buffer that
+makes a failing worst setup slack worse, and with that miss in place it stopped with 459 endpoints
+still failing hold at WC (worst -344.0 ps, on the ``u_blocks.release_q`` flops). On a copy of that
+run's database, the same repair with ``-allow_setup_violations`` closed every hold path with 5,299
+more buffers and took setup to -167.0 ps. The clock pin sat at a corner, 139 um of wire from the
+root buffer, the root stage took 145 ps, and the tree reached ``u_blocks.release_q[53]`` 417 ps
+after the pin at WC. In the signed-off run of 58aefb7, with the slot pins beside the flag and the
+clock pin at the middle of the bottom edge, the root stage took 87 ps, the same flop was reached
+after 348 ps, and the setup repair after the tree brought the path to ``alloc_hold_taken`` to 2.0
+ps. The hold repair that follows it closed hold at both corners with 7,328 buffers, more than the 20
+% of the 30,153 instances that the flow's own repair would have allowed.
 
 Sign-off
 ========
@@ -195,8 +200,8 @@ Unit              Commit  Command                                            Sta
 ``key_front_end`` 638232a ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.2 GB
 ``key_front_end`` eda2e14 ``make pnr LAYOUT_UNIT=key_front_end PNR_CORES=4`` detail route 8.3 GB
 ``spare_level``   06240cc ``make pnr LAYOUT_UNIT=spare_level PNR_CORES=3``   global route 1.1 GB
-``fixed_level3``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
-``fixed_level4``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.5 GB
+``fixed_level3``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.55 GB
+``fixed_level4``  58aefb7 the flow's ``synth`` step alone                    synthesis    0.55 GB
 ================= ======= ================================================== ============ =======
 
 The first ``spare_alloc`` run was stopped before detailed routing.
@@ -228,14 +233,14 @@ byte for byte, apart from the source line attributes of ``arl_pkg`` in ``key_fro
 machine shared with other layout, synthesis and simulation runs (load average 11 to 20),
 ``scrubber`` and ``spare_alloc`` on two and four cores at a load average near 22 and of 13 to 20.
 The run time is the sum of the flow's stage times. ``regs`` took its hold buffers after the clock
-tree from ``syn/cts_repair.tcl`` with the budget of 60 %. ``key_front_end`` ran with the floorplan
-described under Hold after the clock tree and repaired hold to a margin of 20 ps. The repair after
-the tree left -230.0 ps of hold, and the repair after global routing closed it with 69 more hold
-buffers. Its router was held stopped for about 30 minutes while the whole-block timing of ``make
-synth`` took the machine's memory, and its run time includes that wait. ``spare_alloc`` ran with the
-pins described under Hold after the clock tree. Its router left 7,464 violations after the first
-pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup slack, and its run
-time is that of the whole ``make pnr`` run, synthesis included.
+tree from ``syn/cts_repair.tcl`` with the budget of 60 %. ``key_front_end`` ran on eda2e14 with the
+floorplan described under Hold after the clock tree and repaired hold to a margin of 20 ps. The
+repair after the tree left -230.0 ps of hold, and the repair after global routing closed it with 69
+more hold buffers. Its router was held stopped for about 30 minutes while the whole-block timing of
+``make synth`` took the machine's memory, and its run time includes that wait. ``spare_alloc`` ran
+on 58aefb7 with the pins described under Hold after the clock tree. Its router left 7,464 violations
+after the first pass and none after the fifth, the path to ``alloc_hold_taken`` sets its WC setup
+slack, and its run time is that of the whole ``make pnr`` run, synthesis included.
 
 Four more runs did not reach sign-off. The table gives their last state. For ``key_front_end`` it
 is the report line of the finished run, and for the others the flow's worst slack over both
@@ -269,51 +274,52 @@ tree 5,914 endpoints missed hold, by up to 314.7 ps, and the flow's repair left 
 (``LAYOUT_CTS_BUFFER_PERCENT_spare_level=60``, which ``syn/config.mk`` no longer sets), and hold
 still failed, by up to 352.9 ps (worst over both corners, total -620.0 ns). The failing paths run
 from the slot inputs straight into the slot register (``prev_slot`` to ``slot_s1``), whose flops the
-tree reaches 99 ps after the clock pin even at BC. This is the case of Hold after the clock tree,
-and like ``key_front_end`` and ``spare_alloc`` the unit would need a floorplan or pin placement of
-its own that shortens the tree. Both runs were stopped in global routing, the first to leave memory
-for the whole-block timing of ``make synth``, and the second in its pin access, before the hold
-repair that follows global routing, to leave the machine for other checks.
+tree reached 99 ps after the clock pin even at BC (a figure recorded in af95763 without the run it
+came from). This is the case of Hold after the clock tree, and like ``key_front_end`` and
+``spare_alloc`` the unit would need a floorplan or pin placement of its own that shortens the tree.
+Both runs were stopped in global routing, the first to leave memory for the whole-block timing of
+``make synth``, and the second in its pin access, before the hold repair that follows global
+routing, to leave the machine for other checks.
 
 ``vrf_stats`` was run with ``LAYOUT_CTS_BUFFER_PERCENT_vrf_stats=60`` on the command line, which
 ``syn/config.mk`` does not set.
 
 ``vrf_stats`` needs an RTL change before it can pass. Its ``stats_hold_taken`` output is decoded
 from the scrub slot (``hold_stats_access``) in the same cycle, through the current-copy flag of the
-VRF that the slot addresses, a 4,096-to-1 select of ``copy_current_q``. Already after placement,
-with an ideal clock, that path missed setup by 301.6 ps at WC against its 375.2 ps between the port
-budgets. After the clock tree it missed by 889.8 ps, and after global routing by 721.2 ps, with
-1,351 endpoints failing setup in all. The unit's 16 ``fakeram7_2048x39`` macros give it a core of
-389 um square. The register tree came out seven to eight buffers deep with an average sink wire of
-249 um, and 9,626 endpoints missed hold after it, by up to 822.6 ps. The repair after global
-routing closed hold. Its router was paused in pin access to leave memory for the router of
-``spare_alloc``, resumed when that one ended, and stopped unfinished in detailed routing, because
-it could not end in the time left.
+VRF that the slot addresses, a 4,096-to-1 select of ``copy_current_q``. In the run of 453aa77,
+already after placement and with an ideal clock, that path missed setup by 301.6 ps at WC against
+its 375.2 ps between the port budgets. After the clock tree it missed by 889.8 ps, and after global
+routing by 721.2 ps, with 1,351 endpoints failing setup in all. The unit's 16 ``fakeram7_2048x39``
+macros give it a core of 389 um square. The register tree came out seven to eight buffers deep with
+an average sink wire of 249 um, and 9,626 endpoints missed hold after it, by up to 822.6 ps. The
+repair after global routing closed hold. Its router was paused in pin access to leave memory for the
+router of ``spare_alloc``, resumed when that one ended, and stopped unfinished in detailed routing,
+because it could not end in the time left.
 
 The table gives the state of every unit, with its cells after synthesis as the flow's synthesis
 report (``synth_stat.txt``) counts them at the layout size, macros included.
 
-=================================== ==================================== ============================
-Unit                                Cells after synthesis                Laid out
-=================================== ==================================== ============================
-``scrubber``                        763                                  yes, signed off
-``update_walker``                   3,945                                yes, signed off
-``regs``                            7,132                                yes, signed off
-``key_front_end``                   8,008, with 8 macros                 yes, signed off
-``result_fifo``                     33,758                               no
-``spare_alloc``                     24,681, with 20 macros (on 453aa77)  yes, signed off
-``spare_level``                     45,085                               no, misses hold
-``vrf_stats``                       49,361, with 16 macros (on 453aa77)  not finished, misses setup,
-                                                                         needs RTL
-``nh_resolver``                     75,192                               no
-``cmd_proc``                        79,902 (on 21986e9)                  no
-``fixed_level0``, ``fixed_level1``  83,302 and 83,742                    no
-``fixed_level2``                    84,377, with 25 macros               no
-``fixed_level3``                    83,767, with 25 macros (on 58aefb7)  no
-``fixed_level4``                    85,764, with 25 macros (on 58aefb7)  no
-``fixed_level5``                    99,922, with 28 macros               no
-``spare_mem``                       166,745                              no
-=================================== ==================================== ============================
+================================== ====================== ================ ===========================
+Unit                               Cells after synthesis  Synthesized on   Laid out
+================================== ====================== ================ ===========================
+``scrubber``                       763                    4cfbb16 or older yes, signed off
+``update_walker``                  3,945                  3dc2f46 or older yes, signed off
+``regs``                           7,132                  3dc2f46 or older yes, signed off
+``key_front_end``                  8,008, with 8 macros   3dc2f46 or older yes, signed off
+``result_fifo``                    33,758                 4cfbb16 or older no
+``spare_alloc``                    24,681, with 20 macros 453aa77          yes, signed off
+``spare_level``                    45,085                 06240cc          no, misses hold
+``vrf_stats``                      49,361, with 16 macros 453aa77          not finished, misses setup,
+                                                                           needs RTL
+``nh_resolver``                    75,192                 21986e9          no
+``cmd_proc``                       79,902                 21986e9          no
+``fixed_level0``, ``fixed_level1`` 83,302 and 83,742      4cfbb16 or older no
+``fixed_level2``                   84,377, with 25 macros 21986e9          no
+``fixed_level3``                   83,767, with 25 macros 58aefb7          no
+``fixed_level4``                   85,764, with 25 macros 58aefb7          no
+``fixed_level5``                   99,922, with 28 macros 21986e9          no
+``spare_mem``                      166,745                21986e9          no
+================================== ====================== ================ ===========================
 
 Units above 60,000 cells
 ========================
@@ -354,16 +360,17 @@ Unit              Cells    Macros Flops  XOR    Where the cells are
 synthesized on the RTL of 21986e9. ``fixed_level3`` and ``fixed_level4`` were synthesized on
 58aefb7, with the flow's ``synth`` step alone as ``make gate-reset`` runs it
 (``LAYOUT_UNIT=fixed_level3 NUM_CORES=2 synth``), in 10.6 and 5.7 minutes at 0.55 GB each.
-``fixed_level0`` (83,302 cells) and ``fixed_level1`` (83,742) were synthesized before that and not
-again.
+``fixed_level0`` (83,302 cells) and ``fixed_level1`` (83,742) were synthesized on 4cfbb16 or older
+and not again.
 
-``spare_mem`` is the only unit with logic per spare page. A hierarchical synthesis of it
-(``SYNTH_HIERARCHICAL=1``, 172,705 cells because no logic is shared across module boundaries) puts
-10,326 cells in each page (the node RAM wrapper's tile mux and hold register, the action RAM wrapper
-and the page's access select), 41,304 for the four pages. The write queue with its pending FIFOs
-takes 53,556, the three scrub ports with their decoders and encoders 40,218, the three read decoders
-8,931, the page muxes 7,176, the write queue's encoders 9,541 and the unit's own logic 11,813. Two
-pages instead of four would save about 24,000 of these cells and leave some 149,000.
+``spare_mem`` is the only unit with logic per spare page. A hierarchical synthesis of it on c8f2bd1
+or older (``SYNTH_HIERARCHICAL=1``, 172,705 cells because no logic is shared across module
+boundaries) puts 10,326 cells in each page (the node RAM wrapper's tile mux and hold register, the
+action RAM wrapper and the page's access select), 41,304 for the four pages. The write queue with
+its pending FIFOs takes 53,556, the three scrub ports with their decoders and encoders 40,218, the
+three read decoders 8,931, the page muxes 7,176, the write queue's encoders 9,541 and the unit's own
+logic 11,813. Two pages instead of four would save about 24,000 of these cells and leave some
+149,000.
 
 Reset check of the netlists
 ===========================
@@ -376,10 +383,11 @@ with every other input at zero, releases it, and then samples each control outpu
 (``req_ready``, ``res_valid``, the valids and readies of the AXI4 and AXI4-Lite ports that are
 outputs, and ``irq``) on 32 falling edges. Any unknown or floating bit fails the unit.
 
-All 13 control outputs were known after reset in every sampled cycle. On a copy of the regs
-testbench with ``rst_n`` held high from the start, the same check failed with 96 unknown values
-(``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` in all 32 cycles). The check covers the units one at a time, with their inputs at zero,
-not the whole block with its units driving each other.
+On 4cfbb16 or older, all 13 control outputs were known after reset in every sampled cycle. On a copy
+of the regs testbench with ``rst_n`` held high from the start, the same check failed with 96 unknown
+values (``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` in all 32 cycles). The check covers the
+units one at a time, with their inputs at zero, not the whole block with its units driving each
+other.
 
 Whole-block netlist checks
 ==========================
@@ -391,26 +399,27 @@ into ``build/gate_top/synth/arl_top.v``. The netlist is made again only when a f
 flow configuration or the synthesis scripts has changed.
 
 Neither simulator takes that netlist with the platform's Verilog cell models on this machine.
-Verilator passed 7 GB and Icarus 5 GB within a minute, and on the register block alone Verilator
-wrote about 2 KB of C++ per cell for the UDP flops and timing checks of those models. So
-``syn/gate_top.sh`` runs every module of the netlist through Yosys on its own, with the cells read
-from the platform's Liberty files (typical corner, RVT) and flattened into it, and writes it back as
-gates (``build/gate_top/gates/modules``, one file a module, and ``arl_top_gates.v`` with all of
-them). Instances of other modules and of the macros are kept, and the macros are simulated with the
-project's models. Note that the flops of these gate models take an unknown asynchronous set or reset
-as inactive, where the platform's models give an unknown output.
+Verilator passed 7 GB (9dc1813 or older) and Icarus 5 GB (981faf3 or older) within a minute, and on
+the register block alone Verilator wrote about 2 KB of C++ per cell (9dc1813 or older) for the UDP
+flops and timing checks of those models. So ``syn/gate_top.sh`` runs every module of the netlist
+through Yosys on its own, with the cells read from the platform's Liberty files (typical corner,
+RVT) and flattened into it, and writes it back as gates (``build/gate_top/gates/modules``, one file
+a module, and ``arl_top_gates.v`` with all of them). Instances of other modules and of the macros
+are kept, and the macros are simulated with the project's models. Note that the flops of these gate
+models take an unknown asynchronous set or reset as inactive, where the platform's models give an
+unknown output.
 
-Verilator does not take the gate models in one piece either. A flat build was at 12.3 GB after six
-minutes and still growing when we stopped it, and the first process of Verilator's
-``--hierarchical`` mode reads every module of the design, which had passed 7.3 GB when it was
-stopped. So ``syn/gate_top.sh`` verilates each of the 19 units below ``arl_top`` (the six fixed
-levels, the three spare levels, ``spare_mem``, ``nh_resolver``, ``cmd_proc`` and the other direct
-children except the reset synchronizer and the scrub hold) into a library of its own with
+Verilator does not take the gate models in one piece either. In builds on d1c9b8a or older, a flat
+build was at 12.3 GB after six minutes and still growing when we stopped it, and the first process
+of Verilator's ``--hierarchical`` mode reads every module of the design, which had passed 7.3 GB
+when it was stopped. So ``syn/gate_top.sh`` verilates each of the 19 units below ``arl_top`` (the
+six fixed levels, the three spare levels, ``spare_mem``, ``nh_resolver``, ``cmd_proc`` and the other
+direct children except the reset synchronizer and the scrub hold) into a library of its own with
 ``--lib-create``, reading only that unit's gate models. Two units are built at a time, and then the
 testbench and ``arl_top`` are built against the libraries' wrappers. The C++ files are compiled one
 by one (``--output-groups 0``). Otherwise Verilator joins them into one file for each build job, and
 on the gates such a file grows with the design (690 MB of ``cc1plus`` for one of the two files of
-112,000 cells).
+112,000 cells, 005e5c3 or older).
 
 ``ARL_GATE_REUSE`` names an earlier build folder. A module whose netlist text is the same as there
 takes its gate model, and a unit whose gate models are all the same takes its library, so a netlist
@@ -497,7 +506,7 @@ control outputs known, ``iverilog`` 4 minutes 7 s and 7.5 GB, ``vvp`` 44 s and 2
 
 The same test on the RTL at the layout size (``ARL_GATE_RTL=1``) passed with seed 1 on db5f978,
 whose RTL is that of 453aa77, with 1,800 lookups checked in 23,327 cycles (build 2 minutes 19 s and
-561 MB, run 2 s). It passed with seeds 1 to 4 on an earlier commit.
+561 MB, run 2 s). It passed with seeds 1 to 4 on 981faf3 or older.
 
 Note that ``gate_top`` runs in Verilator, which has no unknown values. Its flops start from random
 values (``+verilator+rand+reset+2``), so the test shows that the gates leave reset and work from one

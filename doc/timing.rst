@@ -29,8 +29,9 @@ whose RTLIL was the same (2.9 minutes). The second, with ``ARL_SYNTH_SKIP=1``, r
 in 24 minutes with four module runs side by side. Buffering inserted 563,215 buffers in 1,021,450
 nets. No path has wires, and the fast corner was not run at full size.
 
-Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps) on the
-spare action page read.
+Unit by unit, every read path meets 1876 ps after buffering, with the least slack (50.7 ps, on
+e458fcd or older) on the spare action page read. Units alone below gives the tree of each unit
+run.
 
 The figures of 71c796e follow. That tree failed 36 of 110 endpoint groups as synthesized, 25 of them
 on unbuffered macro nets, and the command processor's fetch address registers missed by up to 604.6
@@ -196,10 +197,10 @@ command processor change of 949705d nor the flow changes after it.
      - 12.8 GB resident (OpenSTA), read from the process list during the run
 
 The cell counts and areas are those of each distinct module times its number of instances. Yosys
-needs over 12 GB to read the linked netlist back, so the script adds up the modules' statistics
-instead of counting the netlist whole. Macros hold more bits than the tables (788 Mbit with SECDED,
-see the SRAM sizes in the README) because every RAM wrapper rounds its width up to whole 39-bit
-macro columns and its depth up to whole 2,048-word tiles (``arl_sram_sp``).
+passed 12 GB reading the linked netlist back in a run on ee2ed06 or older, so the script adds up the
+modules' statistics instead of counting the netlist whole. Macros hold more bits than the tables
+(788 Mbit with SECDED, see the SRAM sizes in the README) because every RAM wrapper rounds its width
+up to whole 39-bit macro columns and its depth up to whole 2,048-word tiles (``arl_sram_sp``).
 
 Endpoints are grouped by the unit they sit in. For every unit we also time the paths that start
 in it and end in another unit, searching from the unit's own registers and macros, which covers
@@ -323,14 +324,13 @@ yet) and ``u_spare_alloc`` (-24.9 ps). Between units the RAM clear and init done
 ``u_cmd_proc``'s release fetch address register with -249.5 ps, and a spare level's slot register
 reaches the page macros' enables with -205.8 ps.
 
-The spare pages' write paths from the write queue into the page macros (-701.6 ps at the spare
-memory's ports before the look-ahead decode) are part of this buffered run, whose worst path into a
-page macro is the -470.8 ps one above. Timed alone from the module netlists of this run
-(``syn/time_instance.sh``, the script of ``make time-instance``), with 40 % of the period on its
-ports, ``arl_spare_pages`` meets 1876 ps on every path into a page macro, by 391.2 ps as synthesized
-and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its clear start net into
-the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and meets with 1458.4 ps
-buffered.
+The spare pages' write paths from the write queue into the page macros are part of this buffered
+run, whose worst path into a page macro is the -470.8 ps one above. Timed alone from the module
+netlists of this run (``syn/time_instance.sh``, the script of ``make time-instance``), with 40 % of
+the period on its ports, ``arl_spare_pages`` meets 1876 ps on every path into a page macro, by 391.2
+ps as synthesized and 441.5 ps buffered, so the page side of the write paths meets its cycle. Its
+clear start net into the 128 page RAM wrappers, unbuffered, misses by 378.1 ps as synthesized and
+meets with 1458.4 ps buffered.
 
 Within ``make synth`` on 71c796e, ``syn/synth_top.sh`` ran through its module synthesis and its
 timing as synthesized and then stopped in the buffered step. The cell, macro and area totals above
@@ -376,13 +376,14 @@ Inside the flow the macro placer then skips, but the tap cell step was still cut
 rows around the 9,108 macros after 20 minutes and was stopped. The script's own step
 (``syn/place_grid.tcl``: pins, global placement around the locked macros, placed buffering) was
 killed by the machine's out-of-memory killer at 22.5 GB during the global placer's initialization.
-The whole-block timing ran beside it with 12 GB and was killed first, so the placer alone held
-22.5 GB when it was killed, on a 24 GB machine.
+A whole-block timing (806a53d or older) ran beside it with 12 GB and was killed first, so the
+placer alone held 22.5 GB when it was killed, on a 24 GB machine.
 
 So no path of the level has wires. The level's read paths meet 1876 ps buffered without wires (the
-action address into the 1,854 action macros by 99.3 ps, see Units alone), and how much of that
-margin the wires across a core of 8.8 mm take is not known. A placement of this size needs a machine
-with more memory, or a level memory cut into placement blocks of a few hundred macros each.
+action address into the 1,854 action macros by 99.3 ps on 2ab8b7d or older, see Units alone), and
+how much of that margin the wires across a core of 8.8 mm take is not known. A placement of this
+size needs a machine with more memory, or a level memory cut into placement blocks of a few hundred
+macros each.
 
 Units alone
 ===========
@@ -435,7 +436,7 @@ Units alone
      - 71c796e, then 11c8952
      - not taken
      - -304.0 ps, then -274.3 ps
-   * - ``all_init_done`` at its whole-block arrival (269.6 ps) into the command processor
+   * - ``all_init_done`` at its whole-block arrival (269.6 ps, bbd4ac7 or older) into the command processor
      - ``arl_cmd_proc``
      - 21986e9, then ae7bfb1
      - 830.9 ps, then ends at ``all_init_done_q``
@@ -532,12 +533,12 @@ Units alone
      - 399.9 ps
    * - compare engines alone
      - ``arl_fixed_pe``, ``arl_spare_pe``
-     - 2ab8b7d or older
+     - a9bec13 or older
      - 384 ps and 343 ps
      - not run
    * - level 5 walk stage alone
      - ``arl_walk_stage``, ``Level=5``
-     - 27cef0d or older
+     - 319ff34 or older
      - 341 ps
      - not run
    * - command processor, worst path from a register (list fetch read pointer, executor decode, fetch address)
@@ -563,54 +564,57 @@ Units alone
 
 Measured by ``make synth-unit UNIT=<module> [PARAMS=...]``, the spare memory with
 ``ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1``, because ABC's speed script does not finish on its
-flattened netlist of about 0.9 M gates (the area script maps it in 18 minutes of a 40-minute run:
-1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The tree of the rows from earlier
-rounds was not written down. For those rows the column names the commit that first put the figure
-in the README, so the run was on that tree or an older one. The command processor's buffered
+flattened netlist of about 0.9 M gates (on e458fcd or older, the area script mapped it in 18
+minutes of a 40-minute run: 1,144,292 cells with 768 macros, 54.0 Mbit and 2.40 mm²). The tree of
+the rows from earlier rounds was not written down. For those rows the column names the commit that
+first recorded the figure, so the run was on that tree or an older one, and the text marks such a
+commit "or older" as well. The command processor's buffered
 figures come from the stage grouping of the buffered netlist, which ``make synth-unit`` prints since
 commit 573d605 (``buffered_stage_timing.txt``). The page mux is an AND-OR tree with a
 registered one-hot select (``arl_spare_page_mux``). The allocator's release check used to write the
-state word in the cycle of its tag compare (-132.1 ps buffered); the write now leaves a register
-a cycle later, with a forward for a read of the same block.
+state word in the cycle of its tag compare (-132.1 ps buffered, e458fcd or older). The write now
+leaves a register a cycle later, with a forward for a read of the same block.
 
 Spare memory
 ------------
 
-The spare memory, synthesized alone at full size with hierarchy and the area script
-(``ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem``, 40 minutes), met
-1876 ps on its page read paths but not on its write paths. A write slot's request port to a page
-macro's enable missed by 701.6 ps buffered, the same port to the scrub page-select register by
-227.4 ps, the node scrub ports' write-back by up to 41.9 ps, and the table-write path through the
-owner lookup to a page's tile select by 543.3 ps as synthesized. The write decode and the owner
-lookup now happen before the slot (see ``doc/microarchitecture.rst``, Memories), and the write
-queue was timed alone (see the table above). ``arl_spare_pages`` was synthesized alone as well
-(788,837 cells, hierarchical, area script), but its buffered timing to the page macros did not
-finish. The pages alone, timed from the module netlists of the 71c796e whole-block run with 40 %
-of the period on their ports, meet 1876 ps into every page macro pin with 441.5 ps buffered
-(``make time-instance``). No run has timed the write path buffered from a request port of the
-spare memory to a page macro with the unit's own port budgets.
+In a run on e458fcd or older, the spare memory, synthesized alone at full size with hierarchy and
+the area script (``ARL_SYNTH_HIERARCHICAL=1 ARL_ABC_AREA=1 syn/synth_unit.sh arl_spare_mem``, 40
+minutes), met 1876 ps on its page read paths but not on its write paths. A write slot's request port
+to a page macro's enable missed by 701.6 ps buffered, the same port to the scrub page-select
+register by 227.4 ps, the node scrub ports' write-back by up to 41.9 ps, and the table-write path
+through the owner lookup to a page's tile select by 543.3 ps as synthesized. The write decode and
+the owner lookup now happen before the slot (see ``doc/microarchitecture.rst``, Memories), and the
+write queue was timed alone (see the table above). ``arl_spare_pages`` was synthesized alone as well
+(788,837 cells on b3a9aa3 or older, hierarchical, area script), but its buffered timing to the page
+macros did not finish. The pages alone, timed from the module netlists of the 71c796e whole-block
+run with 40 % of the period on their ports, meet 1876 ps into every page macro pin with 441.5 ps
+buffered (``make time-instance``). No run has timed the write path buffered from a request port of
+the spare memory to a page macro with the unit's own port budgets.
 
-As synthesized in the whole-block run, the worst path into the page macros (-559.0 ps) runs from
-the head of a pending FIFO of the write queue through the node scrub port's write-back decision
-into a page's node macro address, in 43 cells with a last, unbuffered stage of 279.2 ps into 8
-macros. The spare level read requests reach the page macros with -321.1 ps to -390.1 ps, on the
-same kind of unbuffered net. A scrub read still looks up its page's owner from the scrub slot's
-target in the cycle of the macro enable, because ``arl_scrub_port`` needs the owner check to
-decide the read. In the write queue, spare level 1's table-write take drives the queue and FIFO
-enables as well as the page one-hots, which puts about 140 ps of buffers on that path.
+As synthesized in the whole-block run of 71c796e, the worst path into the page macros (-559.0 ps)
+runs from the head of a pending FIFO of the write queue through the node scrub port's write-back
+decision into a page's node macro address, in 43 cells with a last, unbuffered stage of 279.2 ps
+into 8 macros. The spare level read requests reach the page macros with -321.1 ps to -390.1 ps, on
+the same kind of unbuffered net. A scrub read still looks up its page's owner from the scrub slot's
+target in the cycle of the macro enable, because ``arl_scrub_port`` needs the owner check to decide
+the read. In the write queue, spare level 1's table-write take drives the queue and FIFO enables as
+well as the page one-hots, which put about 140 ps of buffers on that path in the write queue's unit
+run (b3a9aa3 or older).
 
 Command processor
 -----------------
 
-In ``arl_cmd_proc`` alone every path from a register meets 1876 ps after the change, as synthesized
-and buffered. Before it, the paths from registers missed by 181.4 ps into the list fetch's
+In ``arl_cmd_proc`` alone on 949705d, with the window stage and the registered request size, every
+path from a register meets 1876 ps, as synthesized and buffered. On 71c796e, before that change,
+the paths from registers missed by 181.4 ps into the list fetch's
 address, 167.4 ps into the release fetch's and 3.6 ps into the ring fetch's (index to address
 inside the queue) as synthesized. Buffered they missed by 323.5 ps, 307.8 ps and 242.1 ps, by
 151.3 ps into the executor's consumer index, by 167.5 ps inside the AXI manager and by 30.5 ps
-inside the completion writer. The AXI manager and the completion writer did not change, and after
-the change their worst register paths came out at 589.4 ps and 513.9 ps buffered, so a flattened
-run of this unit moves by a few hundred ps with ABC's choices alone. The misses left after the
-change start at input ports with 40 % of the period as input delay: the ring base to the ring
+inside the completion writer. The AXI manager and the completion writer did not change, and on
+949705d their worst register paths came out at 589.4 ps and 513.9 ps buffered, so a flattened
+run of this unit moves by a few hundred ps with ABC's choices alone. The misses left on 949705d
+start at input ports with 40 % of the period as input delay: the ring base to the ring
 fetch's address (-139.1 ps as synthesized, -198.3 ps buffered) and a completion ring field to the
 completion request register (-37.2 ps and -121.8 ps). Inside ``arl_top`` both words come straight
 from ``u_regs``'s registers. The whole-block run on 71c796e, where these two paths are the same as
@@ -632,8 +636,8 @@ Spare allocator). The FIFO's refill read also takes the late pop as a select onl
    :header-rows: 1
 
    * - Path
-     - With the purge, before
-     - Now
+     - With the purge, before the fix (e6ca368 or older, and 6ac75bd or older for 5.1, 119.6 and 299.0 ps)
+     - After the fix (f2196cf)
    * - worst path between the allocator's registers
      - -302.2 ps (``current_page_q`` to ``page_generation_q``)
      - 335.8 ps (``return_page_q`` to ``purge_last_q``)
@@ -653,26 +657,26 @@ Spare allocator). The FIFO's refill read also takes the late pop as a select onl
      - -385.3 ps
      - -74.0 ps
 
-As synthesized, the worst figure went from -195.5 ps (FIFO head to ``alloc_hold_taken``) to 0.1 ps
-(the same path). On the tree just before the purge the same target gave 144.9 ps at worst
-inside the allocator and -85.1 ps on the output path, which therefore missed before the purge as
-well.
+As synthesized, the worst figure went from -195.5 ps (FIFO head to ``alloc_hold_taken``, 6ac75bd or
+older) to 0.1 ps (the same path, f2196cf). On the tree just before the purge (e6ca368 or older) the
+same target gave 144.9 ps at worst inside the allocator and -85.1 ps on the output path, which
+therefore missed before the purge as well.
 
-The path of ``alloc_hold_taken`` runs from a FIFO head's page number through the generation mux,
-the stale compare and the pop to the FIFO's refill read, which decides whether the scrub read may
-take the ring's read port. Two buffer chains take about 440 ps of it, one on the head's page
-number, which selects 64 generations, and one on the refill read, which enables the ring's
-macros. An earlier run of nearly the same RTL (the move's pick with its own generation mux for
-the head, and the pop written as a sum of terms) gave -32.3 ps. The unit run puts 40 % of the
-period on the output, and the path has not been timed inside ``arl_top``.
+The path of ``alloc_hold_taken`` runs from a FIFO head's page number through the generation mux, the
+stale compare and the pop to the FIFO's refill read, which decides whether the scrub read may take
+the ring's read port. In the run of f2196cf two buffer chains took about 440 ps of it, one on the
+head's page number, which selects 64 generations, and one on the refill read, which enables the
+ring's macros. An earlier run of nearly the same RTL (the move's pick with its own generation mux
+for the head, and the pop written as a sum of terms) gave -32.3 ps (6ac75bd or older). The unit run
+puts 40 % of the period on the output, and the path has not been timed inside ``arl_top``.
 
 The head's stale check then moved off the pop. Every entry of a recycle FIFO's head buffer now
 carries a stale flag, set by the generation compare as it comes in from the ring and by its page's
 return, so the pop, the ring's read enable and ``alloc_hold_taken`` start at registers (see
 ``doc/microarchitecture.rst``, Spare allocator). Measured by ``make synth-unit
-UNIT=arl_spare_alloc``, buffered, the output went from -74.0 ps on 21986e9 to 368.9 ps on 72d5f62,
+UNIT=arl_spare_alloc``, buffered, the output went from -74.0 ps on f2196cf to 368.9 ps on 72d5f62,
 and every endpoint group meets the clock (least 203.2 ps, in the block state, whose RTL did not
-change, so the swing from 342.5 ps is the run's own variation).
+change, so the swing from 342.5 ps on f2196cf is the run's own variation).
 
 The 200 ps input delay of the spare memory rows is the slot kind's arrival at the spare memory in
 the 71c796e whole-block run (177 to 184 ps). On 71c796e that setup gives -470.7 ps against -470.8

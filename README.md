@@ -65,7 +65,7 @@ with the C compiler and checks against the register block (see `doc/test_plan.rs
 
 ## SRAM sizes
 
-Level depths come from the builder's sizing run (`make sizing`, about 2.5 minutes) on synthetic
+Level depths come from the builder's sizing run (`make sizing`, 147 s on b1e71c3) on synthetic
 tables of 1M IPv4 and 256K IPv6 routes, each drawn once skewed like a BGP table and once uniform
 (length uniform over the address width, address uniform), and each built both in one VRF and
 spread over all 4,096 VRFs. A level's depth is the largest IPv4 figure plus the largest IPv6
@@ -151,9 +151,9 @@ the script's binary and arguments.
 | command rate | one add or delete without spare allocation per 133 cycles or better, lookups at full rate | 130 cycles per command from the ring | `make test` (`update_measure`) | 3dc2f46, 2026-12-23 | yes |
 | held-table scrub rate (interface) | four scrub slots per word of tables 0x90 to 0xA1, two for the others, with every slot a scrub slot | 4.0009 slots per held word, 2.0000 for tables 0x80 to 0x84 | `make test` (`scrub_rate`) | 3dc2f46, 2026-12-23 | yes |
 | clock, slow corner, whole block | 533 MHz (1876 ps) | buffered, no wires: 0 of 110 endpoint groups fail, worst 70.5 ps (spare level 1 into a spare page macro); as synthesized 25 groups fail on unbuffered macro nets; no path has wires (see the known issues) | `make synth` (module runs, then timing steps, in two calls) | 06240cc (RTL of this tree), 2026-12-23 | yes without wires, not measured with them |
-| clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered); misses left: the command processor's inputs -198.3 ps, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | f2196cf, 949705d and 72d5f62, 2026-12-21 | no |
+| clock, slow corner, units alone | 533 MHz (1876 ps) | every read path meets (least 50.7 ps buffered, e458fcd or older); misses left: the command processor's inputs -198.3 ps on 949705d, buffered, with 40 % of the period on the ports (`alloc_hold_taken` now 368.9 ps on 72d5f62) | `make synth-unit` | e458fcd or older, 949705d and 72d5f62, 2026-12-21 | no |
 | clock, fast corner | 533 MHz, no negative hold slack | not run at full size; at the layout size see the layout row | none | none | not run |
-| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), each on the RTL of this tree; `spare_level` misses hold by 314.7 ps after two runs, `vrf_stats` stopped in routing at -721.2 ps WC setup, 10 not placed | `make pnr` | 4cfbb16 or older (`scrubber`), 638232a (`update_walker`), f253c36 (`regs`), eda2e14 (`key_front_end`), 58aefb7 (`spare_alloc`), 2026-12-22 and 2026-12-23 | no |
+| layout | every layout unit routed, no DRC violation, no negative setup or hold slack at both corners | 5 of 17 units signed off (`scrubber`, `update_walker`, `regs`, `key_front_end`, `spare_alloc`), each on the RTL of this tree; `spare_level` misses hold by 314.7 ps (06240cc) and 352.9 ps (2685fa6), `vrf_stats` stopped in routing at -721.2 ps WC setup (453aa77), 10 not placed | `make pnr` | 4cfbb16 or older (`scrubber`), 638232a (`update_walker`), f253c36 (`regs`), eda2e14 (`key_front_end`), 58aefb7 (`spare_alloc`), 06240cc and 2685fa6 (`spare_level`), 453aa77 (`vrf_stats`), 2026-12-21 to 2026-12-23 | no |
 | netlist out of reset | every control output known after reset from X | all 13 control outputs known in all 32 sampled cycles, in the whole-block netlist at the layout size and in the netlists of the four units that drive them | `make gate-reset-top`, `make gate-reset` | 455d4c1 (RTL of this tree), 2026-12-23; 4cfbb16 or older for the units | yes |
 | netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (820 of 823), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
@@ -181,65 +181,69 @@ limit of a tool.
   timed at full size, because `make synth` times setup only, at the slow corner with an ideal
   clock.
 - No full-size path has wires. `make place-level` ran twice on level 5's memory (9,108 macros,
-  753,893 instances) and reached no placement: with the flow's macro placer, which was still
-  clustering after 64 minutes, and with the macros in a scripted grid (`ARL_MACRO_GRID=1`), where
-  the flow's tap cell step cut rows for over 20 minutes and the script's own global placement was
-  killed for memory at 22.5 GB on the 24 GB machine. The level's read paths meet 1876 ps buffered
-  without wires (least 99.3 ps, the action address into the 1,854 action macros), and how much of
-  that the wires take is not known (see `doc/timing.rst`, Placement).
-- `make pnr` has signed off 5 of its 17 units, `scrubber`, `update_walker`, `regs`,
-  `key_front_end` and `spare_alloc`, each on the RTL of this tree (see `doc/layout.rst`, Results,
-  for the commit of each run); `spare_alloc` passes with 3.2 ps of WC setup slack on
-  `alloc_hold_taken`, its pins placed by `syn/spare_alloc_pins.tcl` and a hold buffer budget of
-  60 %. `spare_level` misses hold after two runs: after the clock tree its slot inputs reach the
-  slot register up to 314.7 ps too early (352.9 ps in the second run, with a hold buffer budget of
-  60 %), and the repair cannot mend it, so the unit needs a floorplan or pin placement that
-  shortens its tree, as `key_front_end` and `spare_alloc` have; both runs were stopped in global
-  routing. `vrf_stats` was not finished: after global routing it missed WC setup by 721.2 ps on
+  753,893 instances) from the module netlists of 71c796e and reached no placement: with the flow's
+  macro placer, which was still clustering after 64 minutes, and with the macros in a scripted grid
+  (`ARL_MACRO_GRID=1`), where the flow's tap cell step cut rows for over 20 minutes and the script's
+  own global placement was killed for memory at 22.5 GB on the 24 GB machine. The level's read paths
+  meet 1876 ps buffered without wires (least 99.3 ps on 2ab8b7d or older, the action address into
+  the 1,854 action macros), and how much of that the wires take is not known (see `doc/timing.rst`,
+  Placement).
+- `make pnr` has signed off 5 of its 17 units, `scrubber`, `update_walker`, `regs`, `key_front_end`
+  and `spare_alloc`, each on the RTL of this tree (see `doc/layout.rst`, Results, for the commit of
+  each run); on 58aefb7 `spare_alloc` passes with 3.2 ps of WC setup slack on `alloc_hold_taken`,
+  its pins placed by `syn/spare_alloc_pins.tcl` and a hold buffer budget of 60 %. `spare_level`
+  misses hold after two runs: after the clock tree its slot inputs reach the slot register up to
+  314.7 ps too early on 06240cc (352.9 ps in the second run, on 2685fa6 with a hold buffer budget of
+  60 %), and the repair cannot mend it, so the unit needs a floorplan or pin placement that shortens
+  its tree, as `key_front_end` and `spare_alloc` have; both runs were stopped in global routing.
+  `vrf_stats` was not finished: on 453aa77, after global routing, it missed WC setup by 721.2 ps on
   `stats_hold_taken`, which it decodes from the scrub slot in the same cycle through a 4,096-entry
   flag select, and it needs an RTL change (a registered taken flag, or the slot registered in the
   scrub hold) before a layout can pass; its run was stopped in detailed routing. `result_fifo` has
   not been run. The units above 60,000 cells (`nh_resolver`, `cmd_proc`, the six fixed levels,
-  83,302 to 99,922 cells, and `spare_mem`, 166,745) have not been placed, although the table
-  format change of this tree touches the fixed levels, `spare_mem`, `cmd_proc` and `nh_resolver`;
-  stages up to global routing stayed under 3 GB in the runs made, and detailed routing took 12.6
-  GB for `spare_alloc`'s 37,467 cells, so detailed routing sets how many fit on the 24 GB machine.
-  A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above 60,000 cells under 40,000, because their
-  cells are in logic that no layout-size constant scales, and spare pages hold only 41,304 of
-  `spare_mem`'s 172,705 hierarchical cells (see `doc/layout.rst`, Units above 60,000 cells). Spare
-  levels 2 and 3 are not layout units, because they differ from spare level 1 only in the level
-  number.
+  83,302 to 99,922 cells, and `spare_mem`, 166,745, synthesized on 21986e9, 58aefb7 and 4cfbb16 or
+  older) have not been placed, although the table format change of this tree touches the fixed
+  levels, `spare_mem`, `cmd_proc` and `nh_resolver`; stages up to global routing stayed under 3 GB
+  in the runs that `doc/layout.rst` lists under Running it, and detailed routing took 12.6 GB for
+  `spare_alloc`'s 37,467 cells on 58aefb7, so detailed routing sets how many fit on the 24 GB
+  machine. A smaller `ARL_LAYOUT_SIZE` cannot bring any unit above 60,000 cells under 40,000,
+  because their cells are in logic that no layout-size constant scales, and spare pages hold only
+  41,304 of `spare_mem`'s 172,705 hierarchical cells (c8f2bd1 or older, see `doc/layout.rst`, Units
+  above 60,000 cells). Spare levels 2 and 3 are not layout units, because they differ from spare
+  level 1 only in the level number.
 - `key_front_end` signs off only with its own floorplan in `syn/config.mk`: two macro rows around
   one standard-cell band, a fixed 105.4 by 403.5 um die, a hold buffer budget of 100 % of its
   instances (the flow's repair stops at 20 %), and hold repaired to a margin of 20 ps, without
-  which a root macro's write data missed hold by 5.3 ps at BC after routing. `regs` needed a budget of 60 % (2,144 hold buffers).
+  which a root macro's write data missed hold by 5.3 ps at BC after routing on 638232a. `regs`
+  needed a budget of 60 % (2,144 hold buffers on f253c36).
   The port budgets still assume an ideal clock at the launching and capturing flops outside the
   unit, which the hold buffers pay for. Modelling the clock's insertion delay in the port budgets
   would be a change of the constraints and has not been made.
-- The whole-block gate checks run outside CI and take about an hour on a shared 8-core machine
-  when nothing can be reused. `make gate-top` builds each of the 19 units below `arl_top` as its
-  own Verilator library (44 minutes, largest process 2.9 GB), because the gate models in one piece
-  passed 12 GB. `gate_top` passes with seeds 1 to 4, but Verilator has no unknown values, so
-  unknown state is covered only by `make gate-reset-top` (iverilog 7.4 GB, 7 minutes), which holds
-  every input at zero. Both checks fail on a netlist copy with a planted fault (see
+- The whole-block gate checks run outside CI. On the netlist of 453aa77, with nothing to reuse,
+  they took about an hour on a shared 8-core machine. `make gate-top` builds each of the 19 units
+  below `arl_top` as its own Verilator library (44 minutes on 453aa77, largest process 2.9 GB),
+  because the gate models in one piece passed 12 GB (f9409a5 or older). On 455d4c1 `gate_top`
+  passes with seeds 1 to 4, but Verilator has no unknown values, so unknown state is covered only
+  by `make gate-reset-top` (iverilog 7.5 GB and 4 minutes on 455d4c1), which holds every input at
+  zero. Both checks failed on a copy of the 453aa77 netlist with a planted fault (see
   `doc/layout.rst`, Whole-block netlist checks).
 - The whole-block gate checks simulate gates written from the ASAP7 Liberty functions, not the
-  platform's Verilog cell models, whose netlist form passed 7 GB in Verilator and 5 GB in Icarus.
-  These gate flops treat an unknown asynchronous set or reset as inactive, so the reset check is
-  weaker on an unknown reset net.
+  platform's Verilog cell models, whose netlist form passed 7 GB in Verilator and 5 GB in Icarus
+  (Verilator 9dc1813 or older, Icarus 981faf3 or older). These gate flops treat an unknown
+  asynchronous set or reset as inactive, so the reset check is weaker on an unknown reset net.
 - Lint, elab and test took 14.1 minutes on two cores on 082d926, above the ten-minute aim, and the
   whole CI run 35.5 minutes, above half an hour (6.25 and 14.1 minutes on eight cores on 3dc2f46,
   which has 13 more top-level tests and the layout-size builds of the top-level testbench and of
-  the regs unit test; the two-core run was not repeated). Most of the two-core
-  test phase is the top-level build (about 5 minutes), the top-level tests on the coverage build
-  and the unit builds with an empty compiler cache. An earlier two-core run on 71c796e, made while
-  the other six cores ran other builds, took 37.2 minutes for the three and 68.9 minutes in all,
-  so the two-core figures depend much on what else the machine is doing.
-- The update rate with retries is measured with one retry only. In `update_measure_retries` a
-  page returns to the pool once, so only one stale-entry retry falls in the window. A retry on
-  blocks in grace cannot be reached from the command ring, since an add starts about 66 cycles
-  after the delete's last slot, when the freed blocks have left grace. The purge keeps an add to
-  one stale retry at most, and if every add retried once, a delete and add pair would cost 10
+  the regs unit test; the two-core run was not repeated). An earlier two-core run on 71c796e,
+  made while the other six cores ran other builds, took 37.2 minutes for the three and 68.9
+  minutes in all, and most of its test phase was the top-level build (about 5 minutes), the
+  top-level tests on the coverage build and the unit builds with an empty compiler cache. The
+  two-core figures therefore depend much on what else the machine is doing.
+- The update rate with retries is measured with one retry only. In `update_measure_retries` a page
+  returns to the pool once, so only one stale-entry retry falls in the window. A retry on blocks in
+  grace cannot be reached from the command ring, since an add starts about 66 cycles after the
+  delete's last slot (2ab8b7d or older), when the freed blocks have left grace. The purge keeps an
+  add to one stale retry at most, and if every add retried once, a delete and add pair would cost 10
   slots per 1,066 cycles, which is exactly 528 M/s with no margin.
 - The update rate with pool returns is measured with few retries. On 21986e9
   `update_measure_returns` met 6 stale answers in 3 passes of 3 commands with seeds 1 and 2, each
@@ -253,8 +257,9 @@ limit of a tool.
 - The update rate when commands meet a long purge is not measured. A command answered stale waits
   for every running purge before its retry, up to M + E + D + 3 cycles (`doc/update_rules.rst`),
   at most 16,392 cycles (30.8 µs) at the shipped sizes and 12,296 for a purge of one FIFO. The
-  `spare_alloc` unit test's case purge longest measures 12,214 cycles (22.9 µs, about 23 update
-  periods of 533 cycles) against its bound of 12,217 (`make unit U=spare_alloc`). The case with
+  `spare_alloc` unit test's case purge longest measured 12,214 cycles (22.9 µs, about 23 update
+  periods of 533 cycles) against its bound of 12,217 (`make unit U=spare_alloc`, 50288c0 or
+  older). The case with
   current entries in two FIFOs competing for picks is not built, and how often commands meet such
   purges is not derived.
 
@@ -264,11 +269,11 @@ limit of a tool.
   bounds is missing or at a zero counter. When both its bounds are stored bounds of other routes,
   the delete completes done, lowers their counters and can remove them, and lookups in and next to
   those routes' ranges then return wrong answers (`delete_unstored_route`, a known failure: with
-  66.0.0.0/16 and 66.1.0.0/16 stored at spare level 1, a delete of 66.0.0.0/15 makes 994 of 1,927
-  results of that VRF wrong). The interface makes deleting only stored routes a rule for software,
-  which names the replacement route of every delete and so keeps the stored routes anyway. A bound
-  whose counter reaches zero separates two entries that must then be equal; refusing the delete
-  when they differ would catch this case, and is not built.
+  66.0.0.0/16 and 66.1.0.0/16 stored at spare level 1, a delete of 66.0.0.0/15 made 994 of 1,927
+  results of that VRF wrong on 21806f3 with seed 1). The interface makes deleting only stored routes
+  a rule for software, which names the replacement route of every delete and so keeps the stored
+  routes anyway. A bound whose counter reaches zero separates two entries that must then be equal;
+  refusing the delete when they differ would catch this case, and is not built.
 - A host that breaks AXI4 towards the AXI manager (an R beat or B response that fits none of the
   block's bursts) is reported through ERR_STATUS.unknown_rid and IRQ_STATUS.error, and the beat
   changes no burst count (`doc/interface.rst`, Host protocol errors). A read beat that does not fit
@@ -278,12 +283,13 @@ limit of a tool.
   CTRL.resume halts it again, STATUS.quiet stays clear, and only a reset of the block together with
   the interconnect recovers. These are checked in the `axi_manager` unit test and the `cmd_proc`
   unit test (read fault cases and the completion write fault cases, `make unit`, seeds 1 to 5
-  pass). Three cases are not caught, because a legal response looks the same: a read beat with the
-  RID of another of the block's reads that lands exactly where that read's open burst expects a
-  beat is taken as that read's data, and the read fault follows only at a later beat, so an entry
-  completed before it can be used (case `other_fits`); a BID 0 response that is not the waiting
-  burst's own is taken as its response and can leave STATUS.quiet set while the host still owes a
-  response (case `duplicate_response`); and the early one-beat read of the next item.
+  passed, recorded in 6b512c1 for the read fault cases and in 46187f0 and d6c24db for the write
+  fault cases). Three cases are not caught, because a legal response looks the same: a read beat
+  with the RID of another of the block's reads that lands exactly where that read's open burst
+  expects a beat is taken as that read's data, and the read fault follows only at a later beat, so
+  an entry completed before it can be used (case `other_fits`); a BID 0 response that is not the
+  waiting burst's own is taken as its response and can leave STATUS.quiet set while the host still
+  owes a response (case `duplicate_response`); and the early one-beat read of the next item.
 - A host that breaks AXI4 by returning the only beat of a one-beat read no later than that read's
   address handshake, while no other read is open, leaves that read waiting for ever with
   STATUS.quiet clear. ERR_STATUS.unknown_rid reports it (`doc/interface.rst`, Host protocol
@@ -310,7 +316,7 @@ limit of a tool.
   its slot at spare levels 2 and 3. Software must follow the interface's owner rule (change the
   owner of a software page only after reading the completion of the command that removed its last
   pointer). `update_owner_order` shows that the rule keeps every result exact, and a probe that
-  broke the rule on purpose saw 11 lookups return error.
+  broke the rule on purpose saw 11 lookups return error (2ab8b7d or older).
 - The bound of one stale answer per command needs every release to fall outside the command,
   because a release between a dropped pass and its retry can return a page and start a purge.
   `arl_alloc_neighbour_checker` asserts this from a command's first walker start to its completion
@@ -327,22 +333,23 @@ limit of a tool.
 - `update_parked_page` no longer parks its page, whatever `+PARK_LOOPS` says, because the purge
   at each return removes the page's entries and restarts its return count. The test now checks
   that after every round, and that the level 3 add gets the page with no stale answer. Only its
-  default of four rounds ran on the current tree, and the run with `+PARK_LOOPS=254` was not
-  repeated.
+  default of four rounds ran on 3dc2f46 (`make test` in CI), and the run with `+PARK_LOOPS=254`
+  was not repeated.
 - No top-level test starts a pass while the allocator's ready is still low after a cancel, because
   after a failed pass the next add or delete reaches the walker only after a resume at STATUS.idle
-  and a new ring fetch, by which time the returned grants are long back in their FIFOs. Built with
-  the walker from before the wait after failed passes, `update_random_skewed`, `bad_command`,
-  `add_fail_fetch_error`, `update_ecc_abort_action`, `commit_fail_release`, `update_pool_empty`,
-  `update_failed_skip` and `update_ecc_abort` all passed with `start_after_ready` of
-  `arl_alloc_neighbour_checker` bound. The wait is shown only by `walker.sby` and the
-  `update_walker` unit test, whose failed-pass case fails on that walker. It matters only when a
-  purge or drain that the failed pass's stale answer or cancel started still runs then.
+  and a new ring fetch, by which time the returned grants are long back in their FIFOs. In a run on
+  1a52883 or older, built with the walker from before the wait after failed passes,
+  `update_random_skewed`, `bad_command`, `add_fail_fetch_error`, `update_ecc_abort_action`,
+  `commit_fail_release`, `update_pool_empty`, `update_failed_skip` and `update_ecc_abort` all passed
+  with `start_after_ready` of `arl_alloc_neighbour_checker` bound. The wait is shown only by
+  `walker.sby` and the `update_walker` unit test, whose failed-pass case fails on that walker. It
+  matters only when a purge or drain that the failed pass's stale answer or cancel started still
+  runs then.
 - `arl_lookup_grace_checker` has not been seen to fire on a planted fault. With one command at a
-  time, a freed block can be granted again only in a later command's pass, whose first request
-  comes more than 90 cycles after the write slot that unlinked the block, so a grace end that came
-  too early would not show in the top-level tests. `grace.sby` does catch a copy of the walker
-  whose grace ends 13 cycles early.
+  time, a freed block can be granted again only in a later command's pass, whose first request comes
+  more than 90 cycles after the write slot that unlinked the block, so a grace end that came too
+  early would not show in the top-level tests. `grace.sby` does catch a copy of the walker whose
+  grace ends 13 cycles early. Both figures come from runs on 11cac81 or older.
 - Not every rule that the allocator harness assumes of its neighbours is proved, although
   `arl_alloc_neighbour_checker` asserts all of them in the top-level tests. Proved on a unit are
   settle and cancel apart, the grace-end order and the two-group limit, the wait for
@@ -360,19 +367,21 @@ limit of a tool.
 - The allocator's proof (`alloc.sby`) assumes four timing rules of the walker that the allocator
   itself does not check (stated in `doc/microarchitecture.rst`, Spare allocator). Without them the
   bounded run found owned blocks pushed to a FIFO or accepted for release. Its retry part does not
-  close at depth 1 and runs at depth 2, and a cover of a parked page was not reached within 26
-  steps.
+  close at depth 1 and runs at depth 2 (1d38d7e or older), and a cover of a parked page was not
+  reached within 26 steps (e458fcd or older).
 - The result FIFO proof checks one credit depth (four), not the shipped 80.
 - The equivalence proof of mutant m24 assumes that every prefetch queue sees a restart after
   reset before it fetches. That rule of the executor is asserted in simulation by the command
   processor's checker but not proved, so m24 is settled only for executors that keep it.
 - On 453aa77 every test of the top-level list (63) ran with seeds 2, 3 and 4, and 188 of the 189
   runs passed. `reset_mid_bulk_load` failed seed 4 through a fault of the test, whose count of
-  answers after the reset still ran with the consumer's random stalls; it now counts with a
-  consumer that never stalls and passes seeds 1 to 20 (see `doc/verification.rst`, Seed sweep).
-  The AXI manager's write fault and the eight tests added since then ran with seeds 1 to 3 or 1 to
-  5 only. The `spare_level` unit test fails seed 3 on 453aa77 with too few routes stored by its
-  random passes (4 of at least 10), and the cause is not known; CI runs seed 1.
+  answers after the reset still ran with the consumer's random stalls; it now counts with a consumer
+  that never stalls and passed seeds 1 to 20 (6cc9460 or older, see `doc/verification.rst`, Seed
+  sweep). Of the tests added since then, the eight interface rule tests ran with seeds 1 to 3 on
+  21806f3 and the five layout-size tests with seed 1 in the CI run of 3dc2f46, and the AXI manager's
+  write fault cases ran with seeds 1 to 5 (recorded in 46187f0 and d6c24db). The `spare_level` unit
+  test fails seed 3 on 453aa77 with too few routes stored by its random passes (4 of at least 10),
+  and the cause is not known; CI runs seed 1.
 - One run of `update_random_skewed` on an earlier tree stopped on the AXI manager checker's
   `r_known` assertion after the test's second reset, and it was not reproduced. The testbench's
   host memory model has since been fixed: it could serve a later burst of one read ID first, or
@@ -389,10 +398,10 @@ limit of a tool.
 
 - `make synth` maps each distinct module on its own, with its children as black boxes, because the
   flow's flattened synthesis does not reach the whole block (ABC's speed script did not finish on
-  the spare memory's 0.9 M gates alone). No logic is therefore optimized across a module boundary,
-  and constants at unit ports stay in the netlist. On 71c796e its elaboration and module runs took
-  95.6 minutes and the timing as synthesized about 17 minutes and 12.8 GB (see `doc/timing.rst`,
-  Whole block).
+  the spare memory's 0.9 M gates alone, e458fcd or older). No logic is therefore optimized across a
+  module boundary, and constants at unit ports stay in the netlist. On 71c796e its elaboration and
+  module runs took 95.6 minutes and the timing as synthesized about 17 minutes and 12.8 GB (see
+  `doc/timing.rst`, Whole block).
 - Coverage misses 11 points of `rtl/*.sv` (line 99.6 %, branch 99.4 % on 5cc91a4, `make coverage`
   after `make test COVERAGE=1`), listed in `build/coverage/uncovered.txt` and described in
   `doc/verification.rst`, Coverage. Nine are points that Verilator 5.052 does not count: five in
@@ -407,10 +416,14 @@ limit of a tool.
   seeds `res_valid` is random before the first edge.
 - The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`, a
   combination that Verilator calls unsupported. A copy built with every task inlined printed the
-  same log as this build on all 58 top-level tests with seed 1, and other seeds were not compared.
+  same log as the normal build on all 58 top-level tests of 446badf or older with seed 1, and other
+  seeds were not compared.
   The inlined copy builds in reasonable time only with Verilator's variable lifetime passes turned
   off, and it simulates about ten times slower (see `doc/verification.rst`, Inlined tasks compared).
-- The equivalence proofs of mutants m12, m35 and m45 take 96 to 113 s of process time on one core,
-  and that of m24 63 s, against at most 56 s for the other three. The list queue, with its 6
-  entries of 5 beats and three peeked headers, takes most of the m12 and m24 time, and a list
-  queue miter without its entry storage ran in about a third of the time.
+- The equivalence proofs of mutants m12, m35 and m45 took 96 to 113 s of process time with one job,
+  and that of m24 63 s, against at most 56 s for the other three (m12 on bf9d759, m35 and m45 on
+  47a9614, m24 on 29b27d7, the other three f1f8ab9 or older). The list queue, with its 6 entries of
+  5 beats and three peeked headers, takes most of the m12 and m24 time, and a list queue miter
+  without its entry storage ran in about a third of the time (f1f8ab9 or older). After the AXI
+  manager's fault changes, m12 took 56 s of process time through `dv/mutants/run.sh` (dce77e7) and
+  m24 56.4 s of user time (a6de818) (see `doc/verification.rst`, Mutants).
