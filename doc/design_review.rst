@@ -378,5 +378,5 @@ yet.
    * - 60
      - The top-level testbench holds a block number in ``SpareBlockWidth`` bits (``block_entry_t``). At the layout size ``decode_block_entry`` therefore drops report bits [12:9], and the reserved-bit check of a report covers only [15:13], so a report whose block field is not zero-extended passes every test. A release list written from ``block_entry_t`` cannot name block 512 or more either. Our first copy of the release case wrote 512 as block 0 with that block's tag, which released block 0 (SPARE_LEVEL1 went from 2 to 1 blocks), and 8191 as 511. No kept test sends a release entry at or beyond 512, and none frees a walker-made node's child block at the layout size. The spare_level unit test runs at the shipped size only, where ``SpareBlockFieldWidth`` equals ``SpareBlockWidth``, so the change to it checks nothing new.
      - low
-     - ``block_entry_t`` takes the documented 13-bit field at every size, and the CPU model keeps each report line as it came, so a test checks R[12:0] and R[15:13] directly.
+     - ``block_entry_t`` takes the documented 13-bit field at every size, so a decoded report names its block by all of R[12:0], and the CPU model's reserved-bit check of every report covers R[15:13].
      - Layout-size tests ``layout_release_range`` (release entries naming blocks 512 with block 0's tag, 8191 and 897, each a bad command that changes nothing, then legal releases of 385 and 511) and ``layout_report_blocks`` (grants and frees of level 2 blocks 256 and 257, with every report's block field checked), ``make test``.

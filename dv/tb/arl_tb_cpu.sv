@@ -292,7 +292,6 @@ module arl_tb_cpu (
             "report %0d of command %0d reserved bits %h", reporting.reports.size(),
             reporting.seq, entry));
       reporting.reports.push_back(report);
-      reporting.report_lines.push_back(entry);
       reports_left--;
       if (reports_left == 0) finish_command(reporting);
     end else begin

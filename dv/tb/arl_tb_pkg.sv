@@ -809,7 +809,6 @@ package arl_tb_pkg;
     bit reports_lost = 0;
     block_entry_t releases[$];
     block_entry_t reports[$];
-    logic [127:0] report_lines[$];
   endclass
 
   // Every spare block that completions reported granted and not yet freed or

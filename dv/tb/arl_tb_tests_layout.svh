@@ -386,19 +386,17 @@ task automatic test_layout_spare_groups();
   layout_lookups("pointers in groups 2 and 3, child block");
 endtask
 
-// Reports of one kind must name exactly these blocks, each in R[12:0] with R[15:13] zero
+// Reports of one kind must name exactly these blocks in R[12:0]. The CPU model checks every
+// report's reserved bits, R[15:13] among them.
 function automatic void layout_expect_reports(int unsigned seq, logic [7:0] kind, int blocks[$],
                                               string what);
   arl_tb_command_record record = u_cpu.records[seq];
   bit wanted[int];
   bit seen[int];
   foreach (blocks[n]) wanted[blocks[n]] = 1;
-  foreach (record.report_lines[n]) begin
-    logic [127:0] line = record.report_lines[n];
-    int block = int'(line[12:0]);
-    if (line[103:96] != kind) continue;
-    check(line[15:13] == 3'd0, $sformatf("%s: report of kind %0d has R[15:13] %0d in %h", what,
-                                         kind, line[15:13], line));
+  foreach (record.reports[n]) begin
+    int block = int'(record.reports[n].block);
+    if (record.reports[n].kind != kind) continue;
     check(wanted.exists(block) && !seen.exists(block), $sformatf(
           "%s: report of kind %0d names block %0d (R[12:0]), expected one of %p", what, kind,
           block, blocks));
