@@ -79,12 +79,22 @@ module arl_cmd_proc_checker
   int unsigned budget;
   logic posted_q;
   logic [TableWriteSeqWidth-1:0] posted_seq_q;
+  int unsigned budget_q;
+  int unsigned slot_budget_q;
+  int unsigned slot_budget;
+  logic slot_first_post;
 
   always_comb begin
     budget = int'(regs_cp_config.tw_budget);
     if (budget == 0) budget = 1;
     if (budget > int'(BudgetMax)) budget = int'(BudgetMax);
   end
+
+  // Budget in use when the waiting slot was posted. The executor decides a post one cycle before
+  // its first word shows on the bus, so that cycle's budget is the one it checked.
+  assign slot_first_post = cp_table_write.valid
+      && !(posted_q && (posted_seq_q == cp_table_write.seq));
+  assign slot_budget = slot_first_post ? budget_q : slot_budget_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +103,11 @@ module arl_cmd_proc_checker
       outstanding_q <= 0;
       posted_q <= 1'b0;
       posted_seq_q <= '0;
+      budget_q <= int'(BudgetMax);
+      slot_budget_q <= int'(BudgetMax);
     end else begin
+      budget_q <= budget;
+      if (slot_first_post) slot_budget_q <= budget_q;
       if (cp_fe_tw_valid && fe_cp_tw_grant) grants_q <= grants_q + 1'b1;
       if (resolver_cp_tw_done_valid) dones_q <= dones_q + 1'b1;
       outstanding_q <= outstanding_q + ((cp_fe_tw_valid && fe_cp_tw_grant) ? 1 : 0)
@@ -123,12 +137,14 @@ module arl_cmd_proc_checker
   request_seq_posted :
   assert property (cp_fe_tw_valid && !cp_table_write.valid |-> posted_seq_q == cp_fe_tw_seq);
 
-  // Budget: granted and not done never grows past TW_BUDGET. A lower TW_BUDGET applies to the next
-  // grant, so slots granted under the old value may stay above the new one until they are done.
-  budget_kept :
-  assert property (outstanding_q <= $past(outstanding_q) || outstanding_q <= $past(budget));
+  // Budget: a slot is granted only while fewer slots are granted and not done than the budget in
+  // use when it was posted. A lower TW_BUDGET written while a slot waits for its grant applies from
+  // the next slot, so the count may stay above the new value until those slots are done.
   grant_in_budget :
-  assert property (cp_fe_tw_valid && fe_cp_tw_grant |-> outstanding_q < budget);
+  assert property (cp_fe_tw_valid && fe_cp_tw_grant |-> outstanding_q < slot_budget);
+  budget_kept :
+  assert property (outstanding_q <= int'(BudgetMax) && (outstanding_q <= budget
+                   || outstanding_q <= $past(outstanding_q) || outstanding_q <= $past(slot_budget)));
 
   // Done reports come back in grant order
   done_in_order :
