@@ -305,6 +305,11 @@ module arl_tb_cmd_proc;
   int unsigned max_grant_delay = 4;
   int unsigned slot_checks = 0;
 
+  // A directed case holds grants beyond grant_limit and done reports while these are set
+  logic hold_grants = 1'b0;
+  int unsigned grant_limit = 0;
+  logic hold_dones = 1'b0;
+
   typedef struct {
     longint unsigned due;
     logic [TableWriteSeqWidth-1:0] seq;
@@ -375,13 +380,99 @@ module arl_tb_cmd_proc;
         posted_in_group = 0;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
-        if (outstanding > int'(regs_cp_config.tw_budget)) fail("budget exceeded");
         grant_delay = $urandom % (max_grant_delay + 1);
       end else if (cp_fe_tw_valid) begin
         if (cp_fe_tw_seq != 4'(grants_seen)) fail("slot request seq out of order");
-        if (grant_delay == 0) fe_cp_tw_grant = 1'b1;
-        else grant_delay--;
+        if (!hold_grants || grants_seen < grant_limit) begin
+          if (grant_delay == 0) fe_cp_tw_grant = 1'b1;
+          else grant_delay--;
+        end
       end
+    end
+  end
+
+  // Slot budget: a slot may be granted only while fewer slots are in flight than the budget in use
+  // in the cycle in which it was posted, the cycle before its first word shows. A lower TW_BUDGET
+  // written while a slot waits for its grant therefore applies from the next slot. We sample at
+  // the rising edge, where the grant and done report driven at the falling edge before it are
+  // taken, so that the grant, the done and the budget of one cycle are seen together and
+  // slots_in_flight holds the count of the current cycle at every falling edge.
+  function automatic int unsigned budget_in_use(logic [BudgetWidth-1:0] value);
+    if (value == '0) return 1;
+    if (value > BudgetMax) return BudgetMax;
+    return value;
+  endfunction
+
+  int unsigned slots_in_flight = 0;
+  int unsigned budget_before = BudgetMax;
+  int unsigned posted_budgets[$];
+  logic slot_posted = 1'b0;
+  logic [TableWriteSeqWidth-1:0] posted_seq = '0;
+  logic request_before = 1'b0;
+  logic [TableWriteSeqWidth-1:0] request_seq = '0;
+  longint unsigned request_cycle = 0;
+  longint unsigned budget_change_cycle = 0;
+  int unsigned grants_past_budget = 0;
+
+  // Armed by the directed case for the slot with single_slot_seq. From the cycle after its grant
+  // no word may be posted and no slot requested while any slot is in flight.
+  logic single_slot_armed = 1'b0;
+  logic [TableWriteSeqWidth-1:0] single_slot_seq = '0;
+  logic single_slot_watch = 1'b0;
+  int unsigned watched_grant_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slots_in_flight = 0;
+      budget_before = BudgetMax;
+      posted_budgets.delete();
+      slot_posted = 1'b0;
+      request_before = 1'b0;
+    end else begin
+      int unsigned budget;
+      logic granted;
+      budget = budget_in_use(regs_cp_config.tw_budget);
+      granted = cp_fe_tw_valid && fe_cp_tw_grant;
+      if (budget != budget_before) budget_change_cycle = cycle;
+
+      if (cp_table_write.valid && !(slot_posted && cp_table_write.seq == posted_seq)) begin
+        posted_budgets.push_back(budget_before);
+        slot_posted = 1'b1;
+        posted_seq  = cp_table_write.seq;
+      end
+      if (cp_fe_tw_valid && !(request_before && cp_fe_tw_seq == request_seq)) begin
+        request_seq   = cp_fe_tw_seq;
+        request_cycle = cycle;
+      end
+      request_before = cp_fe_tw_valid;
+
+      if (single_slot_watch && slots_in_flight != 0
+          && (cp_table_write.valid || cp_fe_tw_valid)) begin
+        fail($sformatf("slot %0d posted or requested at budget 1 with %0d slots in flight",
+                       cp_table_write.valid ? cp_table_write.seq : cp_fe_tw_seq, slots_in_flight));
+      end
+
+      if (granted) begin
+        if (posted_budgets.size() == 0) begin
+          fail($sformatf("slot %0d granted before its first word", cp_fe_tw_seq));
+        end else begin
+          int unsigned slot_budget;
+          slot_budget = posted_budgets.pop_front();
+          if (slots_in_flight >= slot_budget) begin
+            fail($sformatf("slot %0d granted with %0d in flight, budget %0d when it was posted",
+                           cp_fe_tw_seq, slots_in_flight, slot_budget));
+          end
+          if (slots_in_flight >= budget) grants_past_budget++;
+        end
+        if (single_slot_armed && cp_fe_tw_seq == single_slot_seq) begin
+          single_slot_armed = 1'b0;
+          single_slot_watch = 1'b1;
+          watched_grant_in_flight = slots_in_flight;
+        end
+      end
+
+      slots_in_flight = slots_in_flight + int'(granted) - int'(resolver_cp_tw_done_valid);
+      budget_before = budget;
     end
   end
 
@@ -399,7 +490,8 @@ module arl_tb_cmd_proc;
       && ((u_dut.u_list_fetch.free_entries == '0) || (u_dut.u_list_fetch.available == '0));
 
   always @(negedge clk) begin
-    if (measure_starved && expected_slots.size() > 4 && outstanding < 4 && !cp_fe_tw_valid
+    if (measure_starved && expected_slots.size() > 4
+        && slots_in_flight < budget_in_use(regs_cp_config.tw_budget) && !cp_fe_tw_valid
         && !list_waits_on_host && grants_seen > measure_from) begin
       starved_run++;
       if (starved_run > starved_run_max) starved_run_max = starved_run;
@@ -428,7 +520,7 @@ module arl_tb_cmd_proc;
         outstanding--;
       end
       resolver_cp_tw_done_valid = 1'b0;
-      if (done_line.size() != 0 && done_line[0].due <= cycle) begin
+      if (!hold_dones && done_line.size() != 0 && done_line[0].due <= cycle) begin
         resolver_cp_tw_done_valid = 1'b1;
         resolver_cp_tw_done_seq   = done_line[0].seq;
         void'(done_line.pop_front());
@@ -1481,6 +1573,147 @@ module arl_tb_cmd_proc;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // TW_BUDGET lowered while a slot waits for its grant
+
+  localparam int unsigned LoweredBudgetEntries = 64;
+
+  // Register write offered at the current falling edge by a caller that holds the bus, so that
+  // it transfers at the next rising edge when the port is ready
+  task automatic reg_write_now(input logic [15:0] addr, input logic [31:0] data);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    #4;
+    while (!(s_axil_awready && s_axil_wready)) begin
+      @(negedge clk);
+      #4;
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b1;
+    while (!s_axil_bvalid) @(negedge clk);
+    if (s_axil_bresp != 2'b00)
+      fail($sformatf("register write to %h answered %0d", addr, s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // A bulk load at budget 4 with three slots granted and not done and the fourth requested. The
+  // write of TW_BUDGET = 1 transfers either a few cycles into that request's wait or, with
+  // at_request_edge, in the edge at which the request rises. The front end grants the slot in
+  // the cycle after the one in which the new value first reads back. It must be granted under the
+  // old value, and the next slot must wait until all four have left. request_lag is the number
+  // of cycles from the third grant to the first cycle of the fourth request, which the first call
+  // measures and the second uses to place its write.
+  task automatic budget_lowered_in_wait(input logic at_request_edge,
+                                        inout int unsigned request_lag);
+    /*verilator no_inline_task*/
+    int unsigned first;
+    int unsigned past_budget_before;
+    longint unsigned third_grant;
+    longint unsigned write_cycle;
+    longint unsigned start;
+    string what;
+    if (at_request_edge) what = "TW_BUDGET lowered in the request edge";
+    else what = "TW_BUDGET lowered while the request waits";
+
+    // Grants and done reports held, then the bulk load
+    reg_write(RegTwBudget, 4);
+    max_grant_delay = 0;
+    grant_delay = 0;
+    first = grants_seen;
+    grant_limit = first;
+    hold_grants = 1'b1;
+    hold_dones = 1'b1;
+    single_slot_seq = 4'(first + 3);
+    single_slot_armed = 1'b1;
+    past_budget_before = grants_past_budget;
+    bulk(LoweredBudgetEntries);
+
+    // Two slots granted and the third requested, with the list queue full behind it
+    grant_limit = first + 2;
+    start = cycle;
+    while (!(cp_fe_tw_valid && cp_fe_tw_seq == 4'(first + 2)) && cycle - start < 5000) begin
+      @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+    if (grants_seen != first + 2 || !cp_fe_tw_valid || slots_in_flight != 2) begin
+      fail($sformatf("%s: %0d grants, %0d in flight and request %0b before the third grant",
+                     what, grants_seen - first, slots_in_flight, cp_fe_tw_valid));
+    end
+
+    // The third grant in a known cycle, so that the write can be placed against the fourth
+    // request. The bus is taken first because the completion consumer shares it.
+    bus.get(1);
+    @(negedge clk);
+    #1;
+    grant_limit = first + 3;
+    third_grant = cycle + 1;
+    if (at_request_edge) begin
+      repeat (request_lag) @(negedge clk);
+    end else begin
+      start = cycle;
+      do @(negedge clk);
+      while (!(cp_fe_tw_valid && cp_fe_tw_seq == 4'(first + 3)) && cycle - start < 200);
+      request_lag = cycle - third_grant;
+      repeat (3) @(negedge clk);
+    end
+    write_cycle = cycle;
+    fork
+      reg_write_now(RegTwBudget, 32'd1);
+      begin
+        @(negedge clk);
+        #1;
+        grant_limit = first + 4;
+      end
+    join
+    bus.put(1);
+
+    // The write landed where it was meant to, and the waiting slot was granted with three in
+    // flight under the budget it was posted with. Nothing more may be posted while the four
+    // slots stay in flight, which the watch in the slot budget sampler checks.
+    repeat (100) @(negedge clk);
+    if (budget_change_cycle != write_cycle + 1) begin
+      fail($sformatf("%s: TW_BUDGET offered in cycle %0d reads back from cycle %0d", what,
+                     write_cycle, budget_change_cycle));
+    end
+    if (request_seq != 4'(first + 3)) begin
+      fail($sformatf("%s: last request is slot %0d, expected %0d", what, request_seq,
+                     4'(first + 3)));
+    end else if (at_request_edge ? (request_cycle != budget_change_cycle)
+                 : (request_cycle >= budget_change_cycle)) begin
+      fail($sformatf("%s: request from cycle %0d, TW_BUDGET 1 from cycle %0d", what,
+                     request_cycle, budget_change_cycle));
+    end
+    if (!single_slot_watch || watched_grant_in_flight != 3 || grants_seen != first + 4) begin
+      fail($sformatf("%s: waiting slot granted %0b with %0d in flight, %0d grants", what,
+                     single_slot_watch, watched_grant_in_flight, grants_seen - first));
+    end
+    $display("%s: request %0d cycles after the third grant, from cycle %0d, TW_BUDGET 1 from %0d, granted with %0d in flight",
+             what, request_lag, request_cycle, budget_change_cycle, watched_grant_in_flight);
+
+    // The slots leave, and the load completes one slot at a time
+    hold_grants = 1'b0;
+    hold_dones = 1'b0;
+    wait_drained(what);
+    single_slot_armed = 1'b0;
+    single_slot_watch = 1'b0;
+    expect_read(RegTwBudget, 32'd1, {what, ": TW_BUDGET"});
+    if (grants_seen != first + LoweredBudgetEntries) begin
+      fail($sformatf("%s: %0d of %0d slots granted", what, grants_seen - first,
+                     LoweredBudgetEntries));
+    end
+    if (grants_past_budget != past_budget_before + 1) begin
+      fail($sformatf("%s: %0d grants at or past the budget of their cycle, expected 1", what,
+                     grants_past_budget - past_budget_before));
+    end
+    max_grant_delay = 4;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Read fault cases
 
   `include "arl_tb_cmd_proc_read_fault.svh"
@@ -1575,6 +1808,16 @@ module arl_tb_cmd_proc;
     end
     if (max_outstanding != 4) fail($sformatf("budget 4 used only up to %0d", max_outstanding));
     max_grant_delay = 4;
+
+    // TW_BUDGET lowered to 1 while a slot waits for its grant, a few cycles into the wait and
+    // then in the edge at which the request rises
+    begin
+      int unsigned request_lag;
+      request_lag = 0;
+      budget_lowered_in_wait(1'b0, request_lag);
+      budget_lowered_in_wait(1'b1, request_lag);
+      reg_write(RegTwBudget, 4);
+    end
 
     // Disabled: queued commands wait and nothing is fetched, then run once enabled again
     begin
