@@ -81,7 +81,7 @@ The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this pr
 #. token high, in the cycle after its token low, and write B after write A;
 #. token low (update walker);
 #. write A (update walker);
-#. table write (command processor, within TW_BUDGET);
+#. table write (command processor, requested only within TW_BUDGET);
 #. the reserved scrub slot, one in every SCRUB_INTERVAL slots when the register is not zero;
 #. lookup, when a request is offered and a result credit is free;
 #. idle.
@@ -281,15 +281,15 @@ after the node request of the same level. A write is queued in the cycle of leve
 and leaves its queue only at a request whose seq equals its own, so it is never applied before its
 slot arrives. The queue holds its writes in slot order, because they are pushed in the order in
 which their slots pass level 1, and those slots reach the level in the same order, each popping
-its own head. Nor can a later slot pop it, because at most TW_BUDGET (4 or fewer) table-write slots
-are granted and not done, and 4 seq bits keep them apart. The port timing that the argument uses
+its own head. Nor can a later slot pop it, because at most 4 table-write slots are granted and not
+done, and 4 seq bits keep them apart. The port timing that the argument uses
 is asserted in every top-level test by ``arl_spare_write_order_checker``, the budget by the
 command processor's checker, and a queue overflow by the FIFO checker.
 
 The resolver reports ``resolver_cp_tw_done`` when the slot is loaded into its output register,
-the cycle in which a lookup in its place would be. The command processor keeps at most TW_BUDGET
-(1 to 4) table-write slots granted and not done, so neither the buffers nor the spare queues can
-overflow.
+the cycle in which a lookup in its place would be. The command processor posts a table-write slot
+only while fewer than TW_BUDGET slots are granted and not done, so at most 4 are, and neither the
+buffers nor the spare queues can overflow.
 
 Update path
 -----------

@@ -1006,12 +1006,6 @@ as if both bounds had been removed and each merged child had kept the entry of i
 routes a rule for software and says which deletes the block refuses; the test still expects bad
 command and stays a known failure.
 
-``ctrl_writes_busy`` failed with seeds 2 and 3 on the ``budget_kept`` assertion of
-``arl_cmd_proc_checker``, because the test lowers TW_BUDGET to 1 while two table-write slots are
-in flight. The interface allows that, since a new value applies from the next grant. The
-assertion now lets the count of slots in flight stay above a lowered budget while it does not
-grow, and the test passes seeds 1 to 3.
-
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a
 page. The interface now says that it reads 0 for the first three cycles after reset only.
