@@ -832,6 +832,33 @@ budget be granted, ``arl_cmd_proc_checker`` stopped the test at its first
 phase, and with the checkers' assertions turned off (``+verilator+noassert``)
 the test's own count failed in all five phases.
 
+``tw_budget_lowered_waiting`` runs three bulk loads of 300 next-hop records
+that no route or ECMP member names, back to back, with a lookup offered in
+every cycle, a consumer that never stalls and host memory that answers within
+1 to 3 cycles. Every cycle in which ``req_ready`` is low is then a table-write
+slot, and the executor posts a slot as soon as the budget lets it. While the
+loads run, the test raises TW_BUDGET to 2, 3 or 4 (mostly 4, written as 4, 5 or
+7), waits until the slots run in their period, in which slot n is granted one
+period after slot n minus the budget, and then writes a smaller value (0 up to
+one below the raised one). The write is aimed one to three edges ahead of the
+next grant, so many writes transfer while a slot waits for its grant. Every
+write must read back clamped to 1 to 4, every bulk load must complete done and
+every lookup must match the model.
+
+The test keeps the edge of every slot and of every TW_BUDGET write. A slot
+passes the same stages as a lookup, whose result reaches the result FIFO 60
+edges after acceptance, so a slot granted up to 60 cycles before another still
+holds its budget at that grant. Each slot must find fewer slots in flight than
+the largest budget in use from the previous grant to the cycle before its own,
+which covers the cycle in which it was posted. The first slot granted after a
+lowering write may therefore still use the old value, and every later one must
+keep the new value. A lowering write lands on a waiting slot when the first
+grant after it finds at least the new value of slots in flight. At least 30
+writes must land so, and at least 5 of them must be writes of 1 against three
+slots in flight, otherwise the test fails for not reaching the case. The
+``grant_in_budget`` and ``budget_kept`` assertions of ``arl_cmd_proc_checker``
+watch the same slots from inside the block.
+
 Clearing writes that meet an event
 ----------------------------------
 

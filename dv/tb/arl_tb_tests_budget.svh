@@ -9,7 +9,9 @@ always @(posedge clk) begin
   if (budget_watch && rst_n && req_valid && !req_ready) budget_slots.push_back(cycle);
 end
 
-// A slot holds its budget until it has left the pipeline, about as long as a lookup
+// A slot holds its budget until it has left the pipeline. It passes the same stages as a lookup,
+// whose result reaches the result FIFO 60 edges after its acceptance, so no slot gives its budget
+// back within 60 cycles of its grant.
 localparam int BudgetSlotLifetime = 60;
 
 // Next-hop records that no route or ECMP member of the loaded tables names
@@ -41,6 +43,23 @@ task automatic budget_check_slots(int budget, int expected_slots, string what);
         "%s: at most %0d table-write slots within %0d cycles, budget %0d", what, most,
         BudgetSlotLifetime, budget));
 endtask
+
+// No route or ECMP member may name a record from BudgetSpareNextHop on. Routes whose action is an
+// ECMP group are collected on the way.
+function automatic void budget_check_spare_records(arl_tb_route_set ecmp_routes);
+  foreach (routes_now.routes[slot]) begin
+    foreach (routes_now.routes[slot][n]) begin
+      route_t route = routes_now.routes[slot][n];
+      if (route.action[19:18] == 2'd1) ecmp_routes.add(slot[VrfWidth-1:0], slot[VrfWidth], route);
+      check(route.action[19:18] != 2'd0 || int'(route.action[15:0]) < BudgetSpareNextHop,
+            $sformatf("route action %05h names a record that the test rewrites", route.action));
+    end
+  end
+  foreach (tables_now.member[position]) begin
+    check(int'(tables_now.member[position]) < BudgetSpareNextHop,
+          "an ECMP member names a record that the test rewrites");
+  end
+endfunction
 
 // One budget setting: a bulk load of records that no lookup reads, and right behind it a
 // commit of one ECMP group's three words with lookups at full rate
@@ -109,19 +128,7 @@ task automatic test_tw_budget_commit();
   bring_up();
   load_resolver();
   load_case("skewed_mixed");
-
-  foreach (routes_now.routes[slot]) begin
-    foreach (routes_now.routes[slot][n]) begin
-      route_t route = routes_now.routes[slot][n];
-      if (route.action[19:18] == 2'd1) ecmp_routes.add(slot[VrfWidth-1:0], slot[VrfWidth], route);
-      check(route.action[19:18] != 2'd0 || int'(route.action[15:0]) < BudgetSpareNextHop,
-            $sformatf("route action %05h names a record that the test rewrites", route.action));
-    end
-  end
-  foreach (tables_now.member[position]) begin
-    check(int'(tables_now.member[position]) < BudgetSpareNextHop,
-          "an ECMP member names a record that the test rewrites");
-  end
+  budget_check_spare_records(ecmp_routes);
   foreach (tables_now.member_count[group]) begin
     if (tables_now.member_count[group] >= 3 && group != 1) groups.push_back(group);
   end
@@ -156,6 +163,258 @@ initial begin
     test_known = 1;
     load_direct = 1;
     test_tw_budget_commit();
+    finish_test();
+  end
+end
+
+// TW_BUDGET writes seen at the register port, each with the value that it puts in use. A write
+// takes effect in the cycle after its transfer edge.
+longint unsigned budget_write_cycles[$];
+int budget_write_values[$];
+longint unsigned budget_watch_from = 0;
+int budget_watch_value = 4;
+
+function automatic int budget_clamp(logic [31:0] data);
+  int value = int'(data[2:0]);
+  if (value == 0) value = 1;
+  if (value > 4) value = 4;
+  return value;
+endfunction
+
+always @(posedge clk) begin
+  if (budget_watch && rst_n && s_axil_awvalid && s_axil_awready &&
+      s_axil_awaddr[15:2] == RegTwBudget[15:2]) begin
+    budget_write_cycles.push_back(cycle);
+    budget_write_values.push_back(budget_clamp(s_axil_wdata));
+  end
+end
+
+// Bulk loads and trials of the lowered budget
+localparam int BudgetLoads = 3;
+localparam int BudgetLoadEntries = 300;
+localparam int BudgetRaised[6] = '{2, 3, 4, 4, 5, 7};
+
+// Writes that must land while a slot waits with at least the new value of slots in flight, in
+// all and with a budget of 1 against three slots in flight
+localparam int BudgetHitsLeast = 30;
+localparam int BudgetHitsThreeLeast = 5;
+
+// Fewest edges seen from a write's call, made at a falling edge, to its transfer edge
+int budget_write_delay = 0;
+
+// Value in use in cycle `at`
+function automatic int budget_in_use(longint unsigned at);
+  int value = budget_watch_value;
+  foreach (budget_write_cycles[n]) if (budget_write_cycles[n] < at) value = budget_write_values[n];
+  return value;
+endfunction
+
+// Slots that still hold their budget at the grant of slot `slot`
+function automatic int budget_in_flight(int slot);
+  int count = 0;
+  for (int m = slot - 1; m >= 0; m--) begin
+    if (budget_slots[slot] - budget_slots[m] > longint'(BudgetSlotLifetime)) break;
+    count++;
+  end
+  return count;
+endfunction
+
+// Write and read-back, from a falling edge
+task automatic budget_write(logic [31:0] data);
+  /*verilator no_inline_task*/
+  longint unsigned called;
+  int writes = budget_write_cycles.size();
+  @(negedge clk);
+  called = cycle;
+  u_cpu.reg_write(RegTwBudget, data);
+  if (budget_watch && budget_write_cycles.size() == writes + 1) begin
+    int delay = int'(budget_write_cycles[writes] - called);
+    if (budget_write_delay == 0 || delay < budget_write_delay) budget_write_delay = delay;
+  end
+  expect_register(RegTwBudget, 32'hFFFF_FFFF, 32'(budget_clamp(data)), $sformatf(
+                  "TW_BUDGET written %0d", data));
+endtask
+
+// Once the slots run in their period, slot n is granted one period after slot n - budget, and the
+// write is aimed one to three edges ahead of that grant. Each new slot makes a new plan.
+task automatic budget_lower_aimed(logic [31:0] data, int budget, int first_slot,
+                                  int unsigned last_seq);
+  /*verilator no_inline_task*/
+  int planned = -1;
+  int n;
+  longint unsigned call_at = 0;
+  for (int waited = 0; waited < 2000 && !u_cpu.completions.exists(last_seq); waited++) begin
+    @(negedge clk);
+    n = budget_slots.size();
+    if (n >= first_slot + 2 * budget && n > budget && n != planned) begin
+      longint unsigned predicted = budget_slots[n-budget] + budget_slots[n-1]
+          - budget_slots[n-1-budget];
+      planned = n;
+      call_at = predicted - longint'($urandom_range(3, 1)) - longint'(budget_write_delay);
+    end
+    if (planned == n && cycle + 1 == call_at) break;
+  end
+  budget_write(data);
+endtask
+
+// Every slot within the largest budget in use from the previous grant to the cycle before its
+// own, which covers the cycle in which it was posted. Only the first slot granted after a lowering
+// write can thus keep the old value. Then the lowering writes whose first grant after them came
+// with at least the new value of slots in flight, which only a slot posted before them may do.
+task automatic budget_check_lowered(int expected_slots);
+  /*verilator no_inline_task*/
+  int lowered = 0;
+  int hits = 0;
+  int hits_by[5][5];
+  string line = "";
+  check(budget_slots.size() == expected_slots, $sformatf(
+        "%0d table-write slots, expected %0d", budget_slots.size(), expected_slots));
+
+  foreach (budget_slots[slot]) begin
+    longint unsigned previous = (slot == 0) ? budget_watch_from : budget_slots[slot-1];
+    int allowed = budget_in_use(previous);
+    int in_flight = budget_in_flight(slot);
+    foreach (budget_write_cycles[n]) begin
+      if (budget_write_cycles[n] >= previous && budget_write_cycles[n] + 2 <= budget_slots[slot] &&
+          budget_write_values[n] > allowed) begin
+        allowed = budget_write_values[n];
+      end
+    end
+    check(in_flight < allowed, $sformatf(
+          "slot %0d granted at %0d with %0d slots granted up to %0d cycles before, budget %0d",
+          slot, budget_slots[slot], in_flight, BudgetSlotLifetime, allowed));
+  end
+
+  for (int value = 0; value < 5; value++) begin
+    for (int count = 0; count < 5; count++) hits_by[value][count] = 0;
+  end
+  foreach (budget_write_cycles[n]) begin
+    int old_value = (n == 0) ? budget_watch_value : budget_write_values[n-1];
+    int value = budget_write_values[n];
+    int slot = 0;
+    int in_flight;
+    if (value >= old_value) continue;
+    lowered++;
+    while (slot < budget_slots.size() && budget_slots[slot] <= budget_write_cycles[n]) slot++;
+    if (slot == budget_slots.size()) continue;
+    if (n + 1 < budget_write_cycles.size() && budget_write_cycles[n+1] < budget_slots[slot]) begin
+      continue;
+    end
+    in_flight = budget_in_flight(slot);
+    if (in_flight >= value && in_flight < 5) begin
+      if (hits == 0) begin
+        line = $sformatf(", first a write of %0d at edge %0d and slot %0d at %0d, %0d in flight",
+                         value, budget_write_cycles[n], slot, budget_slots[slot], in_flight);
+      end
+      hits++;
+      hits_by[value][in_flight]++;
+    end
+  end
+
+  $display("[%0d] %0d slots, %0d lowering writes, %0d granted once more under the old value%s",
+           cycle, budget_slots.size(), lowered, hits, line);
+  line = "";
+  for (int value = 1; value <= 3; value++) begin
+    for (int count = value; count <= 3; count++) begin
+      line = {line, $sformatf(" %0d/%0d:%0d", value, count, hits_by[value][count])};
+    end
+  end
+  $display("[%0d] budget/in flight:count%s", cycle, line);
+  $fflush();
+  check(hits >= BudgetHitsLeast, $sformatf(
+        "%0d lowering writes landed while a slot waited, expected at least %0d", hits,
+        BudgetHitsLeast));
+  check(hits_by[1][3] >= BudgetHitsThreeLeast, $sformatf(
+        "%0d writes of budget 1 landed while a slot waited with three in flight, expected %0d",
+        hits_by[1][3], BudgetHitsThreeLeast));
+endtask
+
+// TW_BUDGET lowered many times while long bulk loads run with a lookup offered in every cycle.
+// Each trial raises the budget to 2, 3 or 4, mostly 4, waits until the slots run in their period
+// and lowers it to a random smaller value, aimed at the waiting time of the next slot.
+task automatic test_tw_budget_lowered_waiting();
+  /*verilator no_inline_task*/
+  arl_tb_route_set ecmp_routes = new();
+  arl_tb_resolver_tables tables_after;
+  longint unsigned addrs[$];
+  int unsigned seqs[$];
+  int trials = 0;
+  bring_up();
+  load_resolver();
+  load_case("skewed_mixed");
+  budget_check_spare_records(ecmp_routes);
+  traffic_sets = {routes_now, ecmp_routes};
+
+  // Short host latency, so the executor posts as soon as the budget lets it
+  u_mem.delay_min = 1;
+  u_mem.delay_max = 3;
+  u_mem.ready_percent = 100;
+  budget_write(32'd4);
+
+  tables_after = tables_now.copy();
+  for (int load = 0; load < BudgetLoads; load++) begin
+    list_entry_t bulk[$];
+    longint unsigned addr;
+    for (int n = 0; n < BudgetLoadEntries; n++) begin
+      bulk.push_back(next_hop_entry(BudgetSpareNextHop + load * BudgetLoadEntries + n,
+                                    $urandom | 32'h1));
+    end
+    submit_list(bulk, addr);
+    foreach (bulk[n]) tables_after.apply(bulk[n]);
+    addrs.push_back(addr);
+  end
+
+  start_traffic(1, 100);
+  repeat (100) @(posedge clk);
+  budget_slots.delete();
+  budget_write_cycles.delete();
+  budget_write_values.delete();
+  budget_watch_value = 4;
+  budget_watch_from = cycle;
+  budget_watch = 1;
+  model_next = new(routes_now, tables_after);
+  window_open = 1;
+  foreach (addrs[load]) begin
+    int unsigned seq;
+    u_cpu.submit(command_bulk_load(addrs[load], BudgetLoadEntries), 0, seq);
+    seqs.push_back(seq);
+  end
+
+  // Raise, then lower
+  while (!u_cpu.completions.exists(seqs[$])) begin
+    logic [31:0] high = 32'(BudgetRaised[$urandom_range(5)]);
+    int budget = budget_clamp(high);
+    int first_slot;
+    budget_write(high);
+    first_slot = budget_slots.size();
+    budget_lower_aimed(32'($urandom_range(budget - 1)), budget, first_slot, seqs[$]);
+    repeat (BudgetSlotLifetime + $urandom_range(20)) @(posedge clk);
+    trials++;
+  end
+  budget_write(32'd4);
+  foreach (seqs[n]) u_cpu.expect_completion(seqs[n], CplDone, $sformatf("bulk load %0d", n));
+  tables_now = tables_after;
+  model_now = model_next;
+  repeat (200) @(posedge clk);
+  budget_watch = 0;
+  window_open = 0;
+  model_next = null;
+  drain();
+  $display("[%0d] %0d trials, write delay %0d", cycle, trials, budget_write_delay);
+  budget_check_lowered(BudgetLoads * BudgetLoadEntries);
+
+  u_mem.delay_min = 2;
+  u_mem.delay_max = 40;
+  u_mem.ready_percent = 70;
+  run_lookups(2000, 0, 90);
+endtask
+
+initial begin
+  #1;
+  if (test_name == "tw_budget_lowered_waiting") begin
+    test_known = 1;
+    load_direct = 1;
+    test_tw_budget_lowered_waiting();
     finish_test();
   end
 end

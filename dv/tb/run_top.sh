@@ -34,7 +34,8 @@ tests=${TESTS:-"scrub_rate update_measure_returns update_parked_page lookup_unif
   bad_command lookup_skewed update_churn clear_meets_event update_random_skewed update_random_uniform
   update_measure_retries reset_first_cycle commit_subtree commit_root reset_mid_bulk_load update_pool_empty
   scrub_alloc_burst update_slot_nesting scrub_alloc_stats update_software_spare_page
-  tw_budget_commit update_scrub_pending backpressure update_measure ecc_correctable update_ecc_abort_action
+  tw_budget_commit update_scrub_pending backpressure tw_budget_lowered_waiting update_measure
+  ecc_correctable update_ecc_abort_action
   reset_alone_quiet corner_routes update_equal_bound update_software_parent_release
   add_fail_fetch_error update_replace_two_slots update_host_default scrub_dead_words
   update_ecc_abort update_counter_zero pool_size_before_enable update_failed_skip measure
