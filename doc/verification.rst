@@ -589,10 +589,10 @@ case is not the cause. Its cause has not been looked into.
 
 The eight tests of the test plan's section Interface rules at the top level ran on 21806f3 with
 seeds 1 to 3 from one build of ``dv/tb/run_top.sh``, each run with that binary and the script's
-arguments, two at a time pinned to six cores of a shared machine. ``ctrl_writes_busy`` failed on the checker, whose
-``budget_kept`` held the slots in flight to a TW_BUDGET lowered after their grant, which the
-interface allows (a new value applies to the next grant). The assertion now lets the count stay
-above a lowered budget as long as it does not grow, and the test passed seeds 1 to 3 on 100d7ed
+arguments, two at a time pinned to six cores of a shared machine. ``ctrl_writes_busy`` failed on
+the checker, whose ``budget_kept`` held the slots in flight to a TW_BUDGET lowered after their
+grant, which the interface allows. The assertion was changed to let the count stay above a lowered
+budget as long as it did not grow, and the test passed seeds 1 to 3 on 100d7ed
 (``dv/tb/run_top.sh``). ``delete_unstored_route`` is in ``dv/known_failures.txt``.
 
 .. list-table::
