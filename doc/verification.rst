@@ -635,6 +635,30 @@ budget as long as it did not grow, and the test passed seeds 1 to 3 on 100d7ed
      - failed, 1,023 of 1,985 results in the spare slot wrong
      - failed, 1,026 of 1,987 results in the spare slot wrong
 
+That checker still compared each table-write grant with the budget of the grant's own cycle.
+``tw_budget_lowered_waiting`` (test plan, Table-write budget) lowers TW_BUDGET while slots wait
+for their grant. On the tree of 6bce593 with the checker of d55fccd it stopped at
+``grant_in_budget`` with seeds 1, 2 and 3, each time at the first grant after a lowering write of a
+slot posted before that write (edges 2406, 2402 and 2407). The checker now takes the budget of the
+cycle in which each slot was posted, and ``post_in_budget`` checks the post itself. On a3e20ef,
+from one plain build of ``dv/tb/run_top.sh`` run three tests at a time beside other builds, every
+top-level test passed seed 1 apart from ``delete_unstored_route``. ``tw_budget_lowered_waiting``,
+``tw_budget_commit``, ``ctrl_writes_busy`` and ``cmd_ring_move_busy`` passed seeds 1 to 10, the
+first with 56 to 70 lowering writes per seed that landed while a slot waited, 11 to 25 of them
+writes of 1 against three slots in flight. The ``cmd_proc`` unit test, whose front-end model
+checks the same rule and which lowers TW_BUDGET from 4 to 1 while a fourth slot waits, passed
+seeds 1 to 6 (``make unit U=cmd_proc``).
+
+Two deliberate test bugs were applied to copies of ``arl_cmd_exec.sv`` of a3e20ef. A budget
+compared with ``<=`` was stopped by ``post_in_budget`` in ``tw_budget_lowered_waiting`` with seed
+1, in ``tw_budget_commit`` and in the unit test, and by the next-hop buffer's overflow assertion
+in ``ctrl_writes_busy`` and in seeds 2 and 3 of the new test. A budget read one cycle late passed
+``tw_budget_commit``, ``ctrl_writes_busy`` and the unit test, and ``post_in_budget`` stopped it in
+``tw_budget_lowered_waiting`` with seeds 1 to 3. On the tree before ``post_in_budget``, with the
+assertions made non-stopping, that test's own port checks passed the late budget and only
+``grant_in_budget`` reported it, because from the ports the test allows the largest budget in use
+since the previous grant.
+
 Formal
 ======
 
