@@ -832,6 +832,33 @@ budget be granted, ``arl_cmd_proc_checker`` stopped the test at its first
 phase, and with the checkers' assertions turned off (``+verilator+noassert``)
 the test's own count failed in all five phases.
 
+``tw_budget_lowered_waiting`` runs three bulk loads of 300 next-hop records
+that no route or ECMP member names, back to back, with a lookup offered in
+every cycle, a consumer that never stalls and host memory that answers within
+1 to 3 cycles. Every cycle in which ``req_ready`` is low is then a table-write
+slot, and the executor posts a slot as soon as the budget lets it. While the
+loads run, the test raises TW_BUDGET to 2, 3 or 4 (mostly 4, written as 4, 5 or
+7), waits until the slots run in their period, in which slot n is granted one
+period after slot n minus the budget, and then writes a smaller value (0 up to
+one below the raised one). The write is aimed one to three edges ahead of the
+next grant, so many writes transfer while a slot waits for its grant. Every
+write must read back clamped to 1 to 4, every bulk load must complete done and
+every lookup must match the model.
+
+The test keeps the edge of every slot and of every TW_BUDGET write. A slot
+passes the same stages as a lookup, whose result reaches the result FIFO 60
+edges after acceptance, so a slot granted up to 60 cycles before another still
+holds its budget at that grant. Each slot must find fewer slots in flight than
+the largest budget in use from the previous grant to the cycle before its own,
+which covers the cycle in which it was posted. The first slot granted after a
+lowering write may therefore still use the old value, and every later one must
+keep the new value. A lowering write lands on a waiting slot when the first
+grant after it finds at least the new value of slots in flight. At least 30
+writes must land so, and at least 5 of them must be writes of 1 against three
+slots in flight, otherwise the test fails for not reaching the case. The
+``grant_in_budget`` and ``budget_kept`` assertions of ``arl_cmd_proc_checker``
+watch the same slots from inside the block.
+
 Clearing writes that meet an event
 ----------------------------------
 
@@ -1005,12 +1032,6 @@ as if both bounds had been removed and each merged child had kept the entry of i
 (994 of 1,927 results in that VRF wrong with seed 1). The interface now makes deleting only stored
 routes a rule for software and says which deletes the block refuses; the test still expects bad
 command and stays a known failure.
-
-``ctrl_writes_busy`` failed with seeds 2 and 3 on the ``budget_kept`` assertion of
-``arl_cmd_proc_checker``, because the test lowers TW_BUDGET to 1 while two table-write slots are
-in flight. The interface allows that, since a new value applies from the next grant. The
-assertion now lets the count of slots in flight stay above a lowered budget while it does not
-grow, and the test passes seeds 1 to 3.
 
 ``reset_register_values`` leaves SPARE_FREE_PAGES out. The register table gives it a reset value
 of 0, but it reads 64 from the first read after the release, during init, when no level holds a
