@@ -760,9 +760,9 @@ module arl_tb_cmd_proc;
 
   // The bus tasks, expect_read and fail stay inlined. Compiled as functions of their own, the bus
   // tasks change the order in which the processes draw random numbers, and with it the stimulus.
-  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
-    bus.get(1);
-    @(negedge clk);
+  // Register write offered at the current falling edge by a caller that holds the bus, so that
+  // it transfers at the next rising edge when the port is ready
+  task automatic reg_write_now(input logic [15:0] addr, input logic [31:0] data);
     s_axil_awvalid = 1'b1;
     s_axil_awaddr  = addr;
     s_axil_wvalid  = 1'b1;
@@ -782,6 +782,12 @@ module arl_tb_cmd_proc;
       fail($sformatf("register write to %h answered %0d", addr, s_axil_bresp));
     @(negedge clk);
     s_axil_bready = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    bus.get(1);
+    @(negedge clk);
+    reg_write_now(addr, data);
     bus.put(1);
   endtask
 
@@ -1576,30 +1582,6 @@ module arl_tb_cmd_proc;
   // TW_BUDGET lowered while a slot waits for its grant
 
   localparam int unsigned LoweredBudgetEntries = 64;
-
-  // Register write offered at the current falling edge by a caller that holds the bus, so that
-  // it transfers at the next rising edge when the port is ready
-  task automatic reg_write_now(input logic [15:0] addr, input logic [31:0] data);
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr  = addr;
-    s_axil_wvalid  = 1'b1;
-    s_axil_wdata   = data;
-    s_axil_wstrb   = 4'hF;
-    #4;
-    while (!(s_axil_awready && s_axil_wready)) begin
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = 1'b1;
-    while (!s_axil_bvalid) @(negedge clk);
-    if (s_axil_bresp != 2'b00)
-      fail($sformatf("register write to %h answered %0d", addr, s_axil_bresp));
-    @(negedge clk);
-    s_axil_bready = 1'b0;
-  endtask
 
   // A bulk load at budget 4 with three slots granted and not done and the fourth requested. The
   // write of TW_BUDGET = 1 transfers either a few cycles into that request's wait or, with
