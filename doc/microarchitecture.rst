@@ -282,9 +282,9 @@ and leaves its queue only at a request whose seq equals its own, so it is never 
 slot arrives. The queue holds its writes in slot order, because they are pushed in the order in
 which their slots pass level 1, and those slots reach the level in the same order, each popping
 its own head. Nor can a later slot pop it, because at most 4 table-write slots are granted and not
-done, and 4 seq bits keep them apart. The port timing that the argument uses
-is asserted in every top-level test by ``arl_spare_write_order_checker``, the budget by the
-command processor's checker, and a queue overflow by the FIFO checker.
+done, and 4 seq bits keep them apart. The port timing that the argument uses is asserted in every
+top-level test by ``arl_spare_write_order_checker``, the budget by the command processor's
+checker, and a queue overflow by the FIFO checker.
 
 The resolver reports ``resolver_cp_tw_done`` when the slot is loaded into its output register,
 the cycle in which a lookup in its place would be. The command processor posts a table-write slot

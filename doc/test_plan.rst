@@ -856,8 +856,8 @@ keep the new value. A lowering write lands on a waiting slot when the first
 grant after it finds at least the new value of slots in flight. At least 30
 writes must land so, and at least 5 of them must be writes of 1 against three
 slots in flight, otherwise the test fails for not reaching the case. The
-``grant_in_budget`` and ``budget_kept`` assertions of ``arl_cmd_proc_checker``
-watch the same slots from inside the block.
+``post_in_budget``, ``grant_in_budget`` and ``budget_kept`` assertions of
+``arl_cmd_proc_checker`` watch the same slots from inside the block.
 
 Clearing writes that meet an event
 ----------------------------------
