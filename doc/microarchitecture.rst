@@ -81,7 +81,7 @@ The slot scheduler in ``arl_key_front_end`` picks one kind per cycle, in this pr
 #. token high, in the cycle after its token low, and write B after write A;
 #. token low (update walker);
 #. write A (update walker);
-#. table write (command processor, requested only within TW_BUDGET);
+#. table write (command processor, posted only within TW_BUDGET);
 #. the reserved scrub slot, one in every SCRUB_INTERVAL slots when the register is not zero;
 #. lookup, when a request is offered and a result credit is free;
 #. idle.

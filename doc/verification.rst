@@ -649,10 +649,10 @@ writes of 1 against three slots in flight. The ``cmd_proc`` unit test, whose fro
 checks the same rule and which lowers TW_BUDGET from 4 to 1 while a fourth slot waits, passed
 seeds 1 to 6 (``make unit U=cmd_proc``).
 
-Two deliberate test bugs were applied to copies of ``arl_cmd_exec.sv`` of a3e20ef. A budget
-compared with ``<=`` was stopped by ``post_in_budget`` in ``tw_budget_lowered_waiting`` with seed
-1, in ``tw_budget_commit`` and in the unit test, and by the next-hop buffer's overflow assertion
-in ``ctrl_writes_busy`` and in seeds 2 and 3 of the new test. A budget read one cycle late passed
+Two faults were planted, as deliberate test bugs, in copies of ``arl_cmd_exec.sv`` of a3e20ef. A
+budget compared with ``<=`` was stopped by ``post_in_budget`` in ``tw_budget_lowered_waiting``
+with seed 1, in ``tw_budget_commit`` and in the unit test, and by the next-hop buffer's overflow
+assertion in ``ctrl_writes_busy`` and in ``tw_budget_lowered_waiting`` with seeds 2 and 3. A budget read one cycle late passed
 ``tw_budget_commit``, ``ctrl_writes_busy`` and the unit test, and ``post_in_budget`` stopped it in
 ``tw_budget_lowered_waiting`` with seeds 1 to 3. On the tree before ``post_in_budget``, with the
 assertions made non-stopping, that test's own port checks passed the late budget and only

@@ -490,8 +490,7 @@ module arl_tb_cmd_proc;
       && ((u_dut.u_list_fetch.free_entries == '0) || (u_dut.u_list_fetch.available == '0));
 
   always @(negedge clk) begin
-    if (measure_starved && expected_slots.size() > 4
-        && slots_in_flight < budget_in_use(regs_cp_config.tw_budget) && !cp_fe_tw_valid
+    if (measure_starved && expected_slots.size() > 4 && outstanding < 4 && !cp_fe_tw_valid
         && !list_waits_on_host && grants_seen > measure_from) begin
       starved_run++;
       if (starved_run > starved_run_max) starved_run_max = starved_run;
