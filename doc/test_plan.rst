@@ -316,9 +316,17 @@ Row 13
    may appear before the rings are set up again, and a new bulk load must give
    exactly its own tables. ``reset_first_cycle`` offers a register write, a
    register read and a lookup as rst_n rises and sets up the rings during init,
-   checked against the acceptance cycles of the interface. The port checker's reset checks run in
-   every top-level test, and ``reset_mid_traffic`` also resets a bulk load in
-   flight.
+   checked against the acceptance cycles of the interface. The port checker's
+   reset checks run in every top-level test, at every edge of every reset up
+   to its release, from the first edge on (the second for a simulation's first
+   reset, whose first edge meets flops at random values): ``req_ready``,
+   ``irq``, every valid and every AXI4-Lite ready are low, and every output
+   with a value in the Reset column of the port tables holds that value
+   (``m_axi_wdata`` and the ``res_*`` payload have none). A reset released
+   without one compared edge fails the test. The axi_manager unit test
+   compares its AXI4 outputs in the same way in every reset, the resets that
+   end its fault cases included. ``reset_mid_traffic`` also resets a bulk load
+   in flight.
 
 Row 14
    ``update_replace_two_slots`` runs the sequence at a fixed and at a spare

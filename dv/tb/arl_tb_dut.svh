@@ -259,5 +259,7 @@
       .irq(irq),
       .s_axil_awready(s_axil_awready),
       .s_axil_wready(s_axil_wready),
-      .s_axil_arready(s_axil_arready)
+      .s_axil_arready(s_axil_arready),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_rready(m_axi_rready)
   );

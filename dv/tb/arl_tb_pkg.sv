@@ -122,6 +122,8 @@ package arl_tb_pkg;
   int unsigned error_count = 0;
   string first_error = "";
   longint unsigned cycle = 0;
+  // Edges at which the port checker compared the outputs with their reset values
+  int unsigned reset_port_checks = 0;
 
   function automatic void report_error(string message);
     error_count++;
@@ -145,6 +147,7 @@ package arl_tb_pkg;
         "[%0d] %0d lookups checked (forward %0d, miss %0d, drop %0d, trap %0d, error %0d), %0d inside command windows",
         cycle, lookups_checked, status_count[0], status_count[1], status_count[2], status_count[3],
         status_count[4], window_lookups);
+    check(reset_port_checks != 0, "no output compared with its reset value");
     if (error_count == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;

@@ -32,7 +32,9 @@ module arl_tb_port_checker (
     input logic         irq,
     input logic         s_axil_awready,
     input logic         s_axil_wready,
-    input logic         s_axil_arready
+    input logic         s_axil_arready,
+    input logic         m_axi_bready,
+    input logic         m_axi_rready
 );
 
   // Result stays valid and stable until taken
@@ -77,14 +79,28 @@ module arl_tb_port_checker (
   ))
   else arl_tb_pkg::report_error("axil_b_hold: AXI4-Lite B changed or dropped while stalled");
 
-  // Nothing is offered or accepted while rst_n is low. The first edge of a simulation samples
-  // flops that start at random values and that the reset has not reached yet, so the check starts
-  // at the second edge of a reset.
+  // While rst_n is low nothing is offered or accepted, and every output with a reset value holds
+  // it. rst_n is asserted asynchronously, so the outputs take these values before the first edge
+  // of a reset. The first reset of a simulation is the exception: its first edge samples flops
+  // that start at random values and that the reset has not reached yet, so there the comparison
+  // starts at the second edge. Every reset must be compared at one edge at least.
+  localparam logic [80:0] AddrReset = {4'd0, 64'd0, 8'd0, 3'd4, 2'd1};
+  localparam logic [16:0] WriteReset = {16'hFFFF, 1'b0};
+
   logic reset_seen_q = 1'b0;
+  logic released_q = 1'b0;
+  int unsigned reset_edges_q = 0;
 
   always @(posedge clk) begin
     reset_seen_q <= !rst_n;
-    if (!rst_n && reset_seen_q) begin
+    if (rst_n && reset_seen_q) begin
+      released_q <= 1'b1;
+      arl_tb_pkg::check(reset_edges_q != 0, "reset released with no output compared");
+      reset_edges_q <= 0;
+    end
+    if (!rst_n && (reset_seen_q || released_q)) begin
+      reset_edges_q <= reset_edges_q + 1;
+      arl_tb_pkg::reset_port_checks++;
       arl_tb_pkg::check(!req_ready && !res_valid && !irq,
                         "req_ready, res_valid or irq high during reset");
       arl_tb_pkg::check(!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid,
@@ -92,6 +108,36 @@ module arl_tb_port_checker (
       arl_tb_pkg::check(
           !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_rvalid && !s_axil_bvalid,
           "AXI4-Lite ready or valid high during reset");
+      arl_tb_pkg::check(m_axi_ar_payload === AddrReset, $sformatf(
+                        "arid/addr/len/size/burst %h %h %h %h %h during reset, expected 0 0 0 4 1",
+                        m_axi_ar_payload[80:77],
+                        m_axi_ar_payload[76:13],
+                        m_axi_ar_payload[12:5],
+                        m_axi_ar_payload[4:2],
+                        m_axi_ar_payload[1:0]
+                        ));
+      arl_tb_pkg::check(m_axi_aw_payload === AddrReset, $sformatf(
+                        "awid/addr/len/size/burst %h %h %h %h %h during reset, expected 0 0 0 4 1",
+                        m_axi_aw_payload[80:77],
+                        m_axi_aw_payload[76:13],
+                        m_axi_aw_payload[12:5],
+                        m_axi_aw_payload[4:2],
+                        m_axi_aw_payload[1:0]
+                        ));
+      arl_tb_pkg::check(m_axi_w_payload[16:0] === WriteReset, $sformatf(
+                        "wstrb, wlast %h %b during reset, expected ffff 0",
+                        m_axi_w_payload[16:1],
+                        m_axi_w_payload[0]
+                        ));
+      arl_tb_pkg::check(
+          (m_axi_bready === 1'b1) && (m_axi_rready === 1'b1), $sformatf(
+          "bready, rready %b %b during reset, expected 1 1", m_axi_bready, m_axi_rready));
+      arl_tb_pkg::check((s_axil_r_payload === '0) && (s_axil_bresp === '0), $sformatf(
+                        "AXI4-Lite rdata, rresp, bresp %h %h %h during reset, expected 0 0 0",
+                        s_axil_r_payload[33:2],
+                        s_axil_r_payload[1:0],
+                        s_axil_bresp
+                        ));
     end
   end
 

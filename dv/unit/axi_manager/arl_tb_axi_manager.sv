@@ -194,6 +194,46 @@ module arl_tb_axi_manager;
     if (failures <= 10) $display("error: %s", why);
   endtask
 
+  // While rst_n is low every AXI4 output but wdata holds its reset value, from the first rising
+  // edge of a reset on. The first reset starts with flops at random values that only its first
+  // edge reaches, so there the comparison starts at the second edge. Every reset must be compared
+  // at one edge at least.
+  int unsigned reset_checks = 0;
+  logic reset_seen_q = 1'b0;
+  logic released_q = 1'b0;
+  int unsigned reset_edges_q = 0;
+
+  always @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+    if (rst_n && reset_seen_q) begin
+      released_q <= 1'b1;
+      if (reset_edges_q == 0) fail("reset released with no output compared");
+      reset_edges_q <= 0;
+    end
+    if (!rst_n && (reset_seen_q || released_q)) begin
+      reset_edges_q <= reset_edges_q + 1;
+      reset_checks++;
+      if ({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid} !== 3'b000) begin
+        fail($sformatf("arvalid, awvalid, wvalid %b %b %b during reset", m_axi_arvalid,
+                       m_axi_awvalid, m_axi_wvalid));
+      end
+      if ({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+          !== {4'd0, 64'd0, 8'd0, 3'd4, 2'd1}) begin
+        fail($sformatf("arid, araddr, arlen, arsize, arburst %h %h %h %h %h during reset",
+                       m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst));
+      end
+      if ({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+          !== {4'd0, 64'd0, 8'd0, 3'd4, 2'd1}) begin
+        fail($sformatf("awid, awaddr, awlen, awsize, awburst %h %h %h %h %h during reset",
+                       m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst));
+      end
+      if ({m_axi_wstrb, m_axi_wlast, m_axi_bready, m_axi_rready} !== {16'hFFFF, 3'b011}) begin
+        fail($sformatf("wstrb, wlast, bready, rready %h %b %b %b during reset", m_axi_wstrb,
+                       m_axi_wlast, m_axi_bready, m_axi_rready));
+      end
+    end
+  end
+
   // Quiet model: no request offered, every accepted read beat returned at the port, every accepted
   // write beat sent and every write burst answered. Reads, writes or both pause now and then, so
   // that the manager goes quiet in the middle of the traffic, and so that a write response or a
@@ -1513,6 +1553,8 @@ module arl_tb_axi_manager;
     if (only_case inside {"", "bid_half_sent"}) case_bid_half_sent(1'b0);
     if (only_case inside {"", "bid_after_error"}) case_bid_after_error();
     if (only_case inside {"", "duplicate_response"}) case_duplicate_response();
+    if (reset_checks == 0) fail("no output compared with its reset value");
+    $display("outputs compared with their reset values at %0d edges", reset_checks);
     if (failures == 0) begin
       $display("TEST PASSED axi_manager");
       $finish;

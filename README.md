@@ -417,8 +417,8 @@ limit of a tool.
   excluded from the figures.
 - With random initial values, flops behind the block's internal reset keep them until the first
   clock edge when the synchronized reset starts low without an edge. The reset checks of the
-  checkers and of the testbench's port checker therefore start at the second edge, and with some
-  seeds `res_valid` is random before the first edge.
+  checkers, and those of the testbench's port checker in a simulation's first reset, therefore
+  start at the second edge, and with some seeds `res_valid` is random before the first edge.
 - The top-level build compiles every testbench task as a function of its own with `-Wno-IMPURE`, a
   combination that Verilator calls unsupported. A copy built with every task inlined printed the
   same log as the normal build on all 58 top-level tests of 446badf or older with seed 1, and other
