@@ -897,7 +897,7 @@ Mutants
 =======
 
 ``make mutants`` runs ``dv/mutants/run.sh``, which applies each row of ``dv/mutants/mutants.tsv`` to its
-own copy of the tree and runs the row's unit test there. Eight rows survive their unit test
+own copy of the tree and runs the row's unit test there. Seven rows survive their unit test
 because the fault does not change what the block does, and each of them is settled by an
 equivalence proof, ``dv/mutants/proofs/<id>.sby``. A proof builds the original and the mutated
 module side by side on shared free inputs, starts both in reset with equal contents in the storage
@@ -915,10 +915,6 @@ cycle, except where the table says otherwise.
      - front end loads its root entry register in every cycle
      - front end with one free read port for both root RAMs, the root register only where stage 4 reads it
      - 4
-   * - m05
-     - WLAST register resets to one
-     - AXI manager as ``arl_cmd_proc`` sets it up, WLAST only while WVALID is high
-     - 1
    * - m12
      - fetch request payload resets to all ones
      - the three prefetch queues of ``arl_cmd_proc``, the payload only while its valid is high, and two AXI managers whose client requests differ only while their valid is low
@@ -943,6 +939,11 @@ cycle, except where the table says otherwise.
      - read beat register also loads without a beat, while the R ID names a client
      - AXI manager as ``arl_cmd_proc`` sets it up, the client beat and the beat register only while a beat valid is high
      - 1
+
+m05, the WLAST register reset to one, had a proof of the same kind that compared WLAST only while
+WVALID is high. The Reset column of the interface gives ``m_axi_wlast`` the value 0, so the
+axi_manager unit test, which compares its outputs with their reset values in every reset, kills it,
+and the proof is gone. The run-time records below still name it.
 
 The m12 proof covers ``arl_cmd_proc`` in two parts. The requests of the prefetch queues feed only
 the AXI manager, so queues that agree wherever a request is valid and a manager that ignores a
@@ -983,17 +984,18 @@ measured on the build machine while other runs shared it (load about 30 on 8 cor
      - 109 s (depth 2)
      - 102 s
 
-The AXI manager's report of an unknown R ID added an output and a register, which the m05 and m12
-proofs now compare as well. Run again after that change, on the shared machine with the default
-``sby`` options, they took 11 s and 96 s of process time, and the new m59 proof took 10 s.
-The read fault added registers to the AXI manager, which the m05, m12 and m59 proofs compare.
-Run again after it on a shared machine, they took 8.4 s, 82.3 s and 8.7 s of user time, and m24
-took 56.4 s.
-The write fault added ``wr_fault_q``, ``aw_silent_q``, ``w_silent_q`` and the silent marks of the W
-length queue, which those three proofs now compare as well (the marks start equal, like the
-lengths). With ``dv/mutants/run.sh axi_manager cmd_proc`` on the shared machine, the three proofs
-passed in 5 s, 56 s and 6 s of process time as SymbiYosys reports it, m24 passed as before, and
-the other 13 mutants of the two unit tests were killed.
+The m12 and m59 proofs compare the registers that later changes added to the AXI manager: the
+report of an unknown R ID, the read fault, and the write fault's ``wr_fault_q``, ``aw_silent_q``,
+``w_silent_q`` and the silent marks of the W length queue (the marks start equal, like the
+lengths). Each change was followed by a run of the proofs on a shared machine, when the m05 proof
+still existed:
+
+* after the unknown R ID report, with the default ``sby`` options: m05 11 s, m12 96 s and m59 10 s
+  of process time;
+* after the read fault: m05 8.4 s, m12 82.3 s and m59 8.7 s of user time, and m24 56.4 s;
+* after the write fault, with ``dv/mutants/run.sh axi_manager cmd_proc``: m05 5 s, m12 56 s and
+  m59 6 s of process time as SymbiYosys reports it, m24 passed, and the other 13 mutants of the
+  two unit tests were killed.
 
 The allocator harness assumes rules that its neighbours keep. Each of them is asserted in the form
 the harness assumes it by ``arl_alloc_neighbour_checker``, bound to the allocator in every top-level
