@@ -85,7 +85,7 @@ measure are ``measure`` (lookups only), ``update_measure`` (lookups with adds an
      - ``make formal``, fresh-clone ``.ci/run``
    * - mutants
      - every one of the table's rows killed, or proved equivalent, with at most two waived
-     - 55 killed and 8 proved equivalent of 63 rows, none waived (m63, drawn on the first form of the purge, is in ``dv/mutants/removed.tsv`` because its line is gone)
+     - On 5b00165, 56 killed and 7 proved equivalent of 63 rows, none waived (m63, drawn on the first form of the purge, is in ``dv/mutants/removed.tsv`` because its line is gone)
      - ``make mutants``, fresh-clone ``.ci/run``
    * - CI time
      - lint, elab and test within ten minutes, the whole run within half an hour

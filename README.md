@@ -158,7 +158,7 @@ the script's binary and arguments.
 | netlist test | the synthesized netlist passes one top-level test | `gate_top` passed on the whole-block netlist at the layout size: 1,800 lookups in both families and five VRFs, an add and a delete through the ring, every result as the model's; seeds 1 to 4 | `make gate-top` | 455d4c1 (RTL of this tree), 2026-12-23 | yes |
 | coverage | 90 % of lines and branches, every test-plan cover point | 99.6 % of line points (820 of 823), 99.4 % of branch points (1,401 of 1,409), 19 of 19 cover points | `make coverage` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
 | formal | ordering, exclusive ownership, nothing lost or duplicated, fixed latency, at small sizes | 21 of 21 tasks proved by k-induction or covered | `make formal` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
-| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 55 killed, 8 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 3dc2f46, 2026-12-23 | yes |
+| mutants | at least 30 rows, each killed or proved equivalent, at most two waived | 63 rows: 56 killed, 7 proved equivalent, none waived | `make mutants` (fresh-clone `.ci/run`) | 5b00165, 2026-12-23 | yes |
 | CI time, lint, elab and test | ten minutes | 6.25 minutes on 8 cores with no other large run (3dc2f46); 14.1 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
 | CI time, whole run | half an hour | 14.1 minutes on 8 cores with no other large run (3dc2f46, every tool already installed); 35.5 minutes on 2 cores (082d926) | `.ci/run`, fresh clone, empty caches | 3dc2f46 and 082d926, 2026-12-23 and 2026-12-21 | on 8 cores, not on 2 |
 | protocol models | no error or deadlock, each model within five minutes | 3 of 3 models pass (at most 94 s), and all nine rule-off runs fail as they must | `make model` | 357ce06 or older, 2026-12-21 | yes |
