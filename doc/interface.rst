@@ -453,7 +453,9 @@ SCRUB_INTERVAL   [8]   idle     0     Unused lookup cycles go to the scrubber
 
 The budget ranges from 1 to 4. A written 0 is stored as 1 and a value above 4 as 4, and the
 register reads back the value in use. A new value applies from the next table-write slot that the
-block requests, so a slot already waiting for its grant is granted under the old value.
+block starts. A bulk-load slot starts with its request and a commit's slot with its first target
+word, up to two cycles before its request, so a slot already started is granted under the old
+value.
 
 With ``interval`` at N (not zero), the reserved slot takes the place of a lookup, so lookup
 throughput drops by 1/N. With ``idle`` set, the scrubber also gets every cycle that was planned
@@ -1487,7 +1489,7 @@ Completion write and CPL_CONS             The block compares against CPL_CONS as
 Register write and command in flight      A register write never changes a command that is executing.
                                           Clearing CTRL.enable lets it complete and starts no later
                                           command, TW_BUDGET applies from the next table-write slot
-                                          requested, SPARE_POOL_SIZE no longer changes the pool once
+                                          started, SPARE_POOL_SIZE no longer changes the pool once
                                           it is fixed, and the ring registers act as `Ring registers`_
                                           describes.
 Ring registers and waiting completions    Completions that wait in the block go to the ring that

@@ -138,9 +138,8 @@ module arl_cmd_proc_checker
   assert property (cp_fe_tw_valid && !cp_table_write.valid |-> posted_seq_q == cp_fe_tw_seq);
 
   // Budget: a slot is posted and granted only while fewer slots are granted and not done than the
-  // budget in use when it was posted. A lower TW_BUDGET written while a slot waits for its grant
-  // applies from the next slot, so the count may stay above the new value until those slots are
-  // done.
+  // budget in use when it was posted. A lower TW_BUDGET written after a slot is posted applies
+  // from the next slot, so the count may stay above the new value until those slots are done.
   post_in_budget :
   assert property (slot_first_post |-> $past(outstanding_q) < budget_q);
   grant_in_budget :

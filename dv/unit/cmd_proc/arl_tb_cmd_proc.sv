@@ -393,7 +393,7 @@ module arl_tb_cmd_proc;
 
   // Slot budget: a slot may be granted only while fewer slots are in flight than the budget in use
   // in the cycle in which it was posted, the cycle before its first word shows. A lower TW_BUDGET
-  // written while a slot waits for its grant therefore applies from the next slot. We sample at
+  // written after a slot is posted therefore applies from the next slot. We sample at
   // the rising edge, where the grant and done report driven at the falling edge before it are
   // taken, so that the grant, the done and the budget of one cycle are seen together and
   // slots_in_flight holds the count of the current cycle at every falling edge.

@@ -274,11 +274,6 @@ limit of a tool.
   a rule for software, which names the replacement route of every delete and so keeps the stored
   routes anyway. A bound whose counter reaches zero separates two entries that must then be equal;
   refusing the delete when they differ would catch this case, and is not built.
-- The interface says that a new TW_BUDGET applies from the next table-write slot that the block
-  requests. That is exact for a bulk load and for a commit of one target word, whose word and slot
-  request leave in one edge. A commit of two or three words posts them back to back after one
-  budget check at the first and requests its slot with the last, so a write that lands in between
-  does not apply to that slot, which is granted under the old value. The checkers follow the block.
 - A host that breaks AXI4 towards the AXI manager (an R beat or B response that fits none of the
   block's bursts) is reported through ERR_STATUS.unknown_rid and IRQ_STATUS.error, and the beat
   changes no burst count (`doc/interface.rst`, Host protocol errors). A read beat that does not fit
